@@ -1,0 +1,332 @@
+=================================
+Meilen-VDSP Programming Model
+=================================
+
+1 Overview
+==========
+
+Meilen-VDSP is a statically scheduled VLIW core. A 256-bit packet holds eight
+32-bit slots, and every operation has a fixed, architected latency. The core has
+no data interlock and never stalls on a data hazard or a bank conflict. Issue is
+held only by the architectural waits of section 5.3, and a hold inserts bubbles
+while every operation already in flight completes on its own schedule. A program
+therefore retires every packet in the same cycle on every run, and the reference
+model predicts it exactly.
+
+The core runs on one clock (``i_clk``) with one synchronous active-low reset
+(``i_rst_n``). The lane count ``LANES`` is 16 in the product and 4 in the proofs
+and in the reduced-size layout. The vector width is 32 x ``LANES`` bits (64 bytes
+at 16 lanes). Operation encodings are given in the ISA document and addresses in
+the memory map.
+
+2 Architectural State
+=====================
+
+The architectural state is listed in the following table.
+
+==================  ======================================================  ============
+State               Contents                                                Reset
+==================  ======================================================  ============
+PC                  11-bit packet address of the scalar unit (SU)           START_PC
+r0 to r63           32-bit scalar registers, r0 reads as zero               undefined
+p0 to p7            1-bit scalar predicates, p0 reads as 1                  p1 to p7 = 0
+LP0, LP1            SU loops: start, end, 16-bit count, active bit          inactive
+v0 to v31           vector registers, 32 bits per lane                      undefined
+vp0 to vp7          vector predicates, 1 bit per byte, vp0 reads all ones   vp1 to vp7 = 0
+acc0 to acc3        complex accumulators, 2 x 40 bits per lane              undefined
+SC0, SC1            block floating point scale registers, 2 bits each       0
+BEXP                32-bit block exponent                                   0
+sticky magnitude    15 bits per lane, written by butterflies                0
+MMRF                16 x 16 words of 32 bits, row and column access         undefined
+MCFG                MMRF order: 16x16, 8x8 or 4x4                           16x16
+templates           64 shuffle templates of 384 bits                        undefined
+va0 to va7          VAGU registers: ADDR, STEP, BASE, LEN, MODE             0
+BCQ                 broadcast queue of 16 words and its count               empty
+mode                tight or loose coupling                                 tight
+sequencer           kernel descriptor, resume packet, SLP0 and SLP1 loops   idle
+CSRs                control and status registers of the memory map          see map
+DMEM, VMEM, IMEM    memories                                                undefined
+==================  ======================================================  ============
+
+A program must write a register before it reads it. The model reports a read of
+an undefined scalar or vector register as an error.
+
+3 Packets and Slots
+===================
+
+A packet holds eight slots in fixed positions. Slot *n* occupies bits
+``[32n+31:32n]`` of the packet, as listed in the following table.
+
+====  =====  ==========================================================
+n     Slot   Operations
+====  =====  ==========================================================
+0     S0     scalar ALU, compare, predicate logic, 32-bit MAC
+1     S1     scalar ALU, compare, predicate logic, broadcast push
+2     SLS    scalar load and store through the SAGU
+3     CTL    branch, loop, CSR access, coupling, trigger, halt
+4     V0     vector compute
+5     V1     vector compute
+6     VL0    vector load and store, VAGU update
+7     VL1    vector load and store, VAGU update
+====  =====  ==========================================================
+
+An unused slot holds the all-zero word, which is the NOP of every slot. All slots
+of a packet read their operands in the issue cycle before any of the packet's
+results is written, so a packet may read a register that another of its slots
+overwrites.
+
+4 Timing
+========
+
+4.1 Front end
+-------------
+
+The front end has three stages. F1 drives the IMEM address, F2 receives the
+packet and DI decodes and issues it. The cycle in which a packet is in DI and
+issues is its issue cycle *t*. Sequential packets issue in consecutive cycles. A
+taken branch, jump or call in cycle *t* issues its target in cycle *t* + 3, and
+there are no delay slots.
+
+4.2 Latencies
+-------------
+
+A result may be read by a packet that issues the listed number of cycles after
+its producer, as given in the following table. A packet that issues earlier
+breaks the in-flight rule of section 4.4.
+
+============================================================  =========
+Operation                                                     Latency
+============================================================  =========
+Scalar ALU, ``movi``, ``movhi``, compare, predicate logic     1
+``jal`` link register                                         1
+SAGU base update (post-modify), ``csrr``                      1
+VAGU register update (post-modify, ``vaadd``, CSR write)      1
+Scalar MAC (``mul``, ``mac``, ``msu``, ``mulh``, ``mulhu``)   3
+Scalar load (DMEM)                                            3
+Store, seen by a load of the same bytes                       3
+Loop setup, seen by the loop end of section 4.5               3
+V-slot result: VRF, accumulator, vector predicate, SRF        4
+SC0, SC1, BEXP, sticky magnitude (``vbfp``)                   4
+Template write, seen by ``vshuf``                             4
+MMRF write (V slot or vector load)                            6
+MMRF configuration (``mcfg``)                                 6
+Vector load to the VRF                                        6
+``start_l`` to first kernel packet issue                      2
+``i_irq`` rise to first handler packet issue                  6
+``i_sys_time`` reaching an armed time to first kernel issue   4
+Taken branch to target issue                                  3
+============================================================  =========
+
+Consecutive ``vcmac`` operations into one accumulator are exempt from the
+latency. A ``vcmac`` may issue in any cycle after an earlier ``vcmac`` to the same
+accumulator, and its sum includes the earlier product, because the accumulate
+stage feeds its own result back. A ``vacc.rd`` of the accumulator must still
+issue 4 or more cycles after the last ``vcmac``.
+
+4.3 Commit point
+----------------
+
+Every state change of a packet issued in cycle *t* takes effect in cycle *t* + 4,
+or in cycle *t* + *L* for a latency *L* above 4. This is the commit point. Shorter
+latencies are delivered to younger packets by bypass from the result pipelines.
+The architectural write of a store, of a loop counter, of a VAGU register and of
+the broadcast queue also commits at *t* + 4. A store is then held in the
+delayed-store buffer of its memory and written to the RAM in a later port slot,
+and loads merge the bytes that the buffer holds.
+
+4.4 In-flight rule
+------------------
+
+A program never reads, and never writes again, a scalar or vector register, a
+predicate, an accumulator, SC0, SC1, BEXP, an MMRF word, the MMRF configuration, a
+template, a VAGU register, a CSR or a memory byte while a write to it is still in
+flight, meaning before the producer's latency has passed. The one exception is
+the ``vcmac`` chain of section 4.2. Under this rule a hold, an interrupt or a debug
+step never changes what a packet reads. The model reports every breach as an
+error, and the assembler rejects those that it can see inside one straight-line
+block.
+
+Two slots of one packet that write the same register in the same cycle breach the
+rule too. The hardware then keeps the write of the port listed first in the
+following order: SLS load, MAC, S0, S1, SAGU base update, vector-to-scalar move,
+``csrr``, ``jal``.
+
+4.5 Zero-overhead loops
+-----------------------
+
+The SU has two nested loops, LP0 and LP1, and the sequencer has its own pair,
+SLP0 and SLP1. A ``loop`` operation sets START, END and COUNT of one loop and
+makes it active. START must lie at least 1 and END at least 3 packets after the
+``loop`` packet. A count of 0 runs the body once.
+
+When the packet at END of an active loop issues and the packet takes no branch,
+the loop is evaluated. LP1 (the inner loop) is evaluated first. If its COUNT is
+above 1, COUNT is decremented and the next packet is START, with no bubble.
+Otherwise LP1 becomes inactive and, if LP0 is active with the same END, LP0 is
+evaluated in the same way. A taken branch, jump or trap in the END packet takes
+precedence and leaves the loop state unchanged. A loop state change by a packet
+that a precise trap cancels is undone.
+
+5 Coupling
+==========
+
+5.1 Modes
+---------
+
+In tight mode the V0, V1, VL0 and VL1 slots of each SU packet issue to the SIMD
+unit in the same cycle as its scalar slots. In loose mode the SIMD unit belongs to
+the sequencer, which issues kernel packets from the instruction buffer (I-Buff),
+and the SU runs packets whose vector slots are NOP. A vector slot in an SU packet
+in loose mode is a decode trap.
+
+``start_l`` enters loose mode with a kernel, and ``vrel`` enters loose mode with
+the sequencer idle, which is how a program waits for triggered kernels. A kernel
+ends when its last packet issues and no loop of the sequencer branches back, and
+the core stays in loose mode with the sequencer idle. ``wait`` holds the SU until
+the sequencer is idle and no vector operation is in flight, and then returns the
+core to tight mode. ``wait`` in tight mode holds until no vector operation is in
+flight.
+
+A kernel packet has NOP in S0, S1 and SLS. Its CTL slot may hold only ``loop``
+(for SLP0 and SLP1) and ``bpop``. Any other CTL operation in a kernel packet is an
+illegal encoding.
+
+5.2 I-Buff and prefetch
+-----------------------
+
+The I-Buff holds 128 packets, direct-mapped by IMEM packet address modulo 128. A
+kernel descriptor is a start packet and a count of 1 to 128 packets. ``ibpf``
+hands a descriptor to the prefetch engine, which copies the packets in IMEM
+cycles that fetch leaves free. A table of four completed descriptors tells which
+kernels are wholly resident. When a prefetch is accepted, every completed
+descriptor whose entries it will overwrite is removed at once, so a kernel is
+never started while its packets are being replaced. A prefetch that would
+overwrite a packet of the running or suspended kernel is a decode trap. Prefetch
+requests queue in order, up to four. An AXI write to the IMEM does not update the
+I-Buff.
+
+5.3 Start_L, Wait and holds
+---------------------------
+
+``start_l`` takes a kernel descriptor. It queues a prefetch unless the kernel is
+resident, holds at issue until the sequencer is idle and the kernel is resident,
+and its first kernel packet issues exactly 2 cycles after ``start_l`` issues.
+
+The SU is held only by ``wait``, by ``start_l``, by a broadcast push with the
+queue full and by a debug halt. The sequencer is held only by a ``bpop`` or a
+vector operation that pops an empty queue, and after ``rti`` by a suspended kernel
+that must be prefetched again.
+
+Neither side can move again when the SU is held on ``wait`` or ``start_l`` while
+the sequencer is held on an empty pop, or when the SU is held on a full push while
+the sequencer is idle or suspended and no trigger entry is armed. The core then
+raises the coupling trap in the cycle in which the condition first holds. A full
+push in loose mode with the sequencer idle is held, not trapped, while any
+trigger entry is armed, because that trigger may start a kernel that drains the
+queue.
+
+5.4 Broadcast queue
+-------------------
+
+The broadcast queue (BCQ) carries up to 16 words from the SU to the SIMD side.
+``bpush`` in S1 pushes a word at commit. A vector operation of the ``.vq`` form
+pops the head as its scalar operand, and ``bpop`` in the CTL slot pops the head
+into a VAGU address register. A pop with the queue empty is a decode trap in tight
+mode and holds the sequencer in loose mode. The queue keeps its words across
+kernels. A push and a pop in one cycle are both served.
+
+The CSRs BCQ_COUNT and BCQ_DATA give a handler access to the queue. Reading
+BCQ_DATA pops the head and writing it pushes, so a handler that broadcasts saves
+and empties the queue first and refills it before ``rti``.
+
+6 Traps and Interrupts
+======================
+
+6.1 Traps
+---------
+
+A decode trap stops its packet before it issues. Nothing of the packet takes
+effect, and no packet issues in the following three cycles. A precise trap is
+raised for a packet that has issued. It cancels every state change of that packet
+and of every packet issued after it, in either stream. Both kinds are taken at
+the end of cycle *t* + 3, where *t* is the issue cycle of the packet (for a
+decode trap, the cycle in which it would have issued). An older trap is taken
+first. The cause codes are listed in the following table.
+
+=====  ===================  =========  ==============================================
+Code   Name                 Kind       Case
+=====  ===================  =========  ==============================================
+1      ILLEGAL              decode     reserved opcode, field or slot placement
+2      HALF_CONFLICT        decode     VL0 and VL1 address the same VMEM half
+3      MMRF_DOUBLE          decode     two MMRF writes in one packet
+4      ACC_DOUBLE           decode     V0 and V1 ``vcmac`` into one accumulator
+5      LOOSE_VECTOR         decode     vector slot in an SU packet in loose mode
+6      BCQ_EMPTY            decode     pop of an empty queue in tight mode
+7      COUPLING             decode     the deadlock of section 5.3
+8      KERNEL_OVERWRITE     decode     ``ibpf`` over the running or suspended kernel
+9      HANDLER_COUPLING     decode     ``start_l`` or ``vrel`` with a suspended kernel
+10     DMEM_ALIGN           precise    misaligned scalar access
+11     DMEM_RANGE           precise    scalar access outside the DMEM
+12     VMEM_PARITY          precise    core read of a VMEM byte with bad parity
+=====  ===================  =========  ==============================================
+
+When a trap is taken, CAUSE and TVAL (the faulting address, or 0) are written, EPC
+takes the PC of the faulting packet (the SU PC, or for a kernel packet the SU's
+next unissued PC), ESTATUS takes STATUS, and IE is cleared. If CTRL.TRAP_HALT is
+set (its reset value) the core halts at that boundary instead of entering the
+handler. Otherwise the trap handler at TVEC issues its first packet in cycle
+*t* + 6. A trap raised in a kernel packet ends the kernel, and the sequencer is
+idle in the handler.
+
+6.2 Interrupts
+--------------
+
+A line of ``i_irq`` that is low in cycle *T* - 1 and high in cycle *T* sets its
+pending bit at the end of cycle *T*. Lines 29, 30 and 31 are also set by the
+internal DMA done, DMA error and late-trigger events. An enabled pending line is
+taken when IE is set, with line 0 the highest priority. From cycle *T* + 1 neither
+stream issues a packet of the interrupted context. The first unissued packet of
+each stream becomes its resume point, and nothing that has issued is cancelled.
+EPC, ESTATUS and ESEQ are written, IE is cleared, and the handler's first packet,
+at IVEC + 4 x line, issues in cycle *T* + 6. The figure holds in every state,
+including holds, loops, ``wait`` and the cycle in which ``start_l`` issues. A trap
+taken at the end of *T* + 3 or earlier takes precedence, and the line stays
+pending.
+
+The handler runs in tight mode. While a kernel is suspended, ``wait`` completes
+once the handler's own vector operations drain, and ``start_l`` or ``vrel`` is a
+decode trap. A handler saves EPC, ESTATUS and ESEQ before it sets IE, after which
+a higher-priority line can preempt it. ``rti`` restores PC, STATUS and the
+suspended kernel, which resumes at its saved packet. If the kernel is no longer
+resident, the sequencer prefetches it again and holds until it arrives.
+
+7 Triggers
+==========
+
+``trig.arm`` writes one of 8 trigger entries with a 64-bit time and a kernel
+descriptor. An entry is due in the first cycle in which the registered
+``i_sys_time`` crosses its time, meaning the previous value is below it and the
+current value is at or above it. An entry whose first comparison after arming
+already finds the previous value at or above its time is late at once. A due entry
+starts only if the core is in loose mode, the sequencer is idle with nothing in
+flight, no handler is active and the kernel is resident. The decision claims the
+sequencer at once, and the kernel's first packet issues exactly 4 cycles after
+the cycle in which ``i_sys_time`` reached the armed value. In every other case,
+including an interrupt or halt boundary before that first packet, the entry
+records a late event with its index and time, raises line 31, and is disarmed.
+Of several entries due in one cycle, the lowest index starts and the others are
+late.
+
+8 Reset, Run and Halt
+=====================
+
+``i_rst_n`` resets every control register. The core leaves reset halted with PC
+at START_PC (0), and both bus ports accept transfers from the first cycle after
+reset. Writing 1 to CTRL.RUN starts the core at START_PC. If the APB access
+phase of that write is in cycle *E*, the first packet issues in cycle *E* + 3.
+
+The ``halt`` operation stops both streams after its own packet, and no later
+packet issues. ``o_halted`` is asserted from cycle *t* + 7, when every operation
+in flight has landed, and the delayed-store buffers then drain in idle cycles.
+A trap with CTRL.TRAP_HALT set halts in the same way at the trap boundary, with
+``o_halted`` from cycle *t* + 7 where *t* is the faulting packet's issue cycle.

@@ -1,0 +1,91 @@
+=================================
+Meilen-VDSP Verification
+=================================
+
+1 Flow
+======
+
+A test is an assembly program in ``dv/tests/cases``. The assembler turns it into
+a load image, a check list and an optional stimulus file. The reference model
+runs the program from these files and writes a commit log and a memory image.
+The testbench loads the same image through the AXI subordinate, starts the core
+through APB, drives the stimulus, writes its own commit log from the trace nets,
+and after ``o_halted`` reads the checked regions back through the AXI
+subordinate. A test passes when both logs and both images are identical and
+neither side reported an error.
+
+2 Files
+=======
+
+2.1 Load image
+--------------
+
+The load image (``.load``) has one line per 64-bit word, as an AXI subordinate
+byte address and the word, both in hexadecimal (``00010008 0123456789abcdef``).
+Addresses are 8-byte aligned and follow the AXI subordinate map.
+
+2.2 Check list
+--------------
+
+The check list (``.check``) has one line per region, as a start address and a
+length in bytes, both in hexadecimal and 8-byte aligned. The assembler fills
+every checked byte that the program does not initialise with zero in the load
+image, so every checked byte is defined.
+
+2.3 APB set-up
+--------------
+
+The APB set-up file (``.apb``) has one write per line, as a register offset and
+a value in hexadecimal. The testbench performs the writes in order before it
+writes CTRL.RUN, and the model applies them at the start. It is used to clear
+CTRL.TRAP_HALT and to set START_PC.
+
+2.4 Stimulus
+------------
+
+The stimulus file (``.stim``) has one event per line, at a cycle counted from
+the run cycle *E* of the programming model. The events are listed in the
+following table.
+
+==============================  ==========================================================
+Event                           Meaning
+==============================  ==========================================================
+``<c> irq <line> <0|1>``        drive ``i_irq[line]`` from cycle c
+``<c> time <value> <step>``     from cycle c, ``i_sys_time`` starts at value and adds step
+                                every cycle (hexadecimal value, decimal step)
+==============================  ==========================================================
+
+Without a ``time`` event ``i_sys_time`` is 0 in cycle *E* and counts up by 1.
+
+2.5 Commit log
+--------------
+
+The commit log has one line per event. Each line starts with the cycle relative
+to *E* as eight decimal digits, followed by a kind letter and its fields, all
+hexadecimal and zero-padded to the field width. Both sides sort their log with
+the C locale before comparing. The kinds are listed in the following table.
+
+=====  ===========================================  ==========================================
+Kind   Fields                                       Event
+=====  ===========================================  ==========================================
+I      stream (1 digit), PC (3)                     packet issue
+R      register (2), data (8)                       SRF write
+P      predicate (1), value (1)                     scalar predicate write
+D      address (4), size in bytes (1), data (8)     scalar store commit
+V      register (2), byte mask (16), data (128)     VRF write
+Q      predicate (1), byte mask (16), value (16)    vector predicate write
+A      accumulator (1), data (20 per lane)          accumulator write, lane ``LANES`` - 1 first
+M      address (5), byte mask (16), data (128)      vector store commit
+C      CSR number (3), data (8)                     CSR write, VAGU update, ``vbfp`` result
+T      cause (2), PC (3), TVAL (8)                  trap taken
+H      (none)                                       ``o_halted`` rises
+=====  ===========================================  ==========================================
+
+Wide data is written most significant byte first. A register written with the
+same value is still an event.
+
+2.6 Memory image
+----------------
+
+The memory image has the format of the load image and holds every checked region
+in address order.

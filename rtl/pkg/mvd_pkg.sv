@@ -1,0 +1,677 @@
+// -----------------------------------------------------------------------------
+// mvd_pkg.sv : shared types, encodings and sizes
+// -----------------------------------------------------------------------------
+
+package mvd_pkg;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int LANES_MAX      = 16;
+  localparam int WORD_W         = 32;
+  localparam int SLOT_W         = 32;
+  localparam int SLOTS          = 8;
+  localparam int PACKET_W       = SLOT_W * SLOTS;
+  localparam int PC_W           = 11;
+  localparam int IMEM_PACKETS   = 2048;
+  localparam int IMEM_BLOCKS    = 8;
+  localparam int SREG_COUNT     = 64;
+  localparam int SREG_IDX_W     = 6;
+  localparam int PRED_COUNT     = 8;
+  localparam int PRED_IDX_W     = 3;
+  localparam int VREG_COUNT     = 32;
+  localparam int VREG_IDX_W     = 5;
+  localparam int ACC_COUNT      = 4;
+  localparam int ACC_PART_W     = 40;
+  localparam int VA_COUNT       = 8;
+  localparam int VA_IDX_W       = 3;
+  localparam int CSR_ADDR_W     = 12;
+  localparam int TEMPLATE_COUNT = 64;
+  localparam int TEMPLATE_W     = 384;
+  localparam int BCQ_DEPTH      = 16;
+  localparam int LOOP_COUNT_W   = 16;
+  localparam int KDESC_W        = 18;
+
+  localparam int DMEM_ADDR_W    = 16;
+  localparam int DMEM_LINE_B    = 32;
+  localparam int DMEM_LINE_W    = DMEM_LINE_B * 8;
+  localparam int DMEM_LINE_IDX_W = DMEM_ADDR_W - 5;
+
+  localparam int VMEM_ADDR_W    = 18;
+  localparam int VMEM_HALF_BIT  = 17;
+  localparam int VMEM_LINE_B    = 64;
+  localparam int VMEM_LINES     = 2048;
+  localparam int VLEN_MAX_B     = LANES_MAX * 4;
+  localparam int VLEN_MAX_W     = LANES_MAX * WORD_W;
+
+  localparam int TRAP_CAUSE_W   = 5;
+  localparam int TRAP_PIPE_AGE  = 3;
+  localparam int COMMIT_AGE     = 4;
+  localparam int LONG_AGE       = 6;
+
+  // ===========================================================================
+  // Slot positions
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    SLOT_S0  = 3'd0,
+    SLOT_S1  = 3'd1,
+    SLOT_SLS = 3'd2,
+    SLOT_CTL = 3'd3,
+    SLOT_V0  = 3'd4,
+    SLOT_V1  = 3'd5,
+    SLOT_VL0 = 3'd6,
+    SLOT_VL1 = 3'd7
+  } slot_e;
+
+  typedef logic [SLOT_W-1:0] slot_word_t;
+  typedef logic [PC_W-1:0]   pc_t;
+
+  // ===========================================================================
+  // Scalar compute slots S0 and S1
+  // ===========================================================================
+
+  typedef enum logic [5:0] {
+    S_NOP   = 6'h00,
+    S_ALU   = 6'h01,
+    S_ADDI  = 6'h02,
+    S_ANDI  = 6'h03,
+    S_ORI   = 6'h04,
+    S_XORI  = 6'h05,
+    S_SLLI  = 6'h06,
+    S_SRLI  = 6'h07,
+    S_SRAI  = 6'h08,
+    S_MOVI  = 6'h09,
+    S_MOVHI = 6'h0A,
+    S_CMP   = 6'h0B,
+    S_CMPI  = 6'h0C,
+    S_PLOG  = 6'h0D,
+    S_MUL   = 6'h0E,
+    S_BPUSH = 6'h0F
+  } s_op_e;
+
+  typedef enum logic [3:0] {
+    ALU_ADD  = 4'd0,
+    ALU_SUB  = 4'd1,
+    ALU_AND  = 4'd2,
+    ALU_OR   = 4'd3,
+    ALU_XOR  = 4'd4,
+    ALU_SLL  = 4'd5,
+    ALU_SRL  = 4'd6,
+    ALU_SRA  = 4'd7,
+    ALU_SLT  = 4'd8,
+    ALU_SLTU = 4'd9,
+    ALU_MIN  = 4'd10,
+    ALU_MAX  = 4'd11,
+    ALU_MINU = 4'd12,
+    ALU_MAXU = 4'd13,
+    ALU_CLZ  = 4'd14,
+    ALU_ABS  = 4'd15
+  } alu_fn_e;
+
+  typedef enum logic [2:0] {
+    COND_EQ  = 3'd0,
+    COND_NE  = 3'd1,
+    COND_LT  = 3'd2,
+    COND_GE  = 3'd3,
+    COND_LTU = 3'd4,
+    COND_GEU = 3'd5
+  } cond_e;
+
+  typedef enum logic [3:0] {
+    PLOG_AND  = 4'd0,
+    PLOG_OR   = 4'd1,
+    PLOG_XOR  = 4'd2,
+    PLOG_ANDN = 4'd3
+  } plog_fn_e;
+
+  typedef enum logic [3:0] {
+    MAC_MUL   = 4'd0,
+    MAC_MAC   = 4'd1,
+    MAC_MSU   = 4'd2,
+    MAC_MULH  = 4'd3,
+    MAC_MULHU = 4'd4
+  } mac_fn_e;
+
+  typedef struct packed {
+    logic [5:0] op;
+    logic       pred_neg;
+    logic [2:0] pred;
+    logic [5:0] rd;
+    logic [5:0] rs1;
+    logic [5:0] rs2;
+    logic [3:0] fn;
+  } s_r_fmt_t;
+
+  typedef struct packed {
+    logic [5:0] op;
+    logic       pred_neg;
+    logic [2:0] pred;
+    logic [5:0] rd;
+    logic [5:0] rs1;
+    logic [9:0] imm;
+  } s_i_fmt_t;
+
+  typedef struct packed {
+    logic [5:0]  op;
+    logic        pred_neg;
+    logic [2:0]  pred;
+    logic [5:0]  rd;
+    logic [15:0] imm;
+  } s_u_fmt_t;
+
+  // ===========================================================================
+  // Scalar load-store slot SLS
+  // ===========================================================================
+
+  typedef enum logic [5:0] {
+    SLS_NOP     = 6'h00,
+    SLS_LDB     = 6'h01,
+    SLS_LDBU    = 6'h02,
+    SLS_LDH     = 6'h03,
+    SLS_LDHU    = 6'h04,
+    SLS_LDW     = 6'h05,
+    SLS_STB     = 6'h06,
+    SLS_STH     = 6'h07,
+    SLS_STW     = 6'h08,
+    SLS_LDB_PM  = 6'h09,
+    SLS_LDBU_PM = 6'h0A,
+    SLS_LDH_PM  = 6'h0B,
+    SLS_LDHU_PM = 6'h0C,
+    SLS_LDW_PM  = 6'h0D,
+    SLS_STB_PM  = 6'h0E,
+    SLS_STH_PM  = 6'h0F,
+    SLS_STW_PM  = 6'h10,
+    SLS_LD_X    = 6'h11,
+    SLS_ST_X    = 6'h12
+  } sls_op_e;
+
+  typedef enum logic [3:0] {
+    SIZE_B  = 4'd0,
+    SIZE_BU = 4'd1,
+    SIZE_H  = 4'd2,
+    SIZE_HU = 4'd3,
+    SIZE_W  = 4'd4
+  } ls_size_e;
+
+  // ===========================================================================
+  // Control slot CTL
+  // ===========================================================================
+
+  typedef enum logic [5:0] {
+    CTL_NOP      = 6'h00,
+    CTL_BR       = 6'h01,
+    CTL_JAL      = 6'h02,
+    CTL_JR       = 6'h03,
+    CTL_LOOP     = 6'h04,
+    CTL_CSRR     = 6'h05,
+    CTL_CSRW     = 6'h06,
+    CTL_HALT     = 6'h07,
+    CTL_RTI      = 6'h08,
+    CTL_WAIT     = 6'h09,
+    CTL_START_L  = 6'h0A,
+    CTL_VREL     = 6'h0B,
+    CTL_IBPF     = 6'h0C,
+    CTL_TRIG_ARM = 6'h0D,
+    CTL_TRIG_DIS = 6'h0E,
+    CTL_BPOP     = 6'h0F
+  } ctl_op_e;
+
+  typedef struct packed {
+    logic [5:0] op;
+    logic       pred_neg;
+    logic [2:0] pred;
+    logic       lid;
+    logic       imm_count;
+    logic [3:0] start_offset;
+    logic [9:0] end_offset;
+    logic [5:0] count;
+  } ctl_loop_fmt_t;
+
+  typedef struct packed {
+    logic [PC_W-1:0] start;
+    logic [6:0]      count;
+  } kdesc_t;
+
+  typedef struct packed {
+    logic [5:0] op;
+    logic [2:0] entry;
+    logic [4:0] rt;
+    kdesc_t     kernel;
+  } ctl_trig_fmt_t;
+
+  // ===========================================================================
+  // Vector compute slots V0 and V1
+  // ===========================================================================
+
+  typedef enum logic [5:0] {
+    V_NOP      = 6'h00,
+    V_ALU_VV   = 6'h01,
+    V_ALU_VS   = 6'h02,
+    V_ALU_VQ   = 6'h03,
+    V_CMP_VV   = 6'h04,
+    V_CMP_VS   = 6'h05,
+    V_CMP_VQ   = 6'h06,
+    V_SEL      = 6'h07,
+    V_ACS      = 6'h08,
+    V_BFLY     = 6'h09,
+    V_CMAC_VV  = 6'h0A,
+    V_CMAC_VS  = 6'h0B,
+    V_CMAC_VQ  = 6'h0C,
+    V_CMUL_VV  = 6'h0D,
+    V_CMUL_VS  = 6'h0E,
+    V_CMUL_VQ  = 6'h0F,
+    V_CBFLY    = 6'h10,
+    V_ACC_RD   = 6'h11,
+    V_BFP      = 6'h12,
+    V_MOV_S    = 6'h13,
+    V_RED      = 6'h14,
+    V_SHUF     = 6'h15,
+    V_TM_WR    = 6'h16,
+    V_MCFG     = 6'h17,
+    V_MRD      = 6'h18,
+    V_MWR      = 6'h19,
+    V_MULQ_VV  = 6'h1A,
+    V_MULQ_VS  = 6'h1B
+  } v_op_e;
+
+  typedef enum logic [1:0] {
+    GRAIN_B = 2'd0,
+    GRAIN_H = 2'd1,
+    GRAIN_W = 2'd2
+  } grain_e;
+
+  typedef enum logic [4:0] {
+    VALU_ADD   = 5'd0,
+    VALU_SUB   = 5'd1,
+    VALU_ADDS  = 5'd2,
+    VALU_SUBS  = 5'd3,
+    VALU_AND   = 5'd4,
+    VALU_OR    = 5'd5,
+    VALU_XOR   = 5'd6,
+    VALU_ANDN  = 5'd7,
+    VALU_SLL   = 5'd8,
+    VALU_SRL   = 5'd9,
+    VALU_SRA   = 5'd10,
+    VALU_SRAR  = 5'd11,
+    VALU_MIN   = 5'd12,
+    VALU_MAX   = 5'd13,
+    VALU_MINU  = 5'd14,
+    VALU_MAXU  = 5'd15,
+    VALU_ABS   = 5'd16,
+    VALU_NEG   = 5'd17,
+    VALU_MOV   = 5'd18,
+    VALU_CADD  = 5'd19,
+    VALU_CSUB  = 5'd20,
+    VALU_CCONJ = 5'd21,
+    VALU_CMULJ = 5'd22
+  } valu_fn_e;
+
+  typedef enum logic [2:0] {
+    VCOND_EQ  = 3'd0,
+    VCOND_NE  = 3'd1,
+    VCOND_LT  = 3'd2,
+    VCOND_LE  = 3'd3,
+    VCOND_GT  = 3'd4,
+    VCOND_GE  = 3'd5,
+    VCOND_LTU = 3'd6,
+    VCOND_GEU = 3'd7
+  } vcond_e;
+
+  typedef enum logic [4:0] {
+    VBFP_RED0 = 5'd0,
+    VBFP_RED1 = 5'd1,
+    VBFP_CLR  = 5'd2
+  } vbfp_fn_e;
+
+  typedef enum logic [4:0] {
+    VRED_ADD = 5'd0,
+    VRED_MAX = 5'd1,
+    VRED_MIN = 5'd2,
+    VRED_OR  = 5'd3
+  } vred_fn_e;
+
+  // Butterfly and CMAC function bits
+  localparam int BFLY_FN_MINUS_J = 0;
+  localparam int BFLY_FN_SCALE_1 = 1;
+  localparam int BFLY_FN_SCALE_EN = 2;
+  localparam int CMAC_FN_CONJ    = 0;
+  localparam int CMAC_FN_SUB     = 1;
+  localparam int CMAC_FN_ZERO    = 2;
+
+  typedef struct packed {
+    logic [5:0] op;
+    logic [2:0] vp;
+    logic [4:0] vd;
+    logic [4:0] va;
+    logic [5:0] b;
+    logic [1:0] grain;
+    logic [4:0] fn;
+  } v_fmt_t;
+
+  // ===========================================================================
+  // Vector load-store slots VL0 and VL1
+  // ===========================================================================
+
+  typedef enum logic [5:0] {
+    VL_NOP   = 6'h00,
+    VL_LD    = 6'h01,
+    VL_ST    = 6'h02,
+    VL_LD_M  = 6'h03,
+    VL_ST_M  = 6'h04,
+    VL_VAADD = 6'h05
+  } vl_op_e;
+
+  typedef enum logic [1:0] {
+    VSIZE_64 = 2'd0,
+    VSIZE_32 = 2'd1,
+    VSIZE_16 = 2'd2,
+    VSIZE_4  = 2'd3
+  } vsize_e;
+
+  typedef enum logic [1:0] {
+    VA_LINEAR   = 2'd0,
+    VA_STRIDE   = 2'd1,
+    VA_CIRCULAR = 2'd2,
+    VA_BITREV   = 2'd3
+  } va_mode_e;
+
+  typedef struct packed {
+    logic [5:0] op;
+    logic [2:0] vp;
+    logic [4:0] vr;
+    logic [2:0] va;
+    logic       pm;
+    logic [1:0] size;
+    logic [1:0] grain;
+    logic [9:0] imm;
+  } vl_fmt_t;
+
+  typedef struct packed {
+    logic [5:0] op;
+    logic       col;
+    logic [3:0] matrix;
+    logic [3:0] index;
+    logic [2:0] va;
+    logic       pm;
+    logic [2:0] zero;
+    logic [9:0] imm;
+  } vl_mmrf_fmt_t;
+
+  typedef struct packed {
+    logic [5:0]  op;
+    logic [7:0]  zero;
+    logic [2:0]  va;
+    logic [14:0] imm;
+  } vl_vaadd_fmt_t;
+
+  // ===========================================================================
+  // Traps
+  // ===========================================================================
+
+  typedef enum logic [TRAP_CAUSE_W-1:0] {
+    TRAP_NONE             = 5'd0,
+    TRAP_ILLEGAL          = 5'd1,
+    TRAP_HALF_CONFLICT    = 5'd2,
+    TRAP_MMRF_DOUBLE      = 5'd3,
+    TRAP_ACC_DOUBLE       = 5'd4,
+    TRAP_LOOSE_VECTOR     = 5'd5,
+    TRAP_BCQ_EMPTY        = 5'd6,
+    TRAP_COUPLING         = 5'd7,
+    TRAP_KERNEL_OVERWRITE = 5'd8,
+    TRAP_HANDLER_COUPLING = 5'd9,
+    TRAP_DMEM_ALIGN       = 5'd10,
+    TRAP_DMEM_RANGE       = 5'd11,
+    TRAP_VMEM_PARITY      = 5'd12
+  } trap_cause_e;
+
+  // Precise trap report, raised at age 3
+  typedef struct packed {
+    logic        valid;
+    trap_cause_e cause;
+    logic [31:0] tval;
+  } trap_report_t;
+
+  // ===========================================================================
+  // CSR numbers
+  // ===========================================================================
+
+  typedef logic [CSR_ADDR_W-1:0] csr_addr_t;
+
+  localparam csr_addr_t CSR_STATUS    = 12'h000;
+  localparam csr_addr_t CSR_EPC       = 12'h001;
+  localparam csr_addr_t CSR_ESTATUS   = 12'h002;
+  localparam csr_addr_t CSR_ESEQ      = 12'h003;
+  localparam csr_addr_t CSR_CAUSE     = 12'h004;
+  localparam csr_addr_t CSR_TVAL      = 12'h005;
+  localparam csr_addr_t CSR_IVEC      = 12'h006;
+  localparam csr_addr_t CSR_TVEC      = 12'h007;
+  localparam csr_addr_t CSR_BEXP      = 12'h008;
+  localparam csr_addr_t CSR_SC0       = 12'h009;
+  localparam csr_addr_t CSR_SC1       = 12'h00A;
+  localparam csr_addr_t CSR_MCFG      = 12'h00B;
+  localparam csr_addr_t CSR_BCQ_COUNT = 12'h00C;
+  localparam csr_addr_t CSR_BCQ_DATA  = 12'h00D;
+  localparam csr_addr_t CSR_CYCLE_LO  = 12'h00E;
+  localparam csr_addr_t CSR_CYCLE_HI  = 12'h00F;
+  localparam csr_addr_t CSR_LP0_START = 12'h010;
+  localparam csr_addr_t CSR_LP0_END   = 12'h011;
+  localparam csr_addr_t CSR_LP0_COUNT = 12'h012;
+  localparam csr_addr_t CSR_LP1_START = 12'h013;
+  localparam csr_addr_t CSR_LP1_END   = 12'h014;
+  localparam csr_addr_t CSR_LP1_COUNT = 12'h015;
+  localparam csr_addr_t CSR_VA_ADDR   = 12'h040;
+  localparam csr_addr_t CSR_VA_STEP   = 12'h048;
+  localparam csr_addr_t CSR_VA_BASE   = 12'h050;
+  localparam csr_addr_t CSR_VA_LEN    = 12'h058;
+  localparam csr_addr_t CSR_VA_MODE   = 12'h060;
+  localparam csr_addr_t CSR_DMA_BASE  = 12'h100;
+  localparam csr_addr_t CSR_IRQ_BASE  = 12'h200;
+
+  localparam int STATUS_IE        = 0;
+  localparam int STATUS_MODE      = 1;
+  localparam int STATUS_HANDLER   = 2;
+  localparam int STATUS_SEQ_BUSY  = 3;
+  localparam int STATUS_SUSPENDED = 4;
+
+  typedef struct packed {
+    logic        valid;
+    csr_addr_t   addr;
+    logic [31:0] data;
+  } csr_wr_t;
+
+  // ===========================================================================
+  // APB register offsets
+  // ===========================================================================
+
+  localparam int APB_ADDR_W = 12;
+
+  localparam logic [APB_ADDR_W-1:0] APB_ID            = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] APB_CTRL          = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] APB_STATUS        = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] APB_TRAP_CAUSE    = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] APB_TRAP_PC       = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] APB_START_PC      = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] APB_CYCLE_LO      = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] APB_CYCLE_HI      = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] APB_TRAP_TVAL     = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] APB_PARITY_INJ_LO = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] APB_PARITY_INJ_HI = 12'h028;
+
+  localparam logic [31:0] CORE_ID = 32'h4D56_4401;
+
+  localparam int CTRL_RUN       = 0;
+  localparam int CTRL_HALT      = 1;
+  localparam int CTRL_STEP      = 2;
+  localparam int CTRL_TRAP_HALT = 3;
+
+  // ===========================================================================
+  // AXI subordinate map
+  // ===========================================================================
+
+  localparam logic [31:0] AXI_IMEM_BASE = 32'h0000_0000;
+  localparam logic [31:0] AXI_DMEM_BASE = 32'h0001_0000;
+  localparam logic [31:0] AXI_VMEM_BASE = 32'h0004_0000;
+  localparam logic [31:0] AXI_TMEM_BASE = 32'h0008_0000;
+  localparam int          AXI_IMEM_SIZE = 32'h0001_0000;
+  localparam int          AXI_DMEM_SIZE = 32'h0001_0000;
+  localparam int          AXI_VMEM_SIZE = 32'h0004_0000;
+  localparam int          AXI_TMEM_SIZE = 32'h0000_1000;
+
+  localparam int AXI_S_DATA_W = 64;
+  localparam int AXI_S_ID_W   = 4;
+  localparam int AXI_M_DATA_W = 256;
+  localparam int AXI_M_ID_W   = 4;
+  localparam int AXI_ADDR_W   = 32;
+
+  typedef enum logic [1:0] {
+    AXI_RESP_OKAY   = 2'b00,
+    AXI_RESP_EXOKAY = 2'b01,
+    AXI_RESP_SLVERR = 2'b10,
+    AXI_RESP_DECERR = 2'b11
+  } axi_resp_e;
+
+  // ===========================================================================
+  // External memory ports (AXI subordinate and DMA side)
+  // ===========================================================================
+
+  localparam int IMEM_RD_LATENCY = 2;
+  localparam int DMEM_RD_LATENCY = 3;
+  localparam int VMEM_RD_LATENCY = 4;
+  localparam int TMEM_RD_LATENCY = 2;
+
+  typedef struct packed {
+    logic                valid;
+    logic                write;
+    logic [PC_W-1:0]     packet;
+    logic [PACKET_W-1:0] wdata;
+    logic [31:0]         wbe;
+  } imem_req_t;
+
+  typedef struct packed {
+    logic                       valid;
+    logic                       write;
+    logic [DMEM_LINE_IDX_W-1:0] line;
+    logic [DMEM_LINE_W-1:0]     wdata;
+    logic [DMEM_LINE_B-1:0]     wbe;
+  } dmem_req_t;
+
+  // VMEM port moves one aligned 64-byte line of one half
+  typedef struct packed {
+    logic                   valid;
+    logic                   write;
+    logic [VMEM_ADDR_W-7:0] line;
+    logic [511:0]           wdata;
+    logic [63:0]            wbe;
+  } vmem_req_t;
+
+  typedef struct packed {
+    logic                        valid;
+    logic                        write;
+    logic [5:0]                  index;
+    logic [TEMPLATE_W-1:0]       wdata;
+    logic [TEMPLATE_W/8-1:0]     wbe;
+  } tmem_req_t;
+
+  typedef struct packed {
+    logic         rvalid;
+    logic         rerror;
+    logic [511:0] rdata;
+  } mem_rsp_t;
+
+  // ===========================================================================
+  // Front end to dispatch and issue to execution units
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                valid;
+    pc_t                 pc;
+    logic [PACKET_W-1:0] packet;
+  } fetch_packet_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       stream;
+    pc_t        pc;
+    slot_word_t v0;
+    slot_word_t v1;
+    slot_word_t vl0;
+    slot_word_t vl1;
+    logic [31:0] v0_scalar;
+    logic [31:0] v1_scalar;
+  } vec_issue_t;
+
+  // ===========================================================================
+  // Trace nets
+  // ===========================================================================
+
+  typedef struct packed {
+    logic valid;
+    pc_t  pc;
+  } trace_issue_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [SREG_IDX_W-1:0] idx;
+    logic [31:0]           data;
+  } trace_srf_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [PRED_IDX_W-1:0] idx;
+    logic                  value;
+  } trace_pred_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [DMEM_ADDR_W-1:0] addr;
+    logic [2:0]             size;
+    logic [31:0]            data;
+  } trace_dmem_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [VREG_IDX_W-1:0] idx;
+    logic [VLEN_MAX_B-1:0] mask;
+    logic [VLEN_MAX_W-1:0] data;
+  } trace_vrf_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [PRED_IDX_W-1:0] idx;
+    logic [VLEN_MAX_B-1:0] mask;
+    logic [VLEN_MAX_B-1:0] value;
+  } trace_vpred_t;
+
+  typedef struct packed {
+    logic                              valid;
+    logic [1:0]                        idx;
+    logic [LANES_MAX*2*ACC_PART_W-1:0] data;
+  } trace_acc_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [VMEM_ADDR_W-1:0] addr;
+    logic [VLEN_MAX_B-1:0]  mask;
+    logic [VLEN_MAX_W-1:0]  data;
+  } trace_vmem_t;
+
+  typedef struct packed {
+    logic        valid;
+    csr_addr_t   addr;
+    logic [31:0] data;
+  } trace_csr_t;
+
+  typedef struct packed {
+    logic        valid;
+    trap_cause_e cause;
+    pc_t         pc;
+    logic [31:0] tval;
+  } trace_trap_t;
+
+  localparam int TRACE_SRF_PORTS = 8;
+  localparam int TRACE_VRF_PORTS = 6;
+  localparam int TRACE_CSR_PORTS = 4;
+
+endpackage
