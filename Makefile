@@ -1,0 +1,213 @@
+# -----------------------------------------------------------------------------
+# Makefile
+# Lint, elaboration, test and proof entry points
+# -----------------------------------------------------------------------------
+
+SHELL         := /bin/bash
+.SHELLFLAGS   := -o pipefail -c
+.DEFAULT_GOAL := help
+
+RTL_DIR     ?= rtl
+BUILD_DIR   ?= build
+RESULTS_DIR ?= $(BUILD_DIR)/results
+JOBS        ?= 2
+SEED        ?= 1
+
+# -----------------------------------------------------------------------------
+# Builds and sources
+# -----------------------------------------------------------------------------
+
+# Every shipped build has a file list $(RTL_DIR)/<top>.f whose paths are
+# relative to the list itself, so that a copy of the RTL folder builds alone.
+BUILDS ?= $(filter-out %_sim,$(basename $(notdir $(wildcard $(RTL_DIR)/*.f))))
+
+MACRO_MODELS := $(sort $(wildcard $(RTL_DIR)/macros/*.sv))
+MACRO_CELLS  := $(sort $(basename $(notdir $(filter $(RTL_DIR)/macros/fake%,$(MACRO_MODELS)))))
+
+# Clock gate wrappers stay black boxes in the elaboration check
+CLOCK_GATE_MODULES ?=
+
+REQUIRED_COMMANDS := make verilator slang sby yosys python3 g++ shuf
+TOOL_COMMANDS     :=
+
+# Test names, each run by a target test-<name> that writes
+# $(RESULTS_DIR)/<name>.result holding PASS, FAIL or NOBUILD
+TESTS :=
+
+VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt
+SLANG_LINT     := slang -Werror --libext .sv
+
+FORMAT_FLAGS := --column_limit=100 \
+  --port_declarations_alignment=align --named_port_alignment=align \
+  --named_parameter_alignment=align --module_net_variable_alignment=align \
+  --assignment_statement_alignment=align --formal_parameters_alignment=align \
+  --case_items_alignment=align --struct_union_members_alignment=align \
+  --enum_assignment_statement_alignment=align
+
+include tools/tools.mk
+include tools/sim.mk
+include tools/synth.mk
+include dv/dv.mk
+include $(sort $(wildcard dv/unit/*/unit.mk))
+
+# -----------------------------------------------------------------------------
+# Help
+# -----------------------------------------------------------------------------
+
+.PHONY: help
+help:
+	@echo "make lint          lint every shipped build (Verilator, slang)"
+	@echo "make elab          elaboration check of every shipped build"
+	@echo "make test          run every test and print the pass and fail counts"
+	@echo "make sim TEST=name run one test (RTL_DIR=folder for a copy of rtl/)"
+	@echo "make prove         run every proof in formal/"
+	@echo "make mutants       run every row of mutants/table.csv"
+	@echo "make mutants-ci    run the rows of the units listed in mutants/ci_units.txt"
+	@echo "make check-tools   confirm that every command the flow needs is installed"
+	@echo "make format        format the SystemVerilog sources in place"
+	@echo "make synth         synthesize and time mvd_top at 425 MHz"
+	@echo "make synth-unit UNIT=module [UNIT_PARAMS='NAME=VALUE ..']  the same for one unit"
+
+# -----------------------------------------------------------------------------
+# Tools
+# -----------------------------------------------------------------------------
+
+.PHONY: check-tools
+check-tools:
+	@missing=0; \
+	for command in $(REQUIRED_COMMANDS) $(TOOL_COMMANDS); do \
+	  if command -v $$command > /dev/null; then echo "found   $$command"; \
+	  else echo "MISSING $$command"; missing=1; fi; \
+	done; \
+	exit $$missing
+
+# -----------------------------------------------------------------------------
+# Lint and elaboration
+# -----------------------------------------------------------------------------
+
+.PHONY: lint elab
+lint: $(addprefix lint-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS))
+
+lint-%:
+	@mkdir -p $(BUILD_DIR)/lint
+	$(VERILATOR_LINT) -F $(RTL_DIR)/$*.f -y $(RTL_DIR)/macros --top-module $* \
+	  2>&1 | tee $(BUILD_DIR)/lint/$*.verilator.log
+	$(SLANG_LINT) -F $(RTL_DIR)/$*.f -y $(RTL_DIR)/macros --top $* \
+	  2>&1 | tee $(BUILD_DIR)/lint/$*.slang.log
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	$(call ELAB_CMD,$*,$(RTL_DIR)/$*.f) 2>&1 | tee $(BUILD_DIR)/elab/$*.log
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+# Record a test's verdict from the shell variables built (exit status of the
+# build) and status (exit status of the run): $(1) name, $(2) log. A test
+# passes only if its run succeeded and its log holds the line "TEST PASSED".
+# NOBUILD counts as a failure here, and never as a caught mutant.
+define RECORD_RESULT
+mkdir -p $(RESULTS_DIR); \
+if [ $$built -ne 0 ]; then verdict=NOBUILD; \
+elif [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(2); then verdict=PASS; \
+else verdict=FAIL; fi; \
+echo $$verdict > $(RESULTS_DIR)/$(1).result; \
+echo "$$verdict $(1) ($(2))"
+endef
+
+# Count the verdicts. A test without a result file has failed, and so has a
+# run with no tests at all.
+define SUMMARIZE
+passed=0; failed=0; \
+for name in $(TESTS); do \
+  if [ "$$(cat $(RESULTS_DIR)/$$name.result 2> /dev/null)" = PASS ]; then \
+    passed=$$((passed + 1)); \
+  else \
+    failed=$$((failed + 1)); echo "failed: $$name"; \
+  fi; \
+done; \
+echo "$$passed passed, $$failed failed"; \
+[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+endef
+
+.PHONY: test test-run sim
+test:
+	@rm -rf $(RESULTS_DIR)
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) test-run
+	@$(SUMMARIZE)
+
+test-run: $(addprefix test-,$(TESTS))
+
+sim:
+	@[ -n "$(TEST)" ] || { echo "usage: make sim TEST=name"; exit 2; }
+	@rm -f $(RESULTS_DIR)/$(TEST).result
+	-@$(MAKE) --no-print-directory test-$(TEST)
+	@[ "$$(cat $(RESULTS_DIR)/$(TEST).result 2> /dev/null)" = PASS ]
+
+# -----------------------------------------------------------------------------
+# Proofs
+# -----------------------------------------------------------------------------
+
+FORMAL_DIR ?= formal
+PROOFS     := $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
+
+.PHONY: prove
+prove:
+ifeq ($(strip $(PROOFS)),)
+	@echo "No proofs: $(FORMAL_DIR)/ holds no .sby files"
+else
+	@mkdir -p $(BUILD_DIR)/formal
+	@failed=0; \
+	for proof in $(PROOFS); do \
+	  workdir=$(CURDIR)/$(BUILD_DIR)/formal/$$proof; \
+	  (cd $(FORMAL_DIR) && sby -f -d $$workdir $$proof.sby) > $(BUILD_DIR)/formal/$$proof.log 2>&1; \
+	  verdict=$$(awk '{print $$1; exit}' $$workdir/status 2> /dev/null); \
+	  if [ "$$verdict" = PASS ]; then echo "PASS $$proof"; \
+	  else echo "FAIL $$proof ($${verdict:-no verdict}, see $(BUILD_DIR)/formal/$$proof.log)"; failed=1; fi; \
+	done; \
+	exit $$failed
+endif
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+
+.PHONY: mutants mutants-ci mutant-build
+mutants:
+	python3 mutants/run.py --all
+
+mutants-ci:
+	python3 mutants/run.py --ci mutants/ci_units.txt
+
+# Build check of one mutated file in a copy of the RTL folder, so that a
+# fault that breaks the build is never counted as caught
+mutant-build:
+	verilator --lint-only -Wno-fatal $(wildcard $(RTL_DIR)/pkg/*.sv) $(MUTANT_FILE) \
+	  $(addprefix -y ,$(wildcard $(RTL_DIR)/*/)) --top-module $(MUTANT_TOP)
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+.PHONY: synth synth-unit
+synth:
+	$(call SYNTH_RUN,mvd_top,)
+	@$(SYNTH_TABLE)
+
+synth-unit:
+	@[ -n "$(UNIT)" ] || { echo "usage: make synth-unit UNIT=module [UNIT_PARAMS='NAME=VALUE ..']"; exit 2; }
+	$(call SYNTH_RUN,$(UNIT),$(UNIT_PARAMS))
+
+# -----------------------------------------------------------------------------
+# Housekeeping
+# -----------------------------------------------------------------------------
+
+.PHONY: format clean
+format:
+	verible-verilog-format $(FORMAT_FLAGS) --inplace \
+	  $(wildcard rtl/*/*.sv dv/unit/*/*.sv dv/tb/*.sv)
+
+clean:
+	rm -rf $(BUILD_DIR)

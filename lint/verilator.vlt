@@ -1,0 +1,14 @@
+`verilator_config
+
+// The package holds the constants of every unit, and each build uses a subset
+lint_off -rule UNUSEDPARAM -file "*/pkg/mvd_pkg.sv"
+
+// Decoded slot structures travel whole through the lane pipeline, and each
+// stage reads only its own fields. Synthesis removes the rest.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/mvd_*.sv" -match "*Bits of signal are not used: 'i_ctl*"
+
+// The issue word carries the PC and stream bit for other units and the trace
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/mvd_lane_array.sv" -match "*'i_vec'*"
+
+// The VL slot format is decoded for its predicate, grain and register only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/mvd_lane_array.sv" -match "*'fmt'*"

@@ -1,0 +1,192 @@
+// -----------------------------------------------------------------------------
+// mvd_ram_1r1w.sv
+// 1R1W RAM over flops or tiled fakeregfile macros
+// -----------------------------------------------------------------------------
+
+// Read data appears on o_rdata in the cycle after a read and holds through
+// idle cycles. A read of the word written on the same edge is undefined. Any
+// output register stage belongs to the caller.
+module mvd_ram_1r1w #(
+    parameter  int DEPTH       = 128,
+    parameter  int WIDTH       = 64,
+    parameter  bit FORCE_FLOPS = 1'b0,
+    localparam int ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              i_clk,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_waddr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic              i_re,
+    input  logic [ADDR_W-1:0] i_raddr,
+    output logic [ WIDTH-1:0] o_rdata
+);
+
+  // ---------------------------------------------------------------------------
+  // Macro table
+  // ---------------------------------------------------------------------------
+
+  // Footprints in nm from the macros' LEF, costed with a 2 um halo per macro
+  localparam int NUM_MACROS = 3;
+  localparam int FLOP_LIMIT_BITS = 4096;
+  localparam int HALO_NM = 2000;
+
+  // verilog_format: off
+  localparam int MACROS[NUM_MACROS][4] = '{
+      //  depth  width  x (nm)  y (nm)
+      '{   128,    64,   8360,  33600},  // fakeregfile_128x64
+      '{    64,    64,   8360,  28000},  // fakeregfile_64x64
+      '{    32,    46,   6080,  16800}   // fakeregfile_32x46
+  };
+  // verilog_format: on
+
+  localparam logic [1:0] FIELD_DEPTH = 2'd0;
+  localparam logic [1:0] FIELD_WIDTH = 2'd1;
+  localparam logic [1:0] FIELD_X_NM = 2'd2;
+  localparam logic [1:0] FIELD_Y_NM = 2'd3;
+
+  // The row is found by comparison, which keeps lint from flagging the unused
+  // upper bits of an int index
+  function automatic int macro_field(int index, logic [1:0] field);
+    int value = 0;
+    for (int row = 0; row < NUM_MACROS; row++) begin
+      if (row == index) value = MACROS[row][field];
+    end
+    return value;
+  endfunction
+
+  // Area of the tiling in units of 0.01 um2, halo included
+  function automatic int tiling_cost(int index);
+    int rows = (DEPTH + macro_field(index, FIELD_DEPTH) - 1) / macro_field(index, FIELD_DEPTH);
+    int cols = (WIDTH + macro_field(index, FIELD_WIDTH) - 1) / macro_field(index, FIELD_WIDTH);
+    int x = (macro_field(index, FIELD_X_NM) + 2 * HALO_NM) / 100;
+    int y = (macro_field(index, FIELD_Y_NM) + 2 * HALO_NM) / 100;
+    return rows * cols * x * y;
+  endfunction
+
+  function automatic int best_macro();
+    int best = 0;
+    for (int index = 1; index < NUM_MACROS; index++) begin
+      if (tiling_cost(index) < tiling_cost(best)) best = index;
+    end
+    return best;
+  endfunction
+
+  localparam bit USE_FLOPS = FORCE_FLOPS || (DEPTH * WIDTH <= FLOP_LIMIT_BITS);
+  localparam int MACRO = best_macro();
+  localparam int M_DEPTH = macro_field(MACRO, FIELD_DEPTH);
+  localparam int M_WIDTH = macro_field(MACRO, FIELD_WIDTH);
+  localparam int M_ADDR_W = $clog2(M_DEPTH);
+  localparam int ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;
+  localparam int COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
+  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int LOW_W = (ADDR_W < M_ADDR_W) ? ADDR_W : M_ADDR_W;
+
+  // ---------------------------------------------------------------------------
+  // Storage
+  // ---------------------------------------------------------------------------
+
+  // Flop array
+  if (USE_FLOPS) begin : g_flops
+    logic [WIDTH-1:0] mem_r   [DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_we) mem_r[i_waddr] <= i_wdata;
+      if (i_re) rdata_r <= mem_r[i_raddr];
+    end
+
+    assign o_rdata = rdata_r;
+  end else begin : g_macros
+    // Macro tiling
+    logic [COLS*M_WIDTH-1:0] wdata_pad;
+    logic [COLS*M_WIDTH-1:0] rdata_row    [ROWS];
+    logic [    M_ADDR_W-1:0] macro_waddr;
+    logic [    M_ADDR_W-1:0] macro_raddr;
+    logic [        ROWS-1:0] row_we;
+    logic [        ROWS-1:0] row_re;
+    logic [COLS*M_WIDTH-1:0] unused_rdata;
+
+    // Zero-extend data and addresses to the macro grid
+    always_comb begin
+      wdata_pad              = '0;
+      wdata_pad[WIDTH-1:0]   = i_wdata;
+      macro_waddr            = '0;
+      macro_waddr[LOW_W-1:0] = i_waddr[LOW_W-1:0];
+      macro_raddr            = '0;
+      macro_raddr[LOW_W-1:0] = i_raddr[LOW_W-1:0];
+    end
+
+    if (ROWS == 1) begin : g_one_row
+      assign row_we       = i_we;
+      assign row_re       = i_re;
+      assign o_rdata      = rdata_row[0][WIDTH-1:0];
+      assign unused_rdata = rdata_row[0];
+    end else begin : g_rows
+      logic [       ROW_W-1:0] write_row;
+      logic [       ROW_W-1:0] read_row;
+      logic [       ROW_W-1:0] read_row_r;
+      logic [COLS*M_WIDTH-1:0] rdata_sel;
+
+      assign write_row = i_waddr[ADDR_W-1:M_ADDR_W];
+      assign read_row  = i_raddr[ADDR_W-1:M_ADDR_W];
+
+      // Row select for the read mux. It steers data only and is loaded on
+      // every read, so it needs no reset.
+      always_ff @(posedge i_clk) begin
+        if (i_re) read_row_r <= read_row;
+      end
+
+      for (genvar r = 0; r < ROWS; r++) begin : g_enable
+        assign row_we[r] = i_we && (write_row == ROW_W'(r));
+        assign row_re[r] = i_re && (read_row == ROW_W'(r));
+      end
+
+      assign rdata_sel    = rdata_row[read_row_r];
+      assign o_rdata      = rdata_sel[WIDTH-1:0];
+      assign unused_rdata = rdata_sel;
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        mvd_ram_1r1w_tile #(
+            .DEPTH(M_DEPTH),
+            .WIDTH(M_WIDTH)
+        ) u_tile (
+            .i_clk  (i_clk),
+            .i_we   (row_we[r]),
+            .i_waddr(macro_waddr),
+            .i_wdata(wdata_pad[c*M_WIDTH+:M_WIDTH]),
+            .i_re   (row_re[r]),
+            .i_raddr(macro_raddr),
+            .o_rdata(rdata_row[r][c*M_WIDTH+:M_WIDTH])
+        );
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  // No reset here: the enable checks start once an enable has been known
+  a_we_known :
+  assert property (@(posedge i_clk) !$isunknown($past(i_we)) |-> !$isunknown(i_we));
+
+  a_re_known :
+  assert property (@(posedge i_clk) !$isunknown($past(i_re)) |-> !$isunknown(i_re));
+
+  a_waddr_known :
+  assert property (@(posedge i_clk) i_we |-> !$isunknown(i_waddr));
+
+  a_raddr_known :
+  assert property (@(posedge i_clk) i_re |-> !$isunknown(i_raddr));
+
+  if (DEPTH < 2 ** ADDR_W) begin : g_range
+    a_waddr_range :
+    assert property (@(posedge i_clk) i_we |-> i_waddr < ADDR_W'(DEPTH));
+
+    a_raddr_range :
+    assert property (@(posedge i_clk) i_re |-> i_raddr < ADDR_W'(DEPTH));
+  end
+
+endmodule

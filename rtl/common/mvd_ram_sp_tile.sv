@@ -1,0 +1,104 @@
+// -----------------------------------------------------------------------------
+// mvd_ram_sp_tile.sv
+// One fakeram7 macro picked by its dimensions
+// -----------------------------------------------------------------------------
+
+module mvd_ram_sp_tile #(
+    parameter  int DEPTH  = 256,
+    parameter  int WIDTH  = 32,
+    localparam int ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              i_clk,
+    input  logic              i_ce,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
+);
+
+  if (DEPTH == 2048 && WIDTH == 39) begin : g_2048x39
+    fakeram7_2048x39 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_ce),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
+  end else if (DEPTH == 256 && WIDTH == 256) begin : g_256x256
+    fakeram7_256x256 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_ce),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
+  end else if (DEPTH == 256 && WIDTH == 32) begin : g_256x32
+    fakeram7_256x32 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_ce),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
+  end else if (DEPTH == 256 && WIDTH == 34) begin : g_256x34
+    fakeram7_256x34 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_ce),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
+  end else if (DEPTH == 128 && WIDTH == 64) begin : g_128x64
+    fakeram7_128x64 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_ce),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
+  end else if (DEPTH == 64 && WIDTH == 256) begin : g_64x256
+    fakeram7_64x256 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_ce),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
+  end else if (DEPTH == 64 && WIDTH == 21) begin : g_64x21
+    fakeram7_64x21 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_ce),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
+  end else if (DEPTH == 64 && WIDTH == 25) begin : g_64x25
+    fakeram7_64x25 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_ce),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
+  end else if (DEPTH == 64 && WIDTH == 28) begin : g_64x28
+    fakeram7_64x28 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_ce),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
+  end else begin : g_no_macro
+    $error("mvd_ram_sp_tile: no fakeram7 macro of %0d x %0d", DEPTH, WIDTH);
+  end
+
+endmodule
