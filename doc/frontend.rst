@@ -1,0 +1,373 @@
+=============================
+Meilen-VDSP Front End
+=============================
+
+1 Design
+========
+
+The front end fetches, decodes and issues one SU packet per cycle and sequences
+traps, interrupts, run and halt. It is built from three units that the top
+instantiates side by side, as listed in the following table.
+
+================  ==================================  ===================================================
+Module            Parts                               Contents
+================  ==================================  ===================================================
+``mvd_fetch``     ``mvd_loop_ctl``, eight             F1 and F2, the DI register, the next unissued PC,
+                  ``mvd_ram_sp`` of 256 x 256         IMEM and its external port, LP0 and LP1
+``mvd_dispatch``  ``mvd_decode``                      legality of all eight slots, decode traps, ``wait``
+                                                      hold, branch resolution, loop setup, CSR routing,
+                                                      issue to the scalar unit and the vector issue stage
+``mvd_csr``                                           core CSRs, trap and interrupt entry, ``rti``, kill,
+                                                      run and halt sequencing, cycle counter
+================  ==================================  ===================================================
+
+2 Fetch
+=======
+
+2.1 Stages
+----------
+
+F1 presents a packet address to the IMEM block selected by address bits [10:8].
+The block's read data is the F2 packet one cycle later, and it is registered into
+DI. DI takes a new packet in every cycle in which it is empty or its packet
+issues. When DI holds its packet, F1 repeats its access and the F2 packet is kept
+in a skid register, so a hold of any length resumes without a bubble.
+
+A redirect is registered at the end of the cycle that decides it, which squashes
+F2 and DI and places the target in F1. The sources and the cycle of their target
+are listed in the following table, where *t* is the issue cycle of the packet
+concerned.
+
+===========================================  ================  ==========================
+Source                                       Decided           Target issues
+===========================================  ================  ==========================
+``br``, ``jal``, ``jr``, ``rti``             *t* (DI)          *t* + 3
+Trap entry (TVEC)                            end of *t* + 3    *t* + 6
+Interrupt entry (IVEC + 4 x line)            end of *T* + 3    *T* + 6
+Run (START_PC presented by F1 in *E* + 1)    *E* + 1           *E* + 3
+===========================================  ================  ==========================
+
+A trap or interrupt entry takes priority over a branch in DI in the same cycle.
+The ``halt`` operation, a trap with CTRL.TRAP_HALT set and a debug halt stop F1
+instead of redirecting it.
+
+2.2 Loops
+---------
+
+LP0 and LP1 are held in three copies. The fetch copy is evaluated by F1, so that
+the packet after END is START with no bubble, even for a one-packet body and for
+two loops ending on one packet. The issue copy is evaluated when the END packet
+issues without a taken branch, and it gives the next unissued PC. The committed
+copy is updated at age 4 from a pipeline of the changes each packet made.
+
+Any redirect or stop copies the issue state into the fetch state. A trap copies
+the committed state into both, so the changes of cancelled packets are undone. A
+``csrw`` to an LP register writes all three copies at commit, and ``csrr`` reads
+the issue copy.
+
+2.3 IMEM port
+-------------
+
+Fetch always wins its block. A request of the external port is granted in any
+cycle in which fetch does not use the requested block, and read data returns
+with ``o_imem_rvalid`` 2 cycles after the grant. The macros have no write mask,
+so the byte enables are handled as follows:
+
+* A write with every byte enabled is written in the grant cycle.
+* Any other write reads the packet in the grant cycle, merges the enabled bytes
+  one cycle later and writes the merged packet in the next cycle that fetch
+  leaves the block free. No other request is granted until that write is done.
+
+A prefetch engine, when built, is placed between fetch and the external port in
+the per-block priority.
+
+3 Dispatch
+==========
+
+3.1 Issue
+---------
+
+A packet in DI issues when trap control does not block issue, no decode trap
+applies and no hold applies. A decode trap is reported instead of issuing, and
+trap control then blocks the following three cycles. Issue is blocked from the
+first cycle of an interrupt or debug halt request, during the three cycles
+after a decode trap or a ``halt``, and while the core is halted or stopping.
+
+The decode trap causes are checked in the order of the following table, and the
+lowest code is reported.
+
+=====  ===================  =====================================================
+Code   Name                 Condition in dispatch
+=====  ===================  =====================================================
+1      ILLEGAL              any slot illegal, or an operation of a unit not built
+2      HALF_CONFLICT        VL0 and VL1 both memory accesses, equal ``i_va_half``
+3      MMRF_DOUBLE          two of ``mwr``, ``vld.m`` in one packet
+4      ACC_DOUBLE           ``vcmac`` in V0 and V1 with equal vd[1:0]
+5      LOOSE_VECTOR         a vector slot in loose mode
+6      BCQ_EMPTY            a ``.vq`` form in tight mode with the queue empty
+=====  ===================  =====================================================
+
+Until their units are built, the following operations are ILLEGAL: ``start_l``,
+``vrel``, ``ibpf``, ``trig.arm``, ``trig.dis``, ``bpop``, ``vshuf``, ``vtm.wr``,
+``mcfg``, ``mrd``, ``mwr``, ``vld.m`` and ``vst.m``. The list is kept in one
+section of ``mvd_decode``. The core stays in tight mode and the queue counts as
+empty, which is set in one section of ``mvd_dispatch``.
+
+3.2 Legality
+------------
+
+An operation is illegal when its opcode is not listed for its slot, a field
+marked zero is not zero, or a function code is not listed. The following
+readings of the ISA are applied:
+
+* Function bits that an operation does not list must be zero. This includes
+  ``fn`` of ``vsel`` and ``vmulq``, fn[4:1] of ``vcmul``, fn[4:3] of ``vcmp``,
+  ``vacs``, ``vbfly``, ``vcbfly`` and ``vcmac``, and fn[4] of ``vmov.s``.
+* Grain 3 is illegal in every vector compute and vector load-store operation.
+  ``vbfly``, ``vcbfly``, ``vcmac``, ``vcmul``, ``vacc.rd`` and ``vmulq`` need
+  grain 1, and ``vacs`` needs grain 1 or 2.
+* Register fields that the ISA does not mark zero are free, for example vd[4:2]
+  of ``vcmac``.
+* A ``loop`` with a start offset of 0 or an end offset below 3 is illegal.
+
+3.3 Control slot
+----------------
+
+The control slot acts only when its predicate is true. The SRF read ports are
+used as listed in the following table.
+
+====  =====================================================================
+Port  Register read
+====  =====================================================================
+0     rs1 of ``jr``, count register of ``loop``, rs of ``csrw``, r(2 rt) of
+      ``trig.arm``
+1     r(2 rt + 1) of ``trig.arm``
+2     b field of V0 (scalar operand of a ``.vs`` form)
+3     b field of V1
+====  =====================================================================
+
+A ``csrr`` drives ``o_csr_rd_addr`` in DI and returns the OR of the other units'
+read data with that of ``mvd_csr`` and ``mvd_fetch`` on the control write port,
+as does the link of ``jal``. A ``csrw`` goes out on ``o_csr_wr_spec`` at age 1
+and on ``o_csr_wr`` at age 4, and ``rti`` restores STATUS at age 4. Both are
+dropped by a kill.
+
+A ``wait`` in tight mode holds until no packet with a vector slot has issued in
+the last five cycles.
+
+4 Trap Control
+==============
+
+4.1 Boundaries
+--------------
+
+A precise trap is accepted from ``i_trap_su`` or ``i_trap_vmem`` when the packet
+of age 3 is still valid. The scalar report is taken when both units report.
+A decode trap, a ``halt``, an interrupt request and a debug halt request each
+open a window of three cycles in which nothing issues, and the boundary is taken
+at the end of its last cycle. A precise trap taken during a window closes it.
+The timing of each boundary is given in the following table.
+
+===========================  =====================  ==============================================
+Event                        Boundary taken         Result
+===========================  =====================  ==============================================
+Precise or decode trap       end of *t* + 3         kill in *t* + 4, handler issues in *t* + 6,
+                                                    or ``o_halted`` from *t* + 7 with TRAP_HALT
+``halt`` issued in *t*       end of *t* + 3         ``o_halted`` from *t* + 7
+Interrupt, line high in *T*  end of *T* + 3         ``o_irq_ack`` in *T* + 3, handler in *T* + 6
+Debug halt in cycle *H*      end of *H* + 2         ``o_halted`` from *H* + 6
+===========================  =====================  ==============================================
+
+A debug halt that meets an interrupt window takes its place, and the interrupt
+stays pending. A debug halt whose window is closed by a trap opens a new window
+after the trap entry, so the core halts with START_PC at the handler.
+
+4.2 Register updates
+--------------------
+
+A trap writes CAUSE, TVAL (0 for a decode trap), EPC (the faulting packet),
+ESTATUS and clears IE, and it sets HANDLER when the handler is entered. An
+interrupt writes CAUSE (bit 31 and the line), EPC (the next unissued packet),
+ESTATUS and ESEQ (0 while no sequencer exists), clears IE and sets HANDLER. A
+boundary taken in the cycle of an older commit is applied after that commit.
+A ``csrw`` in its commit cycle is forwarded to ``csrr``, to the EPC that ``rti``
+reads, to IE for interrupt acceptance and to TVEC and IVEC for an entry taken at
+the end of that cycle.
+
+The core CSRs held in ``mvd_csr`` are listed in the following table. MODE,
+SEQ_BUSY and SUSPENDED of STATUS read as 0 until the sequencer exists.
+
+=======  ==========  =====================================  ==========
+Number   Name        Fields held                            Reset
+=======  ==========  =====================================  ==========
+0x000    STATUS      [0] IE (RW), [2] HANDLER (RO)          0
+0x001    EPC         [10:0]                                 0
+0x002    ESTATUS     [4:0]                                  0
+0x003    ESEQ        [29:0]                                 0
+0x004    CAUSE       [31], [4:0] (RO)                       0
+0x005    TVAL        [31:0] (RO)                            0
+0x006    IVEC        [10:0]                                 0
+0x007    TVEC        [10:0]                                 0
+0x00E    CYCLE_LO    cycles since reset [31:0] (RO)         0
+0x00F    CYCLE_HI    cycles since reset [63:32] (RO)        0
+=======  ==========  =====================================  ==========
+
+4.3 Run and halt
+----------------
+
+The core leaves reset halted. ``i_run_req`` while halted starts fetch at
+``i_start_pc`` in the same cycle. After a halt boundary ``o_running`` stays
+asserted until ``o_halted`` rises, and ``o_halt_pc_valid`` pulses in the first
+halted cycle with ``o_halt_pc``. The halt PC is the next unissued packet, or the
+faulting packet after a trap with TRAP_HALT. The trap report ``o_trap_*`` is
+registered and valid in *t* + 4, while ``o_trace_trap`` is valid in the cycle
+the trap is taken.
+
+5 Ports
+=======
+
+5.1 Fetch
+---------
+
+The ports of ``mvd_fetch`` are listed in the following table.
+
+=======================  ===  ==============  ===================================================
+Port                     Dir  Type            Description
+=======================  ===  ==============  ===================================================
+``i_clk``, ``i_rst_n``   in   logic           clock, synchronous active-low reset
+``i_start``              in   logic           run start, F1 presents ``i_start_pc`` this cycle
+``i_start_pc``           in   ``pc_t``        START_PC from control
+``i_stop``               in   logic           halt boundary, squash and stop fetching
+``i_entry_valid``        in   logic           trap or interrupt entry
+``i_entry_pc``           in   ``pc_t``        handler address
+``i_restore``            in   logic           trap taken, loops from the committed copy
+``i_kill``               in   logic           kill pulse
+``i_issue``              in   logic           DI packet issues
+``i_branch_valid``       in   logic           taken branch, jump or ``rti`` in DI
+``i_branch_pc``          in   ``pc_t``        its target
+``i_halt_stop``          in   logic           ``halt`` issues
+``i_setup_*``            in   see text        ``loop`` issues: valid, lid, start, end, count
+``o_di_valid``           out  logic           DI holds a packet
+``o_di_pc``              out  ``pc_t``        its PC
+``o_di_packet``          out  256 bits        its slots
+``o_di_next_pc``         out  ``pc_t``        next PC after the DI packet, loops applied
+``o_next_pc``            out  ``pc_t``        next unissued PC
+``i_csr_rd_addr``        in   ``csr_addr_t``  CSR read number
+``o_csr_rd_data``        out  32 bits         LP0 and LP1 registers, else 0
+``i_csr_wr``             in   ``csr_wr_t``    CSR write at commit
+``i_imem_req``           in   ``imem_req_t``  external port request
+``o_imem_grant``         out  logic           request taken this cycle
+``o_imem_rvalid``        out  logic           read data valid, 2 cycles after the grant
+``o_imem_rdata``         out  256 bits        read data
+=======================  ===  ==============  ===================================================
+
+5.2 Dispatch
+------------
+
+The ports of ``mvd_dispatch`` are listed in the following table. The fetch
+ports mirror those of ``mvd_fetch``.
+
+==============================  ===  =================  ============================================
+Port                            Dir  Type               Description
+==============================  ===  =================  ============================================
+``i_clk``, ``i_rst_n``          in   logic              clock, reset
+``i_di_valid``, ``i_di_pc``,    in   see fetch          DI packet
+``i_di_packet``
+``o_issue``, ``o_branch_*``,    out  see fetch          issue, redirect, ``halt`` and ``loop`` to
+``o_halt_stop``, ``o_setup_*``                          fetch (``o_halt_stop`` also to trap control)
+``i_block``                     in   logic              no issue this cycle
+``i_epc``                       in   ``pc_t``           target of ``rti``
+``i_kill``                      in   logic              kill pulse
+``o_dec_trap_valid``            out  logic              decode trap of the DI packet
+``o_dec_trap_cause``            out  ``trap_cause_e``   its cause
+``o_rti_commit``                out  logic              ``rti`` at age 4
+``o_su_valid``, ``o_su_pc``     out  logic, ``pc_t``    issue to the scalar unit and its PC
+``o_su_s0``, ``o_su_s1``,       out  32 bits            raw slot words
+``o_su_sls``
+``o_ctl_wr_valid``, ``_idx``,   out  1, 6, 32 bits      ``csrr`` result or ``jal`` link, age 0
+``_data``
+``o_rd_idx[4]``                 out  6 bits             SRF read index
+``i_rd_data[4]``                in   32 bits            SRF read data with bypass
+``i_pred``                      in   8 bits             scalar predicates, p0 = 1
+``o_vec_issue``                 out  ``vec_issue_t``    vector slots and scalar operands, age 0
+``i_va_half``                   in   8 bits             bit 17 of each VA_ADDR
+``o_csr_rd_addr``               out  ``csr_addr_t``     CSR read number, age 0
+``i_csr_rd_data``               in   32 bits            OR of the other units' read data
+``i_core_csr_rd_data``          in   32 bits            read data of ``mvd_csr``
+``i_loop_csr_rd_data``          in   32 bits            read data of ``mvd_fetch``
+``o_csr_wr_spec``               out  ``csr_wr_t``       ``csrw`` at age 1
+``o_csr_wr``                    out  ``csr_wr_t``       ``csrw`` at age 4, dropped by a kill
+``o_trace_issue``               out  ``trace_issue_t``  SU stream issue trace
+``o_trace_csr0``                out  ``trace_csr_t``    ``csrw`` trace
+==============================  ===  =================  ============================================
+
+5.3 Trap control
+----------------
+
+The ports of ``mvd_csr`` are listed in the following table.
+
+==================================  ===  =================  ========================================
+Port                                Dir  Type               Description
+==================================  ===  =================  ========================================
+``i_clk``, ``i_rst_n``              in   logic              clock, reset
+``i_issue``, ``i_issue_pc``         in   logic, ``pc_t``    issue and DI PC (``o_su_pc``)
+``i_dec_trap_valid``, ``_cause``    in   see dispatch       decode trap in DI
+``i_halt_op``                       in   logic              ``halt`` issues
+``i_rti_commit``                    in   logic              ``rti`` at age 4
+``o_block``                         out  logic              no issue this cycle
+``o_epc``                           out  ``pc_t``           EPC for ``rti``
+``i_csr_rd_addr``                   in   ``csr_addr_t``     CSR read number
+``o_csr_rd_data``                   out  32 bits            core CSR read data
+``i_csr_wr``                        in   ``csr_wr_t``       CSR write at commit
+``i_next_pc``                       in   ``pc_t``           next unissued PC from fetch
+``o_start``, ``o_stop``,            out  see fetch          fetch commands
+``o_entry_valid``, ``o_entry_pc``,
+``o_restore``
+``o_kill``                          out  logic              kill pulse in *t* + 4
+``i_trap_su``, ``i_trap_vmem``      in   ``trap_report_t``  precise reports at age 3
+``i_run_req``, ``i_halt_req``       in   logic              run and debug halt pulses
+``i_trap_halt``                     in   logic              CTRL.TRAP_HALT
+``o_halted``, ``o_running``         out  logic              run state
+``o_halt_pc_valid``, ``o_halt_pc``  out  logic, ``pc_t``    START_PC load on halt
+``o_trap_valid``, ``_cause``,       out  1, 5, 11, 32       trap report to control, in *t* + 4
+``_pc``, ``_tval``
+``i_irq_req``, ``i_irq_line``       in   logic, 5 bits      interrupt request from the TIU, held
+                                                            until ``o_irq_ack``
+``o_irq_ack``                       out  logic              interrupt entry taken
+``o_trace_trap``                    out  ``trace_trap_t``   trap taken
+==================================  ===  =================  ========================================
+
+6 Known Limitations
+===================
+
+The following behaviour is known and not yet covered by the design:
+
+* A ``loop`` that rewrites a loop whose previous END lies in the next two
+  packets lets fetch evaluate that END with the old state.
+* A ``csrw`` to an LP register overwrites the changes of up to three younger
+  packets in the issue and fetch copies, and F1 sees it up to two packets late.
+* A packet rewritten through the external port while fetch reads it may be
+  fetched with its old contents.
+* A partial external write takes the block for two accesses and stops grants
+  until it is written.
+* A full ``bpush`` is never held and BCQ_COUNT, BCQ_DATA are not answered,
+  because the broadcast queue is not built.
+* Trace stream 1 is not driven.
+
+7 Verification
+==============
+
+The unit tests are listed in the following table. Expected logs come from a
+Python reference of the issue timing written from the programming model
+(``dv/unit/fe/fe_ref.py``) and from a legality table of the ISA
+(``dv/unit/fe/run_decode.py``).
+
+==========================  ===========================================================
+Make target                 Content
+==========================  ===========================================================
+``test-unit_fe``            branches, loops, traps, interrupts, ``wait``, debug halt,
+                            run start, IMEM port under fetch traffic, in the simulator
+``test-unit_fe_vl``         the same in Verilator with assertions
+``test-unit_fe_decode``     60,000 random packets through ``mvd_decode``
+``test-unit_fe_decode_vl``  the same in Verilator
+==========================  ===========================================================

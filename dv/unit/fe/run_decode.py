@@ -1,0 +1,221 @@
+#!/usr/bin/env python3
+"""Random slot words through mvd_decode, compared with a legality table of the ISA."""
+
+import os
+import random
+import sys
+
+SEEDS = (1, 2, 3)
+PACKETS_PER_SEED = 20000
+
+
+def bits(w, hi, lo):
+    return (w >> lo) & ((1 << (hi - lo + 1)) - 1)
+
+
+def s_ok(w, mac_slot):
+    op, rd, rs1, rs2, fn = bits(w, 31, 26), bits(w, 21, 16), bits(w, 15, 10), bits(w, 9, 4), bits(w, 3, 0)
+    if op == 0:
+        return w == 0
+    if op == 1:
+        return fn not in (14, 15) or rs2 == 0
+    if op in (2, 3, 4, 5, 9, 10):
+        return True
+    if op in (6, 7, 8):
+        return bits(w, 9, 5) == 0
+    if op == 0x0B:
+        return fn == 0 and (rd >> 3) <= 5
+    if op == 0x0C:
+        return (rd >> 3) <= 5
+    if op == 0x0D:
+        return fn <= 3 and rd >> 3 == 0 and rs1 >> 3 == 0 and rs2 >> 3 == 0
+    if op == 0x0E:
+        return mac_slot and fn <= 4
+    if op == 0x0F:
+        return not mac_slot and rd == 0 and rs2 == 0 and fn == 0
+    return False
+
+
+def sls_ok(w):
+    op, rd, rs1, fn = bits(w, 31, 26), bits(w, 21, 16), bits(w, 15, 10), bits(w, 3, 0)
+    if op == 0:
+        return w == 0
+    if 1 <= op <= 8 or 0x0E <= op <= 0x10:
+        return True
+    if 9 <= op <= 0x0D:
+        return rd != rs1
+    if op == 0x11:
+        return fn <= 4
+    if op == 0x12:
+        return fn in (0, 2, 4)
+    return False
+
+
+def ctl_ok(w):
+    op = bits(w, 31, 26)
+    if op == 0:
+        return w == 0
+    if op == 1:
+        return bits(w, 21, 11) == 0
+    if op == 2:
+        return bits(w, 15, 11) == 0
+    if op == 3:
+        return bits(w, 21, 16) == 0 and bits(w, 9, 0) == 0
+    if op == 4:
+        return bits(w, 19, 16) >= 1 and bits(w, 15, 6) >= 3
+    if op in (5, 6):
+        return bits(w, 15, 12) == 0
+    if op in (7, 8, 9):
+        return bits(w, 21, 0) == 0
+    # start_l, vrel, ibpf, trig.arm, trig.dis, bpop: units not built
+    return False
+
+
+def v_ok(w):
+    op, vp, vd, va, b, g, fn = (bits(w, 31, 26), bits(w, 25, 23), bits(w, 22, 18), bits(w, 17, 13),
+                                bits(w, 12, 7), bits(w, 6, 5), bits(w, 4, 0))
+    if op == 0:
+        return w == 0
+    if g == 3:
+        return False
+    half = g == 1
+    vv, vq = op in (1, 4, 7, 8, 9, 0x0A, 0x0D, 0x10, 0x1A), op in (3, 6, 0x0C, 0x0F)
+    if vv and b >= 32:
+        return False
+    if vq and b != 0:
+        return False
+    if op in (1, 2, 3):
+        return fn <= 22 and (fn < 19 or half)
+    if op in (4, 5, 6):
+        return vd < 8 and fn < 8
+    if op == 7:
+        return fn == 0
+    if op == 8:
+        return g in (1, 2) and fn < 8
+    if op == 9:
+        return half and fn < 8 and vd % 2 == 0
+    if op in (0x0A, 0x0B, 0x0C):
+        return half and fn < 8
+    if op in (0x0D, 0x0E, 0x0F):
+        return half and fn < 2
+    if op == 0x10:
+        return half and fn < 8 and vd % 2 == 0 and va % 2 == 0
+    if op == 0x11:
+        return half
+    if op == 0x12:
+        return vp == 0 and vd == 0 and va == 0 and b == 0 and g == 0 and fn <= 2
+    if op == 0x13:
+        return fn < 16
+    if op == 0x14:
+        return fn <= 3
+    if op in (0x1A, 0x1B):
+        return half and fn == 0
+    # vshuf, vtm.wr, mcfg, mrd, mwr: units not built
+    return False
+
+
+def vl_ok(w):
+    op = bits(w, 31, 26)
+    if op == 0:
+        return w == 0
+    if op in (1, 2):
+        return bits(w, 11, 10) != 3
+    if op == 5:
+        return bits(w, 25, 18) == 0
+    # vld.m and vst.m: MMRF not built
+    return False
+
+
+def expected(p):
+    s = [bits(p, 32 * n + 31, 32 * n) for n in range(8)]
+    legal = (s_ok(s[0], True) and s_ok(s[1], False) and sls_ok(s[2]) and ctl_ok(s[3])
+             and v_ok(s[4]) and v_ok(s[5]) and vl_ok(s[6]) and vl_ok(s[7]))
+    vq = any(w >> 26 in (3, 6, 0x0C, 0x0F) for w in s[4:6])
+    mem = [w >> 26 in (1, 2, 3, 4) for w in s[6:8]]
+    va = [bits(w, 16, 14) if w >> 26 in (3, 4) else bits(w, 17, 15) for w in s[6:8]]
+    mmrf = sum(w >> 26 == 0x19 for w in s[4:6]) + sum(w >> 26 == 3 for w in s[6:8])
+    cmac = [w >> 26 in (0x0A, 0x0B, 0x0C) for w in s[4:6]]
+    acc = all(cmac) and bits(s[4], 19, 18) == bits(s[5], 19, 18)
+    both = all(mem)
+    vector = any(s[4:8])
+    return (f"{int(not legal)} {int(vector)} {int(vq)} {int(both)} {va[0] * 8 + va[1]} "
+            f"{int(mmrf > 1)} {int(acc)}")
+
+
+def random_word(rng, max_op):
+    if rng.random() < 0.3:
+        return 0
+    op = rng.randrange(1, max_op + 3) if rng.random() < 0.9 else rng.randrange(64)
+    if rng.random() < 0.05:
+        op = 0
+    body = 0
+    for lo in range(0, 26, 2):
+        if rng.random() < 0.35:
+            body |= rng.randrange(4) << lo
+    return (op << 26) | body
+
+
+def random_packet(rng):
+    limits = [0x0F, 0x0F, 0x12, 0x0F, 0x1B, 0x1B, 0x05, 0x05]
+    p = 0
+    single = rng.randrange(8) if rng.random() < 0.5 else None
+    for n, limit in enumerate(limits):
+        if n == single or (single is None and rng.random() < 0.6):
+            p |= random_word(rng, limit) << (32 * n)
+    return p
+
+
+def prepare(folder):
+    os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(folder, "runs.txt"), "w") as f:
+        for seed in SEEDS:
+            base = os.path.join(folder, f"decode_{seed}")
+            f.write(f"+in={base}.in +out={base}.out\n")
+    for seed in SEEDS:
+        rng = random.Random(seed)
+        packets = [random_packet(rng) for _ in range(PACKETS_PER_SEED)]
+        with open(os.path.join(folder, f"decode_{seed}.in"), "w") as f:
+            f.writelines(f"{p:064x}\n" for p in packets)
+        out = os.path.join(folder, f"decode_{seed}.out")
+        if os.path.exists(out):
+            os.remove(out)
+    return 0
+
+
+def check(folder):
+    failures = 0
+    total = 0
+    for seed in SEEDS:
+        packets = [int(line, 16) for line in open(os.path.join(folder, f"decode_{seed}.in"))]
+        out = os.path.join(folder, f"decode_{seed}.out")
+        got = open(out).read().split("\n") if os.path.exists(out) else []
+        got = [line for line in got if line]
+        if len(got) != len(packets):
+            print(f"seed {seed}: {len(got)} results for {len(packets)} packets")
+            failures += 1
+        illegal = 0
+        for p, line in zip(packets, got):
+            total += 1
+            want = expected(p)
+            illegal += want[0] == "1"
+            if line != want:
+                failures += 1
+                if failures <= 10:
+                    print(f"seed {seed} packet {p:064x}: got {line} expected {want}")
+        print(f"seed {seed}: {len(packets)} packets, {illegal} illegal")
+    print(f"{total - failures} passed, {failures} failed")
+    if failures == 0 and total > 0:
+        print("TEST PASSED")
+        return 0
+    return 1
+
+
+def main():
+    if len(sys.argv) != 3 or sys.argv[1] not in ("prepare", "check"):
+        print("usage: run_decode.py prepare|check FOLDER")
+        return 2
+    return prepare(sys.argv[2]) if sys.argv[1] == "prepare" else check(sys.argv[2])
+
+
+if __name__ == "__main__":
+    sys.exit(main())

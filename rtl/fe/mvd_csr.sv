@@ -1,0 +1,460 @@
+// -----------------------------------------------------------------------------
+// mvd_csr.sv
+// Core CSRs, traps, interrupts, run and halt
+// -----------------------------------------------------------------------------
+
+module mvd_csr
+  import mvd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Dispatch
+    input  logic                     i_issue,
+    input  pc_t                      i_issue_pc,
+    input  logic                     i_dec_trap_valid,
+    input  trap_cause_e              i_dec_trap_cause,
+    input  logic                     i_halt_op,
+    input  logic                     i_rti_commit,
+    output logic                     o_block,
+    output pc_t                      o_epc,
+    input  csr_addr_t                i_csr_rd_addr,
+    output logic        [WORD_W-1:0] o_csr_rd_data,
+    input  csr_wr_t                  i_csr_wr,
+
+    // Fetch
+    input  pc_t  i_next_pc,
+    output logic o_start,
+    output logic o_stop,
+    output logic o_entry_valid,
+    output pc_t  o_entry_pc,
+    output logic o_restore,
+    output logic o_kill,
+
+    // Precise trap reports at age 3
+    input trap_report_t i_trap_su,
+    input trap_report_t i_trap_vmem,
+
+    // Control
+    input  logic                    i_run_req,
+    input  logic                    i_halt_req,
+    input  logic                    i_trap_halt,
+    output logic                    o_halted,
+    output logic                    o_running,
+    output logic                    o_halt_pc_valid,
+    output pc_t                     o_halt_pc,
+    output logic                    o_trap_valid,
+    output logic [TRAP_CAUSE_W-1:0] o_trap_cause,
+    output pc_t                     o_trap_pc,
+    output logic [      WORD_W-1:0] o_trap_tval,
+
+    // Interrupt entry
+    input  logic                    i_irq_req,
+    input  logic [TRAP_CAUSE_W-1:0] i_irq_line,
+    output logic                    o_irq_ack,
+
+    // Trace
+    output trace_trap_t o_trace_trap
+);
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  localparam int STATUS_W = 5;
+  localparam int ESEQ_W = 30;
+  localparam int CYCLE_W = 64;
+  localparam int CAUSE_IRQ_BIT = 31;
+  localparam int IRQ_VECTOR_SHIFT = 2;
+  localparam int WINDOW_LAST = TRAP_PIPE_AGE - 1;
+  localparam int STOP_CYCLES = COMMIT_AGE - 2;
+
+  typedef enum logic [1:0] {
+    ST_HALTED   = 2'd0,
+    ST_RUNNING  = 2'd1,
+    ST_STOPPING = 2'd2
+  } run_state_e;
+
+  // A window blocks issue for three cycles before a boundary is taken
+  typedef enum logic [1:0] {
+    WIN_DECODE  = 2'd0,
+    WIN_HALT_OP = 2'd1,
+    WIN_DEBUG   = 2'd2,
+    WIN_IRQ     = 2'd3
+  } window_e;
+
+  // ===========================================================================
+  // In-flight packets
+  // ===========================================================================
+
+  logic [TRAP_PIPE_AGE:1] age_valid_r;
+  pc_t                    age_pc_r    [TRAP_PIPE_AGE+1];
+  logic                   kill_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill_r) age_valid_r <= '0;
+    else age_valid_r <= {age_valid_r[TRAP_PIPE_AGE-1:1], i_issue};
+  end
+
+  // PCs follow their valid bits and need no reset
+  always_ff @(posedge i_clk) begin
+    age_pc_r[1] <= i_issue_pc;
+    for (int a = 2; a <= TRAP_PIPE_AGE; a++) age_pc_r[a] <= age_pc_r[a-1];
+  end
+
+  // ===========================================================================
+  // Trap selection
+  // ===========================================================================
+
+  // Both reports at age 3 belong to one packet. The scalar slot comes before
+  // the vector load-store slots.
+  logic                           su_trap;
+  logic                           vmem_trap;
+  logic                           precise;
+  trap_cause_e                    precise_cause;
+  logic        [      WORD_W-1:0] precise_tval;
+  logic                           window_active_r;
+  logic        [             1:0] window_count_r;
+  window_e                        window_kind_r;
+  trap_cause_e                    window_cause_r;
+  pc_t                            window_pc_r;
+  logic        [TRAP_CAUSE_W-1:0] window_line_r;
+  logic                           halt_pending_r;
+  logic                           decide;
+  logic                           take_trap;
+  trap_cause_e                    trap_cause;
+  pc_t                            trap_pc;
+  logic        [      WORD_W-1:0] trap_tval;
+  logic                           halt_now;
+  logic                           irq_now;
+  logic                           enter_trap;
+  logic                           trap_halt_now;
+
+  assign su_trap = i_trap_su.valid && age_valid_r[TRAP_PIPE_AGE] && !kill_r;
+  assign vmem_trap = i_trap_vmem.valid && age_valid_r[TRAP_PIPE_AGE] && !kill_r;
+  assign precise = su_trap || vmem_trap;
+  assign precise_cause = su_trap ? i_trap_su.cause : i_trap_vmem.cause;
+  assign precise_tval = su_trap ? i_trap_su.tval : i_trap_vmem.tval;
+
+  assign decide = window_active_r && (window_count_r == 2'(WINDOW_LAST));
+  assign take_trap = precise || (decide && window_kind_r == WIN_DECODE);
+  assign trap_cause = precise ? precise_cause : window_cause_r;
+  assign trap_pc = precise ? age_pc_r[TRAP_PIPE_AGE] : window_pc_r;
+  assign trap_tval = precise ? precise_tval : '0;
+  assign trap_halt_now = take_trap && i_trap_halt;
+  assign enter_trap = take_trap && !i_trap_halt;
+
+  // A debug halt that meets an interrupt window takes its place
+  assign halt_now = !precise && decide && window_kind_r != WIN_DECODE
+      && (window_kind_r == WIN_HALT_OP || window_kind_r == WIN_DEBUG || halt_pending_r);
+  assign irq_now = !precise && decide && window_kind_r == WIN_IRQ && !halt_pending_r;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  logic                status_ie_r;
+  logic                status_handler_r;
+  pc_t                 ivec_r;
+  pc_t                 tvec_r;
+  logic [STATUS_W-1:0] status;
+  logic [STATUS_W-1:0] status_written;
+  logic [STATUS_W-1:0] estatus_r;
+  pc_t                 epc_r;
+  logic [  ESEQ_W-1:0] eseq_r;
+  logic [  WORD_W-1:0] cause_r;
+  logic [  WORD_W-1:0] tval_r;
+  logic [ CYCLE_W-1:0] cycle_r;
+
+  function automatic logic csr_hit(csr_wr_t write, csr_addr_t addr);
+    return write.valid && write.addr == addr;
+  endfunction
+
+  // A write in its commit cycle is forwarded, so a packet issuing in that
+  // cycle and an entry taken at its end both see it
+  pc_t                 epc_view;
+  logic [STATUS_W-1:0] estatus_view;
+  logic [  ESEQ_W-1:0] eseq_view;
+  pc_t                 ivec_view;
+  pc_t                 tvec_view;
+
+  assign epc_view     = csr_hit(i_csr_wr, CSR_EPC) ? i_csr_wr.data[PC_W-1:0] : epc_r;
+  assign estatus_view = csr_hit(i_csr_wr, CSR_ESTATUS) ? i_csr_wr.data[STATUS_W-1:0] : estatus_r;
+  assign eseq_view    = csr_hit(i_csr_wr, CSR_ESEQ) ? i_csr_wr.data[ESEQ_W-1:0] : eseq_r;
+  assign ivec_view    = csr_hit(i_csr_wr, CSR_IVEC) ? i_csr_wr.data[PC_W-1:0] : ivec_r;
+  assign tvec_view    = csr_hit(i_csr_wr, CSR_TVEC) ? i_csr_wr.data[PC_W-1:0] : tvec_r;
+
+  // MODE, SEQ_BUSY and SUSPENDED stay 0 while the sequencer is not built
+  always_comb begin
+    status                 = '0;
+    status[STATUS_IE]      = status_ie_r;
+    status[STATUS_HANDLER] = status_handler_r;
+    status_written         = status;
+    if (i_rti_commit) begin
+      status_written[STATUS_IE]      = estatus_view[STATUS_IE];
+      status_written[STATUS_HANDLER] = estatus_view[STATUS_HANDLER];
+    end
+    if (csr_hit(i_csr_wr, CSR_STATUS)) status_written[STATUS_IE] = i_csr_wr.data[STATUS_IE];
+  end
+
+  // A boundary taken in the cycle of an older commit lands on top of it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      status_ie_r      <= 1'b0;
+      status_handler_r <= 1'b0;
+      estatus_r        <= '0;
+      epc_r            <= '0;
+      eseq_r           <= '0;
+      cause_r          <= '0;
+      tval_r           <= '0;
+      ivec_r           <= '0;
+      tvec_r           <= '0;
+      cycle_r          <= '0;
+    end else begin
+      cycle_r          <= cycle_r + CYCLE_W'(1);
+      status_ie_r      <= status_written[STATUS_IE];
+      status_handler_r <= status_written[STATUS_HANDLER];
+      if (csr_hit(i_csr_wr, CSR_ESTATUS)) estatus_r <= i_csr_wr.data[STATUS_W-1:0];
+      if (csr_hit(i_csr_wr, CSR_EPC)) epc_r <= i_csr_wr.data[PC_W-1:0];
+      if (csr_hit(i_csr_wr, CSR_ESEQ)) eseq_r <= i_csr_wr.data[ESEQ_W-1:0];
+      if (csr_hit(i_csr_wr, CSR_IVEC)) ivec_r <= i_csr_wr.data[PC_W-1:0];
+      if (csr_hit(i_csr_wr, CSR_TVEC)) tvec_r <= i_csr_wr.data[PC_W-1:0];
+
+      if (take_trap) begin
+        cause_r     <= WORD_W'(trap_cause);
+        tval_r      <= trap_tval;
+        epc_r       <= trap_pc;
+        estatus_r   <= status_written;
+        status_ie_r <= 1'b0;
+        if (!i_trap_halt) status_handler_r <= 1'b1;
+      end else if (irq_now) begin
+        cause_r                <= WORD_W'(window_line_r);
+        cause_r[CAUSE_IRQ_BIT] <= 1'b1;
+        epc_r                  <= i_next_pc;
+        estatus_r              <= status_written;
+        eseq_r                 <= '0;
+        status_ie_r            <= 1'b0;
+        status_handler_r       <= 1'b1;
+      end
+    end
+  end
+
+  assign o_epc = epc_view;
+
+  always_comb begin
+    o_csr_rd_data = '0;
+    case (i_csr_rd_addr)
+      CSR_STATUS:   o_csr_rd_data[STATUS_W-1:0] = status_written;
+      CSR_EPC:      o_csr_rd_data[PC_W-1:0] = epc_view;
+      CSR_ESTATUS:  o_csr_rd_data[STATUS_W-1:0] = estatus_view;
+      CSR_ESEQ:     o_csr_rd_data[ESEQ_W-1:0] = eseq_view;
+      CSR_CAUSE:    o_csr_rd_data = cause_r;
+      CSR_TVAL:     o_csr_rd_data = tval_r;
+      CSR_IVEC:     o_csr_rd_data[PC_W-1:0] = ivec_view;
+      CSR_TVEC:     o_csr_rd_data[PC_W-1:0] = tvec_view;
+      CSR_CYCLE_LO: o_csr_rd_data = cycle_r[WORD_W-1:0];
+      CSR_CYCLE_HI: o_csr_rd_data = cycle_r[CYCLE_W-1:WORD_W];
+      default:      ;
+    endcase
+  end
+
+  // ===========================================================================
+  // Windows
+  // ===========================================================================
+
+  run_state_e state_r;
+  logic       debug_start;
+  logic       irq_start;
+
+  // A request blocks issue from its first cycle, even when an older trap is
+  // taken at the end of that cycle and the window never opens.
+  assign debug_start = (i_halt_req || halt_pending_r) && state_r == ST_RUNNING && !window_active_r;
+  assign irq_start = i_irq_req && status_written[STATUS_IE] && state_r == ST_RUNNING
+      && !window_active_r && !debug_start;
+  assign o_block = state_r != ST_RUNNING || window_active_r || debug_start || irq_start;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_active_r <= 1'b0;
+      window_count_r  <= '0;
+      window_kind_r   <= WIN_DECODE;
+      window_cause_r  <= TRAP_NONE;
+      window_pc_r     <= '0;
+      window_line_r   <= '0;
+    end else if (take_trap || halt_now || irq_now) begin
+      window_active_r <= 1'b0;
+    end else if (window_active_r) begin
+      window_count_r <= window_count_r + 2'd1;
+    end else if (debug_start) begin
+      window_active_r <= 1'b1;
+      window_count_r  <= 2'd1;
+      window_kind_r   <= WIN_DEBUG;
+    end else if (irq_start) begin
+      window_active_r <= 1'b1;
+      window_count_r  <= 2'd1;
+      window_kind_r   <= WIN_IRQ;
+      window_line_r   <= i_irq_line;
+    end else if (i_dec_trap_valid) begin
+      window_active_r <= 1'b1;
+      window_count_r  <= 2'd0;
+      window_kind_r   <= WIN_DECODE;
+      window_cause_r  <= i_dec_trap_cause;
+      window_pc_r     <= i_issue_pc;
+    end else if (i_halt_op) begin
+      window_active_r <= 1'b1;
+      window_count_r  <= 2'd0;
+      window_kind_r   <= WIN_HALT_OP;
+    end
+  end
+
+  // ===========================================================================
+  // Run state
+  // ===========================================================================
+
+  logic [1:0] stop_count_r;
+  pc_t        halt_pc_r;
+  logic       halt_pc_valid_r;
+
+  assign o_start = state_r == ST_HALTED && i_run_req;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r         <= ST_HALTED;
+      stop_count_r    <= '0;
+      halt_pc_r       <= '0;
+      halt_pc_valid_r <= 1'b0;
+      halt_pending_r  <= 1'b0;
+    end else begin
+      halt_pc_valid_r <= 1'b0;
+      if (i_halt_req && state_r == ST_RUNNING) halt_pending_r <= 1'b1;
+      case (state_r)
+        ST_HALTED: begin
+          halt_pending_r <= 1'b0;
+          if (i_run_req) state_r <= ST_RUNNING;
+        end
+        ST_RUNNING: begin
+          if (trap_halt_now || halt_now) begin
+            state_r        <= ST_STOPPING;
+            stop_count_r   <= 2'(STOP_CYCLES);
+            halt_pc_r      <= trap_halt_now ? trap_pc : i_next_pc;
+            halt_pending_r <= 1'b0;
+          end
+        end
+        ST_STOPPING: begin
+          halt_pending_r <= 1'b0;
+          stop_count_r   <= stop_count_r - 2'd1;
+          if (stop_count_r == '0) begin
+            state_r         <= ST_HALTED;
+            halt_pc_valid_r <= 1'b1;
+          end
+        end
+        default: state_r <= ST_HALTED;
+      endcase
+    end
+  end
+
+  assign o_halted        = state_r == ST_HALTED;
+  assign o_running       = state_r != ST_HALTED;
+  assign o_halt_pc_valid = halt_pc_valid_r;
+  assign o_halt_pc       = halt_pc_r;
+
+  // ===========================================================================
+  // Fetch control
+  // ===========================================================================
+
+
+  assign o_stop          = trap_halt_now || halt_now;
+  assign o_entry_valid   = enter_trap || irq_now;
+  pc_t irq_vector;
+
+  assign irq_vector = ivec_view + (PC_W'(window_line_r) << IRQ_VECTOR_SHIFT);
+  assign o_entry_pc = enter_trap ? tvec_view : irq_vector;
+  assign o_restore  = take_trap;
+  assign o_irq_ack  = irq_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) kill_r <= 1'b0;
+    else kill_r <= take_trap;
+  end
+
+  assign o_kill = kill_r;
+
+  // ===========================================================================
+  // Trap report to control and trace
+  // ===========================================================================
+
+  logic                    trap_valid_r;
+  logic [TRAP_CAUSE_W-1:0] trap_cause_r;
+  pc_t                     trap_pc_r;
+  logic [      WORD_W-1:0] trap_tval_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trap_valid_r <= 1'b0;
+      trap_cause_r <= '0;
+      trap_pc_r    <= '0;
+      trap_tval_r  <= '0;
+    end else begin
+      trap_valid_r <= take_trap;
+      if (take_trap) begin
+        trap_cause_r <= trap_cause;
+        trap_pc_r    <= trap_pc;
+        trap_tval_r  <= trap_tval;
+      end
+    end
+  end
+
+  assign o_trap_valid       = trap_valid_r;
+  assign o_trap_cause       = trap_cause_r;
+  assign o_trap_pc          = trap_pc_r;
+  assign o_trap_tval        = trap_tval_r;
+
+  assign o_trace_trap.valid = take_trap;
+  assign o_trace_trap.cause = trap_cause;
+  assign o_trace_trap.pc    = trap_pc;
+  assign o_trace_trap.tval  = trap_tval;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_kill_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kill |=> !o_kill);
+
+  a_no_issue_in_kill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kill |-> !i_issue);
+
+  a_kill_closes_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kill |-> !window_active_r);
+
+  a_one_fetch_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_start, o_stop, o_entry_valid}
+  ));
+
+  a_no_issue_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_block |-> !i_issue && !i_dec_trap_valid && !i_halt_op);
+
+  a_issue_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> state_r == ST_RUNNING);
+
+  a_issue_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_issue, i_dec_trap_valid, i_halt_op, i_run_req, i_halt_req, i_irq_req}
+  ) && (!i_issue || !$isunknown(
+      i_issue_pc
+  )));
+
+  a_trap_report_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_trap_su.valid, i_trap_vmem.valid}
+  ));
+
+  a_no_trap_when_halted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_HALTED |-> !take_trap);
+
+  a_quiet_after_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_STOPPING |-> !precise);
+
+endmodule

@@ -1,0 +1,245 @@
+// -----------------------------------------------------------------------------
+// mvd_decode.sv
+// Slot legality and packet-level decode checks
+// -----------------------------------------------------------------------------
+
+module mvd_decode
+  import mvd_pkg::*;
+(
+    input  logic [PACKET_W-1:0] i_packet,
+    output logic                o_illegal,
+    output logic                o_vector,
+    output logic                o_vq_pop,
+    output logic [         1:0] o_vmem_access,
+    output logic [VA_IDX_W-1:0] o_vmem_va    [2],
+    output logic                o_mmrf_double,
+    output logic                o_acc_double
+);
+
+  // The format overlays below read only the fields that each check needs
+  // verilator lint_off UNUSEDSIGNAL
+
+  // ===========================================================================
+  // Scalar slots
+  // ===========================================================================
+
+  localparam int COND_LAST = 5;
+  localparam int PLOG_LAST = 3;
+  localparam int MAC_LAST = 4;
+
+  function automatic logic s_legal(slot_word_t word, logic mac_slot);
+    s_r_fmt_t r = s_r_fmt_t'(word);
+    s_i_fmt_t i = s_i_fmt_t'(word);
+    case (s_op_e'(r.op))
+      S_NOP: return word == '0;
+      S_ALU: return !(r.fn == ALU_CLZ || r.fn == ALU_ABS) || r.rs2 == '0;
+      S_ADDI, S_ANDI, S_ORI, S_XORI, S_MOVI, S_MOVHI: return 1'b1;
+      S_SLLI, S_SRLI, S_SRAI: return i.imm[9:5] == '0;
+      S_CMP: return r.fn == '0 && r.rd[5:3] <= 3'(COND_LAST);
+      S_CMPI: return i.rd[5:3] <= 3'(COND_LAST);
+      S_PLOG: begin
+        return r.fn <= 4'(PLOG_LAST) && r.rd[5:3] == '0 && r.rs1[5:3] == '0 && r.rs2[5:3] == '0;
+      end
+      S_MUL: return mac_slot && r.fn <= 4'(MAC_LAST);
+      S_BPUSH: return !mac_slot && r.rd == '0 && r.rs2 == '0 && r.fn == '0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic sls_legal(slot_word_t word);
+    s_r_fmt_t r = s_r_fmt_t'(word);
+    case (sls_op_e'(r.op))
+      SLS_NOP: return word == '0;
+      SLS_LDB, SLS_LDBU, SLS_LDH, SLS_LDHU, SLS_LDW, SLS_STB, SLS_STH, SLS_STW: return 1'b1;
+      SLS_LDB_PM, SLS_LDBU_PM, SLS_LDH_PM, SLS_LDHU_PM, SLS_LDW_PM: return r.rd != r.rs1;
+      SLS_STB_PM, SLS_STH_PM, SLS_STW_PM: return 1'b1;
+      SLS_LD_X: return r.fn <= 4'(SIZE_W);
+      SLS_ST_X: return r.fn == SIZE_B || r.fn == SIZE_H || r.fn == SIZE_W;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  localparam int LOOP_END_MIN = 3;
+
+  function automatic logic ctl_legal(slot_word_t word);
+    ctl_loop_fmt_t lp = ctl_loop_fmt_t'(word);
+    case (ctl_op_e'(word[31:26]))
+      CTL_NOP: return word == '0;
+      CTL_BR: return word[21:11] == '0;
+      CTL_JAL: return word[15:11] == '0;
+      CTL_JR: return word[21:16] == '0 && word[9:0] == '0;
+      CTL_LOOP: return lp.start_offset != '0 && lp.end_offset >= 10'(LOOP_END_MIN);
+      CTL_CSRR, CTL_CSRW: return word[15:12] == '0;
+      CTL_HALT, CTL_RTI, CTL_WAIT, CTL_VREL: return word[21:0] == '0;
+      CTL_START_L, CTL_IBPF: return word[21:18] == '0;
+      CTL_TRIG_ARM: return 1'b1;
+      CTL_TRIG_DIS, CTL_BPOP: return word[21:3] == '0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Vector slots
+  // ===========================================================================
+
+  localparam int VALU_LAST = 22;
+  localparam int VBFP_LAST = 2;
+  localparam int VRED_LAST = 3;
+
+  function automatic logic v_legal(slot_word_t word);
+    v_fmt_t v = v_fmt_t'(word);
+    logic   grain_ok = v.grain != 2'd3;
+    logic   half = v.grain == GRAIN_H;
+    logic   alu_ok = v.fn <= 5'(VALU_LAST) && grain_ok && (v.fn < VALU_CADD || half);
+    case (v_op_e'(v.op))
+      V_NOP:           return word == '0;
+      V_ALU_VV:        return alu_ok && !v.b[5];
+      V_ALU_VS:        return alu_ok;
+      V_ALU_VQ:        return alu_ok && v.b == '0;
+      V_CMP_VV:        return grain_ok && v.vd[4:3] == '0 && v.fn[4:3] == '0 && !v.b[5];
+      V_CMP_VS:        return grain_ok && v.vd[4:3] == '0 && v.fn[4:3] == '0;
+      V_CMP_VQ:        return grain_ok && v.vd[4:3] == '0 && v.fn[4:3] == '0 && v.b == '0;
+      V_SEL:           return grain_ok && v.fn == '0 && !v.b[5];
+      V_ACS:           return (half || v.grain == GRAIN_W) && v.fn[4:3] == '0 && !v.b[5];
+      V_BFLY:          return half && v.fn[4:3] == '0 && !v.b[5] && !v.vd[0];
+      V_CMAC_VV:       return half && v.fn[4:3] == '0 && !v.b[5];
+      V_CMAC_VS:       return half && v.fn[4:3] == '0;
+      V_CMAC_VQ:       return half && v.fn[4:3] == '0 && v.b == '0;
+      V_CMUL_VV:       return half && v.fn[4:1] == '0 && !v.b[5];
+      V_CMUL_VS:       return half && v.fn[4:1] == '0;
+      V_CMUL_VQ:       return half && v.fn[4:1] == '0 && v.b == '0;
+      V_CBFLY:         return half && v.fn[4:3] == '0 && !v.b[5] && !v.vd[0] && !v.va[0];
+      V_ACC_RD:        return half;
+      V_BFP: begin
+        return v.vp == '0 && v.vd == '0 && v.va == '0 && v.b == '0 && v.grain == '0
+            && v.fn <= 5'(VBFP_LAST);
+      end
+      V_MOV_S:         return grain_ok && !v.fn[4];
+      V_RED:           return grain_ok && v.fn <= 5'(VRED_LAST);
+      V_SHUF, V_TM_WR: return grain_ok;
+      V_MCFG:          return v.fn <= 5'(VBFP_LAST);
+      V_MRD, V_MWR:    return v.fn[4:1] == '0 && v.grain == '0 && v.vp == '0;
+      V_MULQ_VV:       return half && v.fn == '0 && !v.b[5];
+      V_MULQ_VS:       return half && v.fn == '0;
+      default:         return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic vl_legal(slot_word_t word);
+    vl_fmt_t       f = vl_fmt_t'(word);
+    vl_mmrf_fmt_t  m = vl_mmrf_fmt_t'(word);
+    vl_vaadd_fmt_t a = vl_vaadd_fmt_t'(word);
+    case (vl_op_e'(f.op))
+      VL_NOP:           return word == '0;
+      VL_LD, VL_ST:     return f.grain != 2'd3;
+      VL_LD_M, VL_ST_M: return m.zero == '0;
+      VL_VAADD:         return a.zero == '0;
+      default:          return 1'b0;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Units not built
+  // ===========================================================================
+
+  // Operations of the coupling control, trigger unit, shuffle unit and MMRF
+  // raise ILLEGAL until their unit exists. Removing an entry here is the only
+  // change dispatch needs when the unit lands.
+  function automatic logic ctl_not_built(slot_word_t word);
+    case (ctl_op_e'(word[31:26]))
+      CTL_START_L, CTL_VREL, CTL_IBPF, CTL_TRIG_ARM, CTL_TRIG_DIS, CTL_BPOP: return 1'b1;
+      default:                                                               return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic v_not_built(slot_word_t word);
+    case (v_op_e'(word[31:26]))
+      V_SHUF, V_TM_WR, V_MCFG, V_MRD, V_MWR: return 1'b1;
+      default:                               return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic vl_not_built(slot_word_t word);
+    case (vl_op_e'(word[31:26]))
+      VL_LD_M, VL_ST_M: return 1'b1;
+      default:          return 1'b0;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Packet checks
+  // ===========================================================================
+
+  slot_word_t             slot       [SLOTS];
+  logic       [SLOTS-1:0] legal;
+  logic       [SLOTS-1:0] not_built;
+  logic       [      1:0] vq_form;
+  logic       [      1:0] cmac;
+  logic       [      1:0] mmrf_write;
+  logic       [      1:0] vd_low     [    2];
+
+  for (genvar n = 0; n < SLOTS; n++) begin : g_slot
+    assign slot[n] = i_packet[n*SLOT_W+:SLOT_W];
+  end
+
+  assign legal[SLOT_S0]      = s_legal(slot[SLOT_S0], 1'b1);
+  assign legal[SLOT_S1]      = s_legal(slot[SLOT_S1], 1'b0);
+  assign legal[SLOT_SLS]     = sls_legal(slot[SLOT_SLS]);
+  assign legal[SLOT_CTL]     = ctl_legal(slot[SLOT_CTL]);
+  assign legal[SLOT_V0]      = v_legal(slot[SLOT_V0]);
+  assign legal[SLOT_V1]      = v_legal(slot[SLOT_V1]);
+  assign legal[SLOT_VL0]     = vl_legal(slot[SLOT_VL0]);
+  assign legal[SLOT_VL1]     = vl_legal(slot[SLOT_VL1]);
+
+  assign not_built[SLOT_S0]  = 1'b0;
+  assign not_built[SLOT_S1]  = 1'b0;
+  assign not_built[SLOT_SLS] = 1'b0;
+  assign not_built[SLOT_CTL] = ctl_not_built(slot[SLOT_CTL]);
+  assign not_built[SLOT_V0]  = v_not_built(slot[SLOT_V0]);
+  assign not_built[SLOT_V1]  = v_not_built(slot[SLOT_V1]);
+  assign not_built[SLOT_VL0] = vl_not_built(slot[SLOT_VL0]);
+  assign not_built[SLOT_VL1] = vl_not_built(slot[SLOT_VL1]);
+
+  assign o_illegal           = !(&legal) || (|not_built);
+  assign o_vector            = |{slot[SLOT_V0], slot[SLOT_V1], slot[SLOT_VL0], slot[SLOT_VL1]};
+
+  // V0 and V1
+  for (genvar k = 0; k < 2; k++) begin : g_vslot
+    v_op_e        op;
+    vl_op_e       vl_op;
+    v_fmt_t       v_word;
+    vl_fmt_t      vl_word;
+    vl_mmrf_fmt_t vl_mmrf_word;
+
+    assign v_word = v_fmt_t'(slot[SLOT_V0+k]);
+    assign vl_word = vl_fmt_t'(slot[SLOT_VL0+k]);
+    assign vl_mmrf_word = vl_mmrf_fmt_t'(slot[SLOT_VL0+k]);
+    assign op = v_op_e'(v_word.op);
+    assign vl_op = vl_op_e'(vl_word.op);
+    assign vd_low[k] = v_word.vd[1:0];
+    assign vq_form[k] = op == V_ALU_VQ || op == V_CMP_VQ || op == V_CMAC_VQ || op == V_CMUL_VQ;
+    assign cmac[k] = op == V_CMAC_VV || op == V_CMAC_VS || op == V_CMAC_VQ;
+    assign mmrf_write[k] = op == V_MWR;
+
+    // VL0 and VL1
+    assign o_vmem_access[k] = vl_op == VL_LD || vl_op == VL_ST
+        || vl_op == VL_LD_M || vl_op == VL_ST_M;
+    assign o_vmem_va[k] = (vl_op == VL_LD_M || vl_op == VL_ST_M) ? vl_mmrf_word.va : vl_word.va;
+  end
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign o_vq_pop     = |vq_form;
+  assign o_acc_double = &cmac && (vd_low[0] == vd_low[1]);
+
+  always_comb begin
+    int writes;
+    writes = 0;
+    for (int k = 0; k < 2; k++) begin
+      if (mmrf_write[k]) writes++;
+      if (vl_op_e'(slot[int'(SLOT_VL0)+k][31:26]) == VL_LD_M) writes++;
+    end
+    o_mmrf_double = writes > 1;
+  end
+
+endmodule

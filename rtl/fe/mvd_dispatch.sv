@@ -1,0 +1,331 @@
+// -----------------------------------------------------------------------------
+// mvd_dispatch.sv
+// DI stage: decode, traps, holds and issue
+// -----------------------------------------------------------------------------
+
+module mvd_dispatch
+  import mvd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Fetch
+    input  logic                    i_di_valid,
+    input  pc_t                     i_di_pc,
+    input  logic [    PACKET_W-1:0] i_di_packet,
+    output logic                    o_issue,
+    output logic                    o_branch_valid,
+    output pc_t                     o_branch_pc,
+    output logic                    o_halt_stop,
+    output logic                    o_setup_valid,
+    output logic                    o_setup_lid,
+    output pc_t                     o_setup_start,
+    output pc_t                     o_setup_end,
+    output logic [LOOP_COUNT_W-1:0] o_setup_count,
+
+    // Trap control
+    input  logic        i_block,
+    input  pc_t         i_epc,
+    input  logic        i_kill,
+    output logic        o_dec_trap_valid,
+    output trap_cause_e o_dec_trap_cause,
+    output logic        o_rti_commit,
+
+    // Scalar unit
+    output logic                        o_su_valid,
+    output pc_t                         o_su_pc,
+    output slot_word_t                  o_su_s0,
+    output slot_word_t                  o_su_s1,
+    output slot_word_t                  o_su_sls,
+    output logic                        o_ctl_wr_valid,
+    output logic       [SREG_IDX_W-1:0] o_ctl_wr_idx,
+    output logic       [    WORD_W-1:0] o_ctl_wr_data,
+    output logic       [SREG_IDX_W-1:0] o_rd_idx      [4],
+    input  logic       [    WORD_W-1:0] i_rd_data     [4],
+    input  logic       [PRED_COUNT-1:0] i_pred,
+
+    // Vector issue
+    output vec_issue_t                o_vec_issue,
+    input  logic       [VA_COUNT-1:0] i_va_half,
+
+    // CSR bus
+    output csr_addr_t              o_csr_rd_addr,
+    input  logic      [WORD_W-1:0] i_csr_rd_data,
+    input  logic      [WORD_W-1:0] i_core_csr_rd_data,
+    input  logic      [WORD_W-1:0] i_loop_csr_rd_data,
+    output csr_wr_t                o_csr_wr_spec,
+    output csr_wr_t                o_csr_wr,
+
+    // Trace
+    output trace_issue_t o_trace_issue,
+    output trace_csr_t   o_trace_csr0
+);
+
+  // ===========================================================================
+  // Slots
+  // ===========================================================================
+
+  localparam int VEC_BUSY_AGES = LONG_AGE - 1;
+  localparam int RD_CTL = 0;
+  localparam int RD_CTL_PAIR = 1;
+  localparam int RD_V0 = 2;
+  localparam int RD_V1 = 3;
+
+  slot_word_t    slot           [SLOTS];
+  slot_word_t    ctl;
+  ctl_op_e       ctl_op;
+  // Format overlays, of which only some fields are read
+  // verilator lint_off UNUSEDSIGNAL
+  ctl_loop_fmt_t ctl_loop;
+  ctl_trig_fmt_t ctl_trig;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          ctl_true;
+  logic          coupling_loose;
+  logic          bcq_empty;
+
+  for (genvar n = 0; n < SLOTS; n++) begin : g_slot
+    assign slot[n] = i_di_packet[n*SLOT_W+:SLOT_W];
+  end
+
+  assign ctl            = slot[SLOT_CTL];
+  assign ctl_op         = ctl_op_e'(ctl[31:26]);
+  assign ctl_loop       = ctl_loop_fmt_t'(ctl);
+  assign ctl_trig       = ctl_trig_fmt_t'(ctl);
+  assign ctl_true       = i_pred[ctl[24:22]] ^ ctl[25];
+
+  // ===========================================================================
+  // Units not built
+  // ===========================================================================
+
+  // The coupling control is not built, so the core stays in tight mode and
+  // the broadcast queue is always empty for a pop.
+  assign coupling_loose = 1'b0;
+  assign bcq_empty      = 1'b1;
+
+  // ===========================================================================
+  // Decode traps
+  // ===========================================================================
+
+  logic                       illegal;
+  logic                       vector;
+  logic                       vq_pop;
+  logic        [         1:0] vmem_access;
+  logic        [VA_IDX_W-1:0] vmem_va       [2];
+  logic                       mmrf_double;
+  logic                       acc_double;
+  logic                       half_conflict;
+  trap_cause_e                cause;
+
+  mvd_decode u_decode (
+      .i_packet     (i_di_packet),
+      .o_illegal    (illegal),
+      .o_vector     (vector),
+      .o_vq_pop     (vq_pop),
+      .o_vmem_access(vmem_access),
+      .o_vmem_va    (vmem_va),
+      .o_mmrf_double(mmrf_double),
+      .o_acc_double (acc_double)
+  );
+
+  assign half_conflict = &vmem_access && (i_va_half[vmem_va[0]] == i_va_half[vmem_va[1]]);
+
+  // Of several causes in one packet the lowest code is reported
+  always_comb begin
+    if (illegal) cause = TRAP_ILLEGAL;
+    else if (half_conflict) cause = TRAP_HALF_CONFLICT;
+    else if (mmrf_double) cause = TRAP_MMRF_DOUBLE;
+    else if (acc_double) cause = TRAP_ACC_DOUBLE;
+    else if (coupling_loose && vector) cause = TRAP_LOOSE_VECTOR;
+    else if (!coupling_loose && vq_pop && bcq_empty) cause = TRAP_BCQ_EMPTY;
+    else cause = TRAP_NONE;
+  end
+
+  // ===========================================================================
+  // Holds and issue
+  // ===========================================================================
+
+  // A vector operation is in flight for the five cycles after its issue
+  logic [VEC_BUSY_AGES-1:0] vec_busy_r;
+  logic                     eligible;
+  logic                     wait_hold;
+  logic                     issue;
+
+  assign eligible         = i_di_valid && !i_block;
+  assign o_dec_trap_valid = eligible && (cause != TRAP_NONE);
+  assign o_dec_trap_cause = cause;
+  assign wait_hold        = (ctl_op == CTL_WAIT) && ctl_true && (|vec_busy_r);
+  assign issue            = eligible && (cause == TRAP_NONE) && !wait_hold;
+  assign o_issue          = issue;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_kill) vec_busy_r <= '0;
+    else vec_busy_r <= {vec_busy_r[VEC_BUSY_AGES-2:0], issue && vector};
+  end
+
+  // ===========================================================================
+  // Control slot
+  // ===========================================================================
+
+  logic ctl_go;
+
+  assign ctl_go = issue && ctl_true;
+
+  // Register reads
+  always_comb begin
+    o_rd_idx[RD_CTL]      = '0;
+    o_rd_idx[RD_CTL_PAIR] = '0;
+    case (ctl_op)
+      CTL_JR:   o_rd_idx[RD_CTL] = ctl[15:10];
+      CTL_LOOP: o_rd_idx[RD_CTL] = ctl_loop.count;
+      CTL_CSRW: o_rd_idx[RD_CTL] = ctl[21:16];
+      CTL_TRIG_ARM: begin
+        o_rd_idx[RD_CTL]      = {ctl_trig.rt, 1'b0};
+        o_rd_idx[RD_CTL_PAIR] = {ctl_trig.rt, 1'b1};
+      end
+      default:  ;
+    endcase
+    o_rd_idx[RD_V0] = slot[SLOT_V0][12:7];
+    o_rd_idx[RD_V1] = slot[SLOT_V1][12:7];
+  end
+
+  // Branch resolution
+  always_comb begin
+    o_branch_valid = 1'b0;
+    o_branch_pc    = ctl[PC_W-1:0];
+    case (ctl_op)
+      CTL_BR, CTL_JAL: o_branch_valid = ctl_go;
+      CTL_JR: begin
+        o_branch_valid = ctl_go;
+        o_branch_pc    = i_rd_data[RD_CTL][PC_W-1:0];
+      end
+      CTL_RTI: begin
+        o_branch_valid = ctl_go;
+        o_branch_pc    = i_epc;
+      end
+      default:         ;
+    endcase
+  end
+
+  assign o_halt_stop = ctl_go && (ctl_op == CTL_HALT);
+
+  // Loop setup
+  assign o_setup_valid = ctl_go && (ctl_op == CTL_LOOP);
+  assign o_setup_lid = ctl_loop.lid;
+  assign o_setup_start = i_di_pc + PC_W'(ctl_loop.start_offset);
+  assign o_setup_end = i_di_pc + PC_W'(ctl_loop.end_offset);
+  assign o_setup_count = ctl_loop.imm_count ?
+      LOOP_COUNT_W'(ctl_loop.count) : i_rd_data[RD_CTL][LOOP_COUNT_W-1:0];
+
+  // csrr and jal link
+  assign o_csr_rd_addr = ctl[CSR_ADDR_W-1:0];
+  assign o_ctl_wr_valid = ctl_go && (ctl_op == CTL_CSRR || ctl_op == CTL_JAL);
+  assign o_ctl_wr_idx = ctl[21:16];
+  assign o_ctl_wr_data = (ctl_op == CTL_JAL) ? WORD_W'(i_di_pc) + WORD_W'(1) :
+      (i_csr_rd_data | i_core_csr_rd_data | i_loop_csr_rd_data);
+
+  // ===========================================================================
+  // CSR write and rti pipeline
+  // ===========================================================================
+
+  typedef struct packed {
+    csr_wr_t wr;
+    logic    rti;
+  } ctl_commit_t;
+
+  ctl_commit_t commit_r   [COMMIT_AGE];
+  ctl_commit_t commit_nxt;
+
+  always_comb begin
+    commit_nxt          = '0;
+    commit_nxt.wr.valid = ctl_go && (ctl_op == CTL_CSRW);
+    commit_nxt.wr.addr  = ctl[CSR_ADDR_W-1:0];
+    commit_nxt.wr.data  = i_rd_data[RD_CTL];
+    commit_nxt.rti      = ctl_go && (ctl_op == CTL_RTI);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int a = 0; a < COMMIT_AGE; a++) commit_r[a] <= '0;
+    end else begin
+      commit_r[0] <= commit_nxt;
+      for (int a = 1; a < COMMIT_AGE; a++) commit_r[a] <= commit_r[a-1];
+      if (i_kill) begin
+        for (int a = 0; a < COMMIT_AGE; a++) begin
+          commit_r[a].wr.valid <= 1'b0;
+          commit_r[a].rti      <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_csr_wr_spec       = commit_r[0].wr;
+    o_csr_wr_spec.valid = commit_r[0].wr.valid && !i_kill;
+    o_csr_wr            = commit_r[COMMIT_AGE-1].wr;
+    o_csr_wr.valid      = commit_r[COMMIT_AGE-1].wr.valid && !i_kill;
+  end
+
+  assign o_rti_commit = commit_r[COMMIT_AGE-1].rti && !i_kill;
+
+  // ===========================================================================
+  // Issue to the units
+  // ===========================================================================
+
+  assign o_su_valid   = issue;
+  assign o_su_pc      = i_di_pc;
+  assign o_su_s0      = slot[SLOT_S0];
+  assign o_su_s1      = slot[SLOT_S1];
+  assign o_su_sls     = slot[SLOT_SLS];
+
+  always_comb begin
+    o_vec_issue           = '0;
+    o_vec_issue.valid     = issue && vector;
+    o_vec_issue.pc        = i_di_pc;
+    o_vec_issue.v0        = slot[SLOT_V0];
+    o_vec_issue.v1        = slot[SLOT_V1];
+    o_vec_issue.vl0       = slot[SLOT_VL0];
+    o_vec_issue.vl1       = slot[SLOT_VL1];
+    o_vec_issue.v0_scalar = i_rd_data[RD_V0];
+    o_vec_issue.v1_scalar = i_rd_data[RD_V1];
+  end
+
+  // ===========================================================================
+  // Trace
+  // ===========================================================================
+
+  assign o_trace_issue.valid = issue;
+  assign o_trace_issue.pc    = i_di_pc;
+  assign o_trace_csr0        = o_csr_wr;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_issue_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {issue, o_dec_trap_valid, o_branch_valid, o_halt_stop}
+  ));
+
+  a_issue_or_trap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {issue, o_dec_trap_valid, wait_hold && eligible && cause == TRAP_NONE}
+  ));
+
+  a_issue_packet_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !$isunknown(
+      {i_di_pc, i_di_packet}
+  ));
+
+  a_one_redirect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_branch_valid, o_halt_stop, o_setup_valid}
+  ));
+
+  a_no_issue_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_block |-> !issue && !o_dec_trap_valid);
+
+  a_wait_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && ctl_true && ctl_op == CTL_WAIT |-> vec_busy_r == '0);
+
+endmodule

@@ -1,0 +1,274 @@
+// -----------------------------------------------------------------------------
+// mvd_loop_ctl.sv
+// Zero-overhead loops LP0 and LP1
+// -----------------------------------------------------------------------------
+
+module mvd_loop_ctl
+  import mvd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic i_f1_step,
+    input  pc_t  i_f1_pc,
+    output pc_t  o_f1_next_pc,
+
+    input  pc_t  i_di_pc,
+    output pc_t  o_di_next_pc,
+    input  logic i_issue,
+    input  logic i_branch,
+
+    input logic                    i_setup_valid,
+    input logic                    i_setup_lid,
+    input pc_t                     i_setup_start,
+    input pc_t                     i_setup_end,
+    input logic [LOOP_COUNT_W-1:0] i_setup_count,
+
+    input logic i_sync,
+    input logic i_restore,
+    input logic i_kill,
+
+    input  csr_addr_t        i_csr_rd_addr,
+    output logic      [31:0] o_csr_rd_data,
+    input  csr_wr_t          i_csr_wr
+);
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  localparam int LOOPS = 2;
+  localparam int INNER = 1;
+  localparam int OUTER = 0;
+  localparam int ACTIVE_BIT = 16;
+
+  typedef struct packed {
+    pc_t                     start;
+    pc_t                     stop;
+    logic [LOOP_COUNT_W-1:0] count;
+    logic                    active;
+  } loop_t;
+
+  typedef struct packed {
+    logic inner_hit;
+    logic inner_back;
+    logic outer_hit;
+    logic outer_back;
+  } eval_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    setup;
+    logic                    lid;
+    pc_t                     start;
+    pc_t                     stop;
+    logic [LOOP_COUNT_W-1:0] count;
+    eval_t                   eval;
+  } delta_t;
+
+  // ===========================================================================
+  // Loop evaluation
+  // ===========================================================================
+
+  // LP1 is evaluated first. LP0 is evaluated when LP1 does not branch back,
+  // which covers both loops ending on one packet.
+  function automatic eval_t evaluate(loop_t lp[LOOPS], pc_t pc);
+    eval_t result;
+    result.inner_hit  = lp[INNER].active && (pc == lp[INNER].stop);
+    result.inner_back = result.inner_hit && (lp[INNER].count > LOOP_COUNT_W'(1));
+    result.outer_hit  = lp[OUTER].active && (pc == lp[OUTER].stop) && !result.inner_back;
+    result.outer_back = result.outer_hit && (lp[OUTER].count > LOOP_COUNT_W'(1));
+    return result;
+  endfunction
+
+  function automatic pc_t next_pc(loop_t lp[LOOPS], logic inner_back, logic outer_back, pc_t pc);
+    if (inner_back) return lp[INNER].start;
+    if (outer_back) return lp[OUTER].start;
+    return pc + PC_W'(1);
+  endfunction
+
+  function automatic loop_t advance(loop_t lp, logic hit, logic back);
+    loop_t result = lp;
+    if (back) result.count = lp.count - LOOP_COUNT_W'(1);
+    else if (hit) result.active = 1'b0;
+    return result;
+  endfunction
+
+  function automatic csr_addr_t csr_base(int index);
+    return (index == OUTER) ? CSR_LP0_START : CSR_LP1_START;
+  endfunction
+
+  // CSR write into one copy
+  function automatic loop_t write_csr(loop_t lp, csr_wr_t wr, int index);
+    loop_t     result = lp;
+    csr_addr_t base = csr_base(index);
+    if (wr.valid) begin
+      if (wr.addr == base) result.start = wr.data[PC_W-1:0];
+      if (wr.addr == base + CSR_ADDR_W'(1)) result.stop = wr.data[PC_W-1:0];
+      if (wr.addr == base + CSR_ADDR_W'(2)) begin
+        result.count  = wr.data[LOOP_COUNT_W-1:0];
+        result.active = wr.data[ACTIVE_BIT];
+      end
+    end
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // State copies
+  // ===========================================================================
+
+  // The fetch copy runs up to two packets ahead of issue. The issue copy is
+  // the state after the last issued packet, and the committed copy lags it by
+  // four cycles so that a kill can undo the changes of cancelled packets.
+  loop_t  fetch_r   [     LOOPS];
+  loop_t  fetch_nxt [     LOOPS];
+  loop_t  issue_r   [     LOOPS];
+  loop_t  issue_nxt [     LOOPS];
+  loop_t  commit_r  [     LOOPS];
+  loop_t  commit_nxt[     LOOPS];
+  delta_t delta_r   [COMMIT_AGE];
+  delta_t delta_nxt;
+
+  eval_t  f1_eval;
+  eval_t  di_eval;
+  loop_t  issue_view[     LOOPS];
+
+  // A CSR write in its commit cycle is seen by the packet issuing then
+  always_comb begin
+    for (int k = 0; k < LOOPS; k++) issue_view[k] = write_csr(issue_r[k], i_csr_wr, k);
+  end
+
+  assign f1_eval      = evaluate(fetch_r, i_f1_pc);
+  assign di_eval      = evaluate(issue_view, i_di_pc);
+  assign o_f1_next_pc = next_pc(fetch_r, f1_eval.inner_back, f1_eval.outer_back, i_f1_pc);
+  assign o_di_next_pc = next_pc(issue_view, di_eval.inner_back, di_eval.outer_back, i_di_pc);
+
+  // Issue copy
+  always_comb begin
+    for (int k = 0; k < LOOPS; k++) issue_nxt[k] = issue_view[k];
+    if (i_issue && !i_branch) begin
+      issue_nxt[INNER] = advance(issue_view[INNER], di_eval.inner_hit, di_eval.inner_back);
+      issue_nxt[OUTER] = advance(issue_view[OUTER], di_eval.outer_hit, di_eval.outer_back);
+    end
+    if (i_issue && i_setup_valid) begin
+      issue_nxt[i_setup_lid] = '{
+          start: i_setup_start,
+          stop: i_setup_end,
+          count: i_setup_count,
+          active: 1'b1
+      };
+    end
+    if (i_restore) begin
+      for (int k = 0; k < LOOPS; k++) issue_nxt[k] = commit_nxt[k];
+    end
+  end
+
+  // Fetch copy
+  always_comb begin
+    for (int k = 0; k < LOOPS; k++) fetch_nxt[k] = fetch_r[k];
+    if (i_f1_step) begin
+      fetch_nxt[INNER] = advance(fetch_r[INNER], f1_eval.inner_hit, f1_eval.inner_back);
+      fetch_nxt[OUTER] = advance(fetch_r[OUTER], f1_eval.outer_hit, f1_eval.outer_back);
+    end
+    if (i_issue && i_setup_valid) fetch_nxt[i_setup_lid] = issue_nxt[i_setup_lid];
+    for (int k = 0; k < LOOPS; k++) fetch_nxt[k] = write_csr(fetch_nxt[k], i_csr_wr, k);
+    if (i_sync || i_restore) begin
+      for (int k = 0; k < LOOPS; k++) fetch_nxt[k] = issue_nxt[k];
+    end
+  end
+
+  // Commit pipeline
+  always_comb begin
+    delta_nxt       = '0;
+    delta_nxt.valid = i_issue;
+    delta_nxt.setup = i_setup_valid;
+    delta_nxt.lid   = i_setup_lid;
+    delta_nxt.start = i_setup_start;
+    delta_nxt.stop  = i_setup_end;
+    delta_nxt.count = i_setup_count;
+    if (!i_branch) delta_nxt.eval = di_eval;
+  end
+
+  always_comb begin
+    delta_t retire;
+    retire = delta_r[COMMIT_AGE-1];
+    for (int k = 0; k < LOOPS; k++) commit_nxt[k] = commit_r[k];
+    if (retire.valid && !i_kill) begin
+      commit_nxt[INNER] = advance(commit_r[INNER], retire.eval.inner_hit, retire.eval.inner_back);
+      commit_nxt[OUTER] = advance(commit_r[OUTER], retire.eval.outer_hit, retire.eval.outer_back);
+      if (retire.setup) begin
+        commit_nxt[retire.lid] = '{
+            start: retire.start,
+            stop: retire.stop,
+            count: retire.count,
+            active: 1'b1
+        };
+      end
+    end
+    for (int k = 0; k < LOOPS; k++) commit_nxt[k] = write_csr(commit_nxt[k], i_csr_wr, k);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < LOOPS; k++) begin
+        fetch_r[k]  <= '0;
+        issue_r[k]  <= '0;
+        commit_r[k] <= '0;
+      end
+      for (int a = 0; a < COMMIT_AGE; a++) delta_r[a] <= '0;
+    end else begin
+      fetch_r    <= fetch_nxt;
+      issue_r    <= issue_nxt;
+      commit_r   <= commit_nxt;
+      delta_r[0] <= delta_nxt;
+      for (int a = 1; a < COMMIT_AGE; a++) delta_r[a] <= delta_r[a-1];
+      if (i_kill) begin
+        for (int a = 0; a < COMMIT_AGE; a++) delta_r[a].valid <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // CSR read
+  // ===========================================================================
+
+  always_comb begin
+    o_csr_rd_data = '0;
+    for (int k = 0; k < LOOPS; k++) begin
+      if (i_csr_rd_addr == csr_base(k)) o_csr_rd_data[PC_W-1:0] = issue_view[k].start;
+      if (i_csr_rd_addr == csr_base(k) + CSR_ADDR_W'(1))
+        o_csr_rd_data[PC_W-1:0] = issue_view[k].stop;
+      if (i_csr_rd_addr == csr_base(k) + CSR_ADDR_W'(2)) begin
+        o_csr_rd_data[LOOP_COUNT_W-1:0] = issue_view[k].count;
+        o_csr_rd_data[ACTIVE_BIT]       = issue_view[k].active;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_no_underflow_f1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_f1_step && f1_eval.inner_back |-> fetch_r[INNER].count > LOOP_COUNT_W'(1));
+
+  a_no_underflow_di :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_issue && di_eval.outer_back |-> issue_view[OUTER].count > LOOP_COUNT_W'(1));
+
+  a_back_needs_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!di_eval.inner_back || issue_view[INNER].active)
+      && (!di_eval.outer_back || issue_view[OUTER].active));
+
+  a_one_loop_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(di_eval.inner_back && di_eval.outer_back) && !(f1_eval.inner_back && f1_eval.outer_back));
+
+  a_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_issue, i_branch, i_sync, i_restore, i_kill, i_f1_step}
+  ));
+
+endmodule
