@@ -1,0 +1,386 @@
+// -----------------------------------------------------------------------------
+// mvd_dmem.sv
+// Data memory, delayed-store buffers and port arbitration
+// -----------------------------------------------------------------------------
+
+// Each half has one RAM port. A core load takes it at age 2, the store buffer
+// of the half takes any other slot, and the external ports take what is left.
+// External accesses wait until the store buffer of their half is empty, so
+// they always find the committed stores in the RAM.
+module mvd_dmem
+  import mvd_pkg::*;
+#(
+    parameter int SB_DEPTH = 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_kill,
+
+    // Core load, age 2
+    input logic                       i_ld_valid,
+    input logic     [DMEM_ADDR_W-1:0] i_ld_addr,
+    input ls_size_e                   i_ld_size,
+    input logic     [ SREG_IDX_W-1:0] i_ld_idx,
+
+    // Load result at age 3, and its commit at age 4
+    output logic                  o_ld3_valid,
+    output logic [SREG_IDX_W-1:0] o_ld3_idx,
+    output logic [    WORD_W-1:0] o_ld3_data,
+    output logic                  o_ld4_valid,
+    output logic [SREG_IDX_W-1:0] o_ld4_idx,
+    output logic [    WORD_W-1:0] o_ld4_data,
+
+    // Store commit, age 4
+    input logic                       i_st_valid,
+    input logic     [DMEM_ADDR_W-1:0] i_st_addr,
+    input ls_size_e                   i_st_size,
+    input logic     [     WORD_W-1:0] i_st_data,
+
+    // External ports
+    input  dmem_req_t                   i_dma_req,
+    output logic                        o_dma_grant,
+    input  dmem_req_t                   i_axi_req,
+    output logic                        o_axi_grant,
+    output logic                        o_rvalid_dma,
+    output logic                        o_rvalid_axi,
+    output logic      [DMEM_LINE_W-1:0] o_rdata
+);
+
+  localparam int HALVES = 2;
+  localparam int HALF_BIT = DMEM_ADDR_W - 1;
+  localparam int LINES = 2 ** (DMEM_LINE_IDX_W - 1);
+  localparam int LINE_W = DMEM_LINE_IDX_W - 1;
+  localparam int WORD_IDX_W = HALF_BIT - 2;
+  localparam int WORD_B = WORD_W / 8;
+  localparam int WORDS_PER_LINE = DMEM_LINE_B / WORD_B;
+  localparam int COUNT_W = $clog2(SB_DEPTH + 1);
+
+  typedef struct packed {
+    logic [WORD_IDX_W-1:0] word;
+    logic [WORD_B-1:0]     be;
+    logic [WORD_W-1:0]     data;
+  } sb_entry_t;
+
+  // Store buffers
+  sb_entry_t                   sb_r        [HALVES] [   SB_DEPTH];
+  logic      [    COUNT_W-1:0] sb_count_r  [HALVES];
+  logic                        sb_push     [HALVES];
+  logic                        sb_pop      [HALVES];
+  sb_entry_t                   st_entry;
+
+  // Port arbitration
+  logic      [     HALVES-1:0] core_use;
+  logic      [     HALVES-1:0] drain_use;
+  logic      [     HALVES-1:0] ext_free;
+  logic                        dma_half;
+  logic                        axi_half;
+
+  // RAM ports
+  logic                        ram_en      [HALVES] [DMEM_LINE_B];
+  logic                        ram_we      [HALVES];
+  logic      [     LINE_W-1:0] ram_addr    [HALVES];
+  logic      [DMEM_LINE_W-1:0] ram_wdata   [HALVES];
+  logic      [DMEM_LINE_W-1:0] ram_rdata   [HALVES];
+
+  // Load merge, ages 2 and 3
+  logic      [     WORD_B-1:0] merge_mask;
+  logic      [     WORD_W-1:0] merge_data;
+  logic                        ld3_valid_r;
+  logic      [DMEM_ADDR_W-1:0] ld3_addr_r;
+  ls_size_e                    ld3_size_r;
+  logic      [ SREG_IDX_W-1:0] ld3_idx_r;
+  logic      [     WORD_B-1:0] ld3_mask_r;
+  logic      [     WORD_W-1:0] ld3_data_r;
+  logic      [     WORD_W-1:0] ld3_word;
+  // Only the byte and halfword forms take the shifted word
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [     WORD_W-1:0] ld3_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        ld4_valid_r;
+  logic      [ SREG_IDX_W-1:0] ld4_idx_r;
+  logic      [     WORD_W-1:0] ld4_data_r;
+
+  // External read return
+  logic                        xr1_valid_r;
+  logic                        xr1_dma_r;
+  logic                        xr1_half_r;
+  logic                        xr2_valid_r;
+  logic                        xr2_dma_r;
+  logic      [DMEM_LINE_W-1:0] xr2_data_r;
+  logic                        xr3_valid_r;
+  logic                        xr3_dma_r;
+  logic      [DMEM_LINE_W-1:0] xr3_data_r;
+
+  // ---------------------------------------------------------------------------
+  // Arbitration
+  // ---------------------------------------------------------------------------
+
+  assign dma_half = i_dma_req.line[DMEM_LINE_IDX_W-1];
+  assign axi_half = i_axi_req.line[DMEM_LINE_IDX_W-1];
+
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) begin
+      core_use[h]  = i_ld_valid && (i_ld_addr[HALF_BIT] == 1'(h));
+      drain_use[h] = !core_use[h] && (sb_count_r[h] != '0);
+      ext_free[h]  = !core_use[h] && (sb_count_r[h] == '0);
+    end
+
+    o_dma_grant = i_dma_req.valid && ext_free[dma_half];
+
+    // Both external ports can be served in one cycle on different halves,
+    // but only one read returns per cycle on the shared data bus
+    o_axi_grant = i_axi_req.valid && ext_free[axi_half] &&
+        !(o_dma_grant && (dma_half == axi_half)) &&
+        !(o_dma_grant && !i_dma_req.write && !i_axi_req.write);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store buffers
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    logic [WORD_B-1:0] size_be;
+    case (i_st_size)
+      SIZE_B, SIZE_BU: size_be = 4'b0001;
+      SIZE_H, SIZE_HU: size_be = 4'b0011;
+      default:         size_be = 4'b1111;
+    endcase
+    st_entry.word = i_st_addr[HALF_BIT-1:2];
+    st_entry.be   = size_be << i_st_addr[1:0];
+    st_entry.data = i_st_data << (8 * i_st_addr[1:0]);
+  end
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_sb
+    assign sb_push[h] = i_st_valid && !i_kill && (i_st_addr[HALF_BIT] == 1'(h));
+    assign sb_pop[h]  = drain_use[h];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        sb_count_r[h] <= '0;
+      end else begin
+        sb_count_r[h] <= sb_count_r[h] + COUNT_W'(sb_push[h]) - COUNT_W'(sb_pop[h]);
+      end
+    end
+
+    // Entries shift towards slot 0 on a drain, so slot 0 is always the oldest
+    always_ff @(posedge i_clk) begin
+      for (int slot = 0; slot < SB_DEPTH; slot++) begin
+        if (sb_push[h] && (32'(sb_count_r[h]) - 32'(sb_pop[h]) == slot)) begin
+          sb_r[h][slot] <= st_entry;
+        end else if (sb_pop[h] && (slot < SB_DEPTH - 1)) begin
+          sb_r[h][slot] <= sb_r[h][slot+1];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RAM ports
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) begin
+      sb_entry_t head;
+      head         = sb_r[h][0];
+      ram_we[h]    = 1'b0;
+      ram_addr[h]  = '0;
+      ram_wdata[h] = '0;
+      for (int col = 0; col < DMEM_LINE_B; col++) ram_en[h][col] = 1'b0;
+
+      if (core_use[h]) begin
+        ram_addr[h] = i_ld_addr[HALF_BIT-1:5];
+        for (int col = 0; col < DMEM_LINE_B; col++) begin
+          ram_en[h][col] = (col / WORD_B) == 32'(i_ld_addr[4:2]);
+        end
+      end else if (drain_use[h]) begin
+        ram_we[h]    = 1'b1;
+        ram_addr[h]  = head.word[WORD_IDX_W-1:3];
+        ram_wdata[h] = {WORDS_PER_LINE{head.data}};
+        for (int col = 0; col < DMEM_LINE_B; col++) begin
+          ram_en[h][col] = ((col / WORD_B) == 32'(head.word[2:0])) && head.be[col%WORD_B];
+        end
+      end else if (o_dma_grant && (dma_half == 1'(h))) begin
+        ram_we[h]    = i_dma_req.write;
+        ram_addr[h]  = i_dma_req.line[LINE_W-1:0];
+        ram_wdata[h] = i_dma_req.wdata;
+        for (int col = 0; col < DMEM_LINE_B; col++) begin
+          ram_en[h][col] = !i_dma_req.write || i_dma_req.wbe[col];
+        end
+      end else if (o_axi_grant && (axi_half == 1'(h))) begin
+        ram_we[h]    = i_axi_req.write;
+        ram_addr[h]  = i_axi_req.line[LINE_W-1:0];
+        ram_wdata[h] = i_axi_req.wdata;
+        for (int col = 0; col < DMEM_LINE_B; col++) begin
+          ram_en[h][col] = !i_axi_req.write || i_axi_req.wbe[col];
+        end
+      end
+    end
+  end
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    for (genvar col = 0; col < DMEM_LINE_B; col++) begin : g_col
+      mvd_ram_sp #(
+          .DEPTH(LINES),
+          .WIDTH(8)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_en   (ram_en[h][col]),
+          .i_we   (ram_we[h]),
+          .i_addr (ram_addr[h]),
+          .i_wdata(ram_wdata[h][8*col+:8]),
+          .o_rdata(ram_rdata[h][8*col+:8])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Core load
+  // ---------------------------------------------------------------------------
+
+  // Buffered bytes are taken at age 2, when the RAM is read, because an entry
+  // may drain into the RAM in the following cycle.
+  always_comb begin
+    logic ld_half;
+    ld_half    = i_ld_addr[HALF_BIT];
+    merge_mask = '0;
+    merge_data = '0;
+    for (int slot = 0; slot < SB_DEPTH; slot++) begin
+      sb_entry_t entry;
+      entry = sb_r[ld_half][slot];
+      if ((32'(sb_count_r[ld_half]) > slot) && (entry.word == i_ld_addr[HALF_BIT-1:2])) begin
+        for (int byte_index = 0; byte_index < WORD_B; byte_index++) begin
+          if (entry.be[byte_index]) begin
+            merge_mask[byte_index]      = 1'b1;
+            merge_data[8*byte_index+:8] = entry.data[8*byte_index+:8];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ld3_valid_r <= 1'b0;
+      ld4_valid_r <= 1'b0;
+    end else begin
+      ld3_valid_r <= i_ld_valid && !i_kill;
+      ld4_valid_r <= ld3_valid_r && !i_kill;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ld3_addr_r <= i_ld_addr;
+    ld3_size_r <= i_ld_size;
+    ld3_idx_r  <= i_ld_idx;
+    ld3_mask_r <= merge_mask;
+    ld3_data_r <= merge_data;
+    ld4_idx_r  <= ld3_idx_r;
+    ld4_data_r <= o_ld3_data;
+  end
+
+  always_comb begin
+    logic [DMEM_LINE_W-1:0] line;
+    line     = ram_rdata[ld3_addr_r[HALF_BIT]];
+    ld3_word = line[WORD_W*ld3_addr_r[4:2]+:WORD_W];
+    for (int byte_index = 0; byte_index < WORD_B; byte_index++) begin
+      if (ld3_mask_r[byte_index]) ld3_word[8*byte_index+:8] = ld3_data_r[8*byte_index+:8];
+    end
+    ld3_shifted = ld3_word >> (8 * ld3_addr_r[1:0]);
+
+    case (ld3_size_r)
+      SIZE_B:  o_ld3_data = {{(WORD_W - 8) {ld3_shifted[7]}}, ld3_shifted[7:0]};
+      SIZE_BU: o_ld3_data = {{(WORD_W - 8) {1'b0}}, ld3_shifted[7:0]};
+      SIZE_H:  o_ld3_data = {{(WORD_W - 16) {ld3_shifted[15]}}, ld3_shifted[15:0]};
+      SIZE_HU: o_ld3_data = {{(WORD_W - 16) {1'b0}}, ld3_shifted[15:0]};
+      default: o_ld3_data = ld3_word;
+    endcase
+  end
+
+  assign o_ld3_valid = ld3_valid_r;
+  assign o_ld3_idx   = ld3_idx_r;
+  assign o_ld4_valid = ld4_valid_r && !i_kill;
+  assign o_ld4_idx   = ld4_idx_r;
+  assign o_ld4_data  = ld4_data_r;
+
+  // ---------------------------------------------------------------------------
+  // External read return
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xr1_valid_r <= 1'b0;
+      xr2_valid_r <= 1'b0;
+      xr3_valid_r <= 1'b0;
+    end else begin
+      xr1_valid_r <= (o_dma_grant && !i_dma_req.write) || (o_axi_grant && !i_axi_req.write);
+      xr2_valid_r <= xr1_valid_r;
+      xr3_valid_r <= xr2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    xr1_dma_r  <= o_dma_grant && !i_dma_req.write;
+    xr1_half_r <= (o_dma_grant && !i_dma_req.write) ? dma_half : axi_half;
+    xr2_dma_r  <= xr1_dma_r;
+    xr2_data_r <= ram_rdata[xr1_half_r];
+    xr3_dma_r  <= xr2_dma_r;
+    xr3_data_r <= xr2_data_r;
+  end
+
+  assign o_rvalid_dma = xr3_valid_r && xr3_dma_r;
+  assign o_rvalid_axi = xr3_valid_r && !xr3_dma_r;
+  assign o_rdata      = xr3_data_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  default disable iff (!i_rst_n);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_commit_known :
+  assert property (!$isunknown({i_ld_valid, i_st_valid, o_ld4_valid}));
+
+  a_request_known :
+  assert property (!$isunknown({i_dma_req.valid, i_axi_req.valid}));
+
+  a_dma_grant_needs_request :
+  assert property (o_dma_grant |-> i_dma_req.valid);
+
+  a_axi_grant_needs_request :
+  assert property (o_axi_grant |-> i_axi_req.valid);
+
+  a_one_read_return :
+  assert property (!(o_dma_grant && !i_dma_req.write && o_axi_grant && !i_axi_req.write));
+
+  a_one_grant_per_half :
+  assert property (!(o_dma_grant && o_axi_grant && (dma_half == axi_half)));
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_half_checks
+    a_sb_no_overflow :
+    assert property (sb_push[h] && !sb_pop[h] |-> sb_count_r[h] < COUNT_W'(SB_DEPTH));
+
+    // A count register that cannot exceed the depth needs no range check
+    if (SB_DEPTH < 2 ** COUNT_W - 1) begin : g_count_range
+      a_sb_count_range :
+      assert property (sb_count_r[h] <= COUNT_W'(SB_DEPTH));
+    end
+
+    a_port_single_user :
+    assert property ($onehot0(
+        {
+          core_use[h],
+          drain_use[h],
+          o_dma_grant && (dma_half == 1'(h)),
+          o_axi_grant && (axi_half == 1'(h))
+        }
+    ));
+
+    a_ext_after_drain :
+    assert property ((o_dma_grant && (dma_half == 1'(h))) || (o_axi_grant && (axi_half == 1'(h)))
+                     |-> sb_count_r[h] == '0);
+  end
+
+endmodule
