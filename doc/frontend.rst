@@ -59,6 +59,8 @@ the packet after END is START with no bubble, even for a one-packet body and for
 two loops ending on one packet. The issue copy is evaluated when the END packet
 issues without a taken branch, and it gives the next unissued PC. The committed
 copy is updated at age 4 from a pipeline of the changes each packet made.
+Each copy also holds its count less one and whether the count exceeds one, so
+the end test of a loop only selects between registered values.
 
 Any redirect or stop copies the issue state into the fetch state. A trap copies
 the committed state into both, so the changes of cancelled packets are undone. A

@@ -42,12 +42,25 @@ module mvd_loop_ctl
   localparam int OUTER = 0;
   localparam int ACTIVE_BIT = 16;
 
+  // Count less one and count above one are kept beside the count, so that the
+  // end-of-loop compare only selects among registered values.
   typedef struct packed {
     pc_t                     start;
     pc_t                     stop;
     logic [LOOP_COUNT_W-1:0] count;
+    logic [LOOP_COUNT_W-1:0] count_less;
+    logic                    more;
     logic                    active;
   } loop_t;
+
+  localparam loop_t LOOP_RESET = '{
+      start: '0,
+      stop: '0,
+      count: '0,
+      count_less: '1,
+      more: 1'b0,
+      active: 1'b0
+  };
 
   typedef struct packed {
     logic inner_hit;
@@ -75,9 +88,9 @@ module mvd_loop_ctl
   function automatic eval_t evaluate(loop_t lp[LOOPS], pc_t pc);
     eval_t result;
     result.inner_hit  = lp[INNER].active && (pc == lp[INNER].stop);
-    result.inner_back = result.inner_hit && (lp[INNER].count > LOOP_COUNT_W'(1));
+    result.inner_back = result.inner_hit && lp[INNER].more;
     result.outer_hit  = lp[OUTER].active && (pc == lp[OUTER].stop) && !result.inner_back;
-    result.outer_back = result.outer_hit && (lp[OUTER].count > LOOP_COUNT_W'(1));
+    result.outer_back = result.outer_hit && lp[OUTER].more;
     return result;
   endfunction
 
@@ -87,9 +100,25 @@ module mvd_loop_ctl
     return pc + PC_W'(1);
   endfunction
 
+  function automatic loop_t set_count(loop_t lp, logic [LOOP_COUNT_W-1:0] count);
+    loop_t result = lp;
+    result.count      = count;
+    result.count_less = count - LOOP_COUNT_W'(1);
+    result.more       = (count > LOOP_COUNT_W'(1));
+    return result;
+  endfunction
+
+  function automatic loop_t setup(pc_t start, pc_t stop, logic [LOOP_COUNT_W-1:0] count);
+    loop_t result = '0;
+    result.start  = start;
+    result.stop   = stop;
+    result.active = 1'b1;
+    return set_count(result, count);
+  endfunction
+
   function automatic loop_t advance(loop_t lp, logic hit, logic back);
     loop_t result = lp;
-    if (back) result.count = lp.count - LOOP_COUNT_W'(1);
+    if (back) result = set_count(lp, lp.count_less);
     else if (hit) result.active = 1'b0;
     return result;
   endfunction
@@ -106,7 +135,7 @@ module mvd_loop_ctl
       if (wr.addr == base) result.start = wr.data[PC_W-1:0];
       if (wr.addr == base + CSR_ADDR_W'(1)) result.stop = wr.data[PC_W-1:0];
       if (wr.addr == base + CSR_ADDR_W'(2)) begin
-        result.count  = wr.data[LOOP_COUNT_W-1:0];
+        result        = set_count(result, wr.data[LOOP_COUNT_W-1:0]);
         result.active = wr.data[ACTIVE_BIT];
       end
     end
@@ -151,12 +180,7 @@ module mvd_loop_ctl
       issue_nxt[OUTER] = advance(issue_view[OUTER], di_eval.outer_hit, di_eval.outer_back);
     end
     if (i_issue && i_setup_valid) begin
-      issue_nxt[i_setup_lid] = '{
-          start: i_setup_start,
-          stop: i_setup_end,
-          count: i_setup_count,
-          active: 1'b1
-      };
+      issue_nxt[i_setup_lid] = setup(i_setup_start, i_setup_end, i_setup_count);
     end
     if (i_restore) begin
       for (int k = 0; k < LOOPS; k++) issue_nxt[k] = commit_nxt[k];
@@ -197,12 +221,7 @@ module mvd_loop_ctl
       commit_nxt[INNER] = advance(commit_r[INNER], retire.eval.inner_hit, retire.eval.inner_back);
       commit_nxt[OUTER] = advance(commit_r[OUTER], retire.eval.outer_hit, retire.eval.outer_back);
       if (retire.setup) begin
-        commit_nxt[retire.lid] = '{
-            start: retire.start,
-            stop: retire.stop,
-            count: retire.count,
-            active: 1'b1
-        };
+        commit_nxt[retire.lid] = setup(retire.start, retire.stop, retire.count);
       end
     end
     for (int k = 0; k < LOOPS; k++) commit_nxt[k] = write_csr(commit_nxt[k], i_csr_wr, k);
@@ -211,9 +230,9 @@ module mvd_loop_ctl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < LOOPS; k++) begin
-        fetch_r[k]  <= '0;
-        issue_r[k]  <= '0;
-        commit_r[k] <= '0;
+        fetch_r[k]  <= LOOP_RESET;
+        issue_r[k]  <= LOOP_RESET;
+        commit_r[k] <= LOOP_RESET;
       end
       for (int a = 0; a < COMMIT_AGE; a++) delta_r[a] <= '0;
     end else begin
@@ -265,6 +284,23 @@ module mvd_loop_ctl
   a_one_loop_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(di_eval.inner_back && di_eval.outer_back) && !(f1_eval.inner_back && f1_eval.outer_back));
+
+  for (genvar k = 0; k < LOOPS; k++) begin : g_count_copies
+    a_fetch_count_copies :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fetch_r[k].count_less == fetch_r[k].count - LOOP_COUNT_W'(1)
+        && fetch_r[k].more == (fetch_r[k].count > LOOP_COUNT_W'(1)));
+
+    a_issue_count_copies :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        issue_r[k].count_less == issue_r[k].count - LOOP_COUNT_W'(1)
+        && issue_r[k].more == (issue_r[k].count > LOOP_COUNT_W'(1)));
+
+    a_commit_count_copies :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        commit_r[k].count_less == commit_r[k].count - LOOP_COUNT_W'(1)
+        && commit_r[k].more == (commit_r[k].count > LOOP_COUNT_W'(1)));
+  end
 
   a_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
