@@ -120,6 +120,7 @@ Age    Sources in priority order
 
 The age-4 sources are the commit writes themselves. The first matching source
 is found with a one-hot select, so the bypass adds a few gates to the read mux.
+The register file read and index 0 are terms of the same AND-OR select.
 Index 0 reads as zero and is never written.
 
 When two write ports name one register in the same cycle, the port listed first
@@ -135,9 +136,10 @@ The MAC splits each operand into a low half, always unsigned, and a high half,
 signed for every function except ``mulhu``. Age 1 forms the four 17 x 17
 partial products. Age 2 adds the low 32 bits of the product to the accumulator
 and keeps the carries, and compresses the three high terms into two vectors.
-Age 3 adds the two vectors and the low carries into the high word. ``msu`` adds
-the complement of rd and complements the sum, so no stage holds a negation in
-front of an adder.
+Age 3 adds the two vectors and the low carries into the high word. A carry-save
+row joins the low carries to the two vectors, so age 3 holds one adder.
+``msu`` adds the complement of rd and complements the sum, so no stage holds a
+negation in front of an adder.
 
 6 Address Generation and Traps
 ==============================

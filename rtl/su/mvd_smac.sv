@@ -76,6 +76,9 @@ module mvd_smac
   logic        [     LOW_W-1:0] low_sum_r;
   logic        [    WORD_W-1:0] high_sum_r;
   logic        [    WORD_W-1:0] high_carry_r;
+  logic        [    WORD_W-1:0] low_carry;
+  logic        [    WORD_W-1:0] final_sum;
+  logic        [    WORD_W-1:0] final_carry;
   logic        [    WORD_W-1:0] high_word;
   logic        [    WORD_W-1:0] res4_data_r;
 
@@ -163,7 +166,15 @@ module mvd_smac
   // Final add, age 3
   // ---------------------------------------------------------------------------
 
-  assign high_word = high_sum_r + high_carry_r + WORD_W'(low_sum_r[LOW_W-1:WORD_W]);
+  // The low carries join the high sum and carry in one carry-save row, so the
+  // high word needs a single carry-propagate adder after the low sum.
+  always_comb begin
+    low_carry = WORD_W'(low_sum_r[LOW_W-1:WORD_W]);
+    final_sum = high_sum_r ^ high_carry_r ^ low_carry;
+    final_carry = ((high_sum_r & high_carry_r) | (high_sum_r & low_carry) |
+                   (high_carry_r & low_carry)) << 1;
+    high_word = final_sum + final_carry;
+  end
 
   always_comb begin
     o_res3_valid = valid_r[3];

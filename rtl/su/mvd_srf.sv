@@ -91,25 +91,28 @@ module mvd_srf
   // ---------------------------------------------------------------------------
 
   // The first matching source is picked by a one-hot select and an AND-OR
-  // mux, which keeps the bypass a few gates deep for 22 sources.
+  // mux, which keeps the bypass a few gates deep for 22 sources. The zero
+  // register and the register file are folded into the same select, so that
+  // a late result passes one AND-OR and no further mux.
   for (genvar port = 0; port < NUM_RD; port++) begin : g_read
+    logic               nonzero;
     logic [NUM_SRC-1:0] hit;
     logic [NUM_SRC-1:0] first;
-    logic [ WORD_W-1:0] byp_data;
+    logic               reg_sel;
+    logic [ WORD_W-1:0] rd_data;
 
     always_comb begin
+      nonzero = (i_rd_idx[port] != '0);
       for (int s = 0; s < NUM_SRC; s++) begin
         hit[s] = src_valid[s] && (src_idx[s] == i_rd_idx[port]);
       end
-      first    = hit & (~hit + 1'b1);
-      byp_data = '0;
+      first   = hit & (~hit + 1'b1) & {NUM_SRC{nonzero}};
+      reg_sel = nonzero && (hit == '0);
+      rd_data = {WORD_W{reg_sel}} & regs_r[i_rd_idx[port]];
       for (int s = 0; s < NUM_SRC; s++) begin
-        byp_data = byp_data | ({WORD_W{first[s]}} & src_data[s]);
+        rd_data = rd_data | ({WORD_W{first[s]}} & src_data[s]);
       end
-
-      if (i_rd_idx[port] == '0) o_rd_data[port] = '0;
-      else if (hit != '0) o_rd_data[port] = byp_data;
-      else o_rd_data[port] = regs_r[i_rd_idx[port]];
+      o_rd_data[port] = rd_data;
     end
   end
 
