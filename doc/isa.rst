@@ -197,7 +197,9 @@ op      vp     vd     va     b       grain  fn
 The b field names vb in b[4:0] (b[5] zero) in the ``.vv`` form, a scalar register
 rs in the ``.vs`` form, and is zero in the ``.vq`` form, whose scalar operand is
 popped from the BCQ. A scalar operand is broadcast to every element at the
-operation's grain (its low byte, halfword or the whole word). The grain is byte
+operation's grain (its low byte, halfword or the whole word). The complex
+operations (functions 19 to 22, ``vcmac``, ``vcmul``) take the whole word as one
+complex sample. The grain is byte
 (0), halfword (1) or word (2), and 3 is illegal. Complex operations treat a word
 as a complex sample with the real part in bits [15:0] and the imaginary part in
 bits [31:16], and need grain 1.
@@ -242,7 +244,7 @@ Opcode  Name       Operation
 
 The register pairs of ``vbfly`` and ``vcbfly`` need an even vd (and an even va
 for ``vcbfly``). ``vmov.s`` and ``vred`` write the SRF with latency 4 and are
-illegal in a kernel packet. ``mrd`` and ``mwr`` select a row (fn = 0) or a
+illegal in a kernel packet. The lane of ``vmov.s`` must be below ``LANES``. ``mrd`` and ``mwr`` select a row (fn = 0) or a
 column (fn = 1) and need the other fn bits, the grain and the predicate zero.
 ``mwr`` has latency 6.
 
@@ -298,7 +300,9 @@ saturation clamps to -32768 and 32767.
 >> 15). fn[0] conjugates b.
 
 ``vcmac``: fn[0] conjugates b, fn[1] subtracts the product, and fn[2] replaces the
-accumulator instead of adding. Each part of an accumulator is 40 bits and wraps
+accumulator instead of adding. The real part of an accumulator is written when
+the predicate bit of byte 0 of its lane word is set, and the imaginary part when
+that of byte 2 is set. Each part of an accumulator is 40 bits and wraps
 on overflow. V0 and V1 may both issue ``vcmac`` in one packet into different
 accumulators.
 
@@ -334,7 +338,11 @@ fn    Name         Operation
 2     vbfp.clr     every sticky magnitude cleared
 ====  ===========  =============================================================
 
-A butterfly in the same packet as ``vbfp.red0`` or ``vbfp.red1`` is included in m.
+A butterfly in the same packet as ``vbfp.red0`` or ``vbfp.red1`` is included in m,
+and its sticky update counts only the parts that its predicate writes. When V0 and
+V1 both reduce in one packet, both scale registers are written and BEXP adds both
+scales. A ``vbfp`` result takes precedence over a ``csrw`` of the same register
+that commits in the same cycle.
 ``vbfp`` takes no operands, and its register fields, grain and predicate are zero.
 
 5.6 Reductions and shuffles

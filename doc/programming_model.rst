@@ -106,7 +106,8 @@ Scalar load (DMEM)                                            3
 Store, seen by a load of the same bytes                       3
 Loop setup, seen by the loop end of section 4.5               3
 V-slot result: VRF, accumulator, vector predicate, SRF        4
-SC0, SC1, BEXP, sticky magnitude (``vbfp``)                   4
+SC0, SC1, BEXP, sticky magnitude (``vbfp``), to a V slot      4
+SC0, SC1, BEXP (``vbfp`` or ``csrw``), to ``csrr``            5
 Template write, seen by ``vshuf``                             4
 MMRF write (V slot or vector load)                            6
 MMRF configuration (``mcfg``)                                 6
@@ -167,6 +168,11 @@ evaluated in the same way. A taken branch, jump or trap in the END packet takes
 precedence and leaves the loop state unchanged. A loop state change by a packet
 that a precise trap cancels is undone.
 
+Fetch evaluates a loop END two cycles ahead of issue, so two program rules
+apply. A ``loop`` must not rewrite an active loop whose END lies in the next two
+packets, and a ``csrw`` of an LP register must issue 6 or more cycles before the
+END it affects is fetched. The model does not check either rule.
+
 5 Coupling
 ==========
 
@@ -185,7 +191,8 @@ ends when its last packet issues and no loop of the sequencer branches back, and
 the core stays in loose mode with the sequencer idle. ``wait`` holds the SU until
 the sequencer is idle and no vector operation is in flight, and then returns the
 core to tight mode. ``wait`` in tight mode holds until no vector operation is in
-flight.
+flight, so it issues 6 or more cycles after the last packet that carried a vector
+slot.
 
 A kernel packet has NOP in S0, S1 and SLS. Its CTL slot may hold only ``loop``
 (for SLP0 and SLP1) and ``bpop``. Any other CTL operation in a kernel packet is an
@@ -251,7 +258,11 @@ raised for a packet that has issued. It cancels every state change of that packe
 and of every packet issued after it, in either stream. Both kinds are taken at
 the end of cycle *t* + 3, where *t* is the issue cycle of the packet (for a
 decode trap, the cycle in which it would have issued). An older trap is taken
-first. The cause codes are listed in the following table.
+first. A packet with several decode causes reports the lowest code, and a decode
+trap takes precedence over a ``wait`` or ``start_l`` hold of the same packet. For
+one packet a scalar unit trap takes precedence over a vector memory trap, and VL0
+over VL1. An access that is both misaligned and out of range reports
+DMEM_ALIGN. The cause codes are listed in the following table.
 
 =====  ===================  =========  ==============================================
 Code   Name                 Kind       Case
@@ -274,7 +285,7 @@ When a trap is taken, CAUSE and TVAL (the faulting address, or 0) are written, E
 takes the PC of the faulting packet (the SU PC, or for a kernel packet the SU's
 next unissued PC), ESTATUS takes STATUS, and IE is cleared. If CTRL.TRAP_HALT is
 set (its reset value) the core halts at that boundary instead of entering the
-handler. Otherwise the trap handler at TVEC issues its first packet in cycle
+handler, and START_PC takes the PC of the faulting packet. Otherwise the trap handler at TVEC issues its first packet in cycle
 *t* + 6. A trap raised in a kernel packet ends the kernel, and the sequencer is
 idle in the handler.
 
@@ -287,7 +298,8 @@ internal DMA done, DMA error and late-trigger events. An enabled pending line is
 taken when IE is set, with line 0 the highest priority. From cycle *T* + 1 neither
 stream issues a packet of the interrupted context. The first unissued packet of
 each stream becomes its resume point, and nothing that has issued is cancelled.
-EPC, ESTATUS and ESEQ are written, IE is cleared, and the handler's first packet,
+EPC, ESTATUS and ESEQ are written, CAUSE takes bit 31 and the line number
+(TVAL is unchanged), IE is cleared, and the handler's first packet,
 at IVEC + 4 x line, issues in cycle *T* + 6. The figure holds in every state,
 including holds, loops, ``wait`` and the cycle in which ``start_l`` issues. A trap
 taken at the end of *T* + 3 or earlier takes precedence, and the line stays
@@ -328,5 +340,7 @@ phase of that write is in cycle *E*, the first packet issues in cycle *E* + 3.
 The ``halt`` operation stops both streams after its own packet, and no later
 packet issues. ``o_halted`` is asserted from cycle *t* + 7, when every operation
 in flight has landed, and the delayed-store buffers then drain in idle cycles.
+A write of 1 to CTRL.HALT whose access phase is in cycle *H* stops issue from
+cycle *H* + 1, and ``o_halted`` is asserted from cycle *H* + 7.
 A trap with CTRL.TRAP_HALT set halts in the same way at the trap boundary, with
 ``o_halted`` from cycle *t* + 7 where *t* is the faulting packet's issue cycle.

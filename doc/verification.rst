@@ -82,7 +82,9 @@ H      (none)                                       ``o_halted`` rises
 =====  ===========================================  ==========================================
 
 Wide data is written most significant byte first. A register written with the
-same value is still an event.
+same value is still an event. A write that loses to a higher-priority port in the
+same cycle (Programming Model, section 4.4) is not an event, and a D event shows
+zero above the store's size. Writes to r0 and p0 are not events.
 
 2.6 Memory image
 ----------------
