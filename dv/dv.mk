@@ -1,0 +1,83 @@
+# -----------------------------------------------------------------------------
+# dv.mk : system testbench builds and program tests
+# -----------------------------------------------------------------------------
+
+DV_LIST       := dv/tests/list.txt
+DV_VLT_LIST   := dv/tests/list_verilator.txt
+DV_TESTS      := $(shell sed -e 's/\#.*//' $(DV_LIST) 2> /dev/null)
+DV_VLT_TESTS  := $(shell sed -e 's/\#.*//' $(DV_VLT_LIST) 2> /dev/null)
+DV_MAX_CYCLES ?= 200000
+
+TESTS += $(DV_TESTS) $(addsuffix _vl,$(DV_VLT_TESTS))
+
+# One build per RTL folder, so a mutated copy never reuses the product build
+TB_BUILD   = $(BUILD_DIR)/tb/$(subst /,_,$(RTL_DIR))
+TB_SOURCES = dv/tb/tb_axi_sub_checker.sv dv/tb/tb_apb_checker.sv dv/tb/tb_axi_memory.sv \
+  dv/tb/tb_top.sv
+TB_DEPENDS = $(TB_SOURCES) dv/tb/tb_bus_tests.svh $(wildcard $(RTL_DIR)/*/*.sv) \
+  $(wildcard $(RTL_DIR)/*.f)
+TB_FILES   = -F $(RTL_DIR)/mvd_top_sim.f +incdir+dv/tb $(TB_SOURCES)
+
+MODEL_BIN  = $(BUILD_DIR)/model/mvd_model
+
+# ------------------------------------------------------------------------------
+# Builds
+# ------------------------------------------------------------------------------
+
+$(TB_BUILD)/main/elab.stamp: $(TB_DEPENDS)
+	@mkdir -p $(@D)
+	$(call TB_MAIN_ELAB,$(TB_FILES),$(TB_BUILD)/main)
+	@touch $@
+
+# Unknown values start random, so that a missing reset shows up as a mismatch.
+# Warnings stay non-fatal here because the lint target already holds the RTL.
+$(TB_BUILD)/verilator/Vtb_top: $(TB_DEPENDS)
+	@mkdir -p $(@D)
+	verilator --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
+	  --x-assign unique --x-initial unique -Wno-fatal \
+	  --Mdir $(TB_BUILD)/verilator --top-module tb_top \
+	  -F $(RTL_DIR)/mvd_top_sim.f -Idv/tb $(TB_SOURCES)
+
+.PHONY: tb-build model-build
+tb-build: $(TB_BUILD)/main/elab.stamp $(TB_BUILD)/verilator/Vtb_top
+
+# The model is built from dv/model when its Makefile is there. A missing
+# binary fails every program test in the runner.
+model-build:
+	@if [ -f dv/model/Makefile ]; then $(MAKE) --no-print-directory -C dv/model; \
+	else echo "dv/model/Makefile not found, so the reference model is not built"; fi
+
+# ------------------------------------------------------------------------------
+# Tests
+# ------------------------------------------------------------------------------
+
+# Parallel tests share one build, so the builds are taken under a lock
+define DV_BUILD
+flock $(BUILD_DIR)/.dv_build.lock $(MAKE) --no-print-directory $(1) model-build \
+  > $(BUILD_DIR)/tests/$(2)/build.log 2>&1 || built=$$?
+endef
+
+# Any program in dv/tests/cases, any rand_<kind>_<seed> and any bus_<test> can
+# be run by name, listed or not. The more specific unit test rules win.
+test-%:
+	@mkdir -p $(BUILD_DIR)/tests/$*
+	@log=$(BUILD_DIR)/tests/$*/run.log; built=0; status=0; \
+	$(call DV_BUILD,$(TB_BUILD)/main/elab.stamp,$*); \
+	if [ $$built -eq 0 ]; then \
+	  python3 dv/run_test.py $* --sim main --seed $(SEED) --max-cycles $(DV_MAX_CYCLES) \
+	    --model $(MODEL_BIN) --results $(RESULTS_DIR) \
+	    --run-cmd '$(call TB_MAIN_RUN,$(TB_FILES),$(TB_BUILD)/main)' > $$log 2>&1 || status=$$?; \
+	fi; \
+	$(call RECORD_RESULT,$*,$$log)
+
+test-%_vl:
+	@mkdir -p $(BUILD_DIR)/tests/$*_vl
+	@log=$(BUILD_DIR)/tests/$*_vl/run.log; built=0; status=0; \
+	$(call DV_BUILD,$(TB_BUILD)/verilator/Vtb_top,$*_vl); \
+	if [ $$built -eq 0 ]; then \
+	  python3 dv/run_test.py $* --sim verilator --seed $(SEED) --max-cycles $(DV_MAX_CYCLES) \
+	    --model $(MODEL_BIN) --results $(RESULTS_DIR) --result-name $*_vl \
+	    --run-cmd '$(TB_BUILD)/verilator/Vtb_top +verilator+rand+reset+2 +verilator+seed+$(SEED)' \
+	    > $$log 2>&1 || status=$$?; \
+	fi; \
+	$(call RECORD_RESULT,$*_vl,$$log)

@@ -1,0 +1,489 @@
+// -----------------------------------------------------------------------------
+// core.cpp : issue, timing, traps and the in-flight checker
+// -----------------------------------------------------------------------------
+
+#include <algorithm>
+#include <cstdio>
+
+#include "arith.h"
+#include "keys.h"
+#include "model.h"
+
+namespace mvd {
+
+Model::Model(int lanes) : lanes_(lanes), vbytes_(lanes * 4) {
+  vis_.dmem.assign(DMEM_BYTES, 0);
+  vis_.dmem_defined.assign(DMEM_BYTES, 0);
+  vis_.vmem.assign(VMEM_BYTES, 0);
+  vis_.vmem_defined.assign(VMEM_BYTES, 0);
+  for (auto &field : vis_.va)
+    for (auto &value : field) value = 0;
+  vis_.sreg_defined[0] = true;
+  vis_.pred[0] = true;
+  for (int k = 0; k < VLEN_MAX; ++k) vis_.vpred[0][k] = 1;
+  com_ = vis_;
+  imem_.assign(IMEM_BYTES, 0);
+  imem_defined_.assign(IMEM_BYTES, 0);
+}
+
+// =============================================================================
+// Messages and log
+// =============================================================================
+
+void Model::error(const std::string &text) {
+  char head[64];
+  std::snprintf(head, sizeof head, "cycle %lld pc %03x: ", (long long)issue_, issue_pc_);
+  errors_.push_back({issue_, head + text});
+}
+
+void Model::fatal(const std::string &text) {
+  char head[64];
+  std::snprintf(head, sizeof head, "cycle %lld pc %03x: ", (long long)cycle_, pc_);
+  messages.push_back(head + text);
+  fatal_ = true;
+}
+
+void Model::log(int64_t cycle, const std::string &body) {
+  char head[16];
+  std::snprintf(head, sizeof head, "%08lld ", (long long)cycle);
+  log_.push_back(head + body);
+}
+
+std::string Model::key_name(int key) const {
+  char text[48];
+  if (key >= K_VMEM)
+    std::snprintf(text, sizeof text, "VMEM byte 0x%05x", key - K_VMEM);
+  else if (key >= K_DMEM)
+    std::snprintf(text, sizeof text, "DMEM byte 0x%04x", key - K_DMEM);
+  else if (key >= K_CSR)
+    std::snprintf(text, sizeof text, "CSR 0x%03x", key - K_CSR);
+  else if (key == K_STICKY)
+    std::snprintf(text, sizeof text, "sticky magnitude");
+  else if (key >= K_LOOP)
+    std::snprintf(text, sizeof text, "LP%d", key - K_LOOP);
+  else if (key >= K_ACC)
+    std::snprintf(text, sizeof text, "acc%d", key - K_ACC);
+  else if (key >= K_VPRED)
+    std::snprintf(text, sizeof text, "vp%d", key - K_VPRED);
+  else if (key >= K_VREG)
+    std::snprintf(text, sizeof text, "v%d", key - K_VREG);
+  else if (key >= K_PRED)
+    std::snprintf(text, sizeof text, "p%d", key - K_PRED);
+  else
+    std::snprintf(text, sizeof text, "r%d", key);
+  return text;
+}
+
+// =============================================================================
+// In-flight checks and reads
+// =============================================================================
+
+bool Model::pending_on(int key, bool skip_chain) {
+  for (const Write &write : pending_) {
+    if (write.ready <= issue_) continue;
+    if (skip_chain && write.chain) continue;
+    if (std::find(write.keys.begin(), write.keys.end(), key) != write.keys.end()) return true;
+  }
+  return false;
+}
+
+void Model::check_read(int key, bool skip_chain) {
+  if (pending_on(key, skip_chain)) error("in-flight read of " + key_name(key));
+}
+
+uint32_t Model::read_sreg(int index) {
+  if (index == 0) return 0;
+  check_read(K_SREG + index);
+  if (!vis_.sreg_defined[index]) error("read of undefined " + key_name(K_SREG + index));
+  return vis_.sreg[index];
+}
+
+bool Model::read_pred(int index) {
+  if (index == 0) return true;
+  check_read(K_PRED + index);
+  return vis_.pred[index];
+}
+
+bool Model::slot_predicate(uint32_t word) {
+  bool negate = (word >> 25) & 1;
+  int index = (word >> 22) & 7;
+  return read_pred(index) != negate;
+}
+
+void Model::vpred_mask(int index, bool *mask) {
+  if (index != 0) check_read(K_VPRED + index);
+  for (int k = 0; k < VLEN_MAX; ++k) mask[k] = k < vbytes_ && vis_.vpred[index][k];
+}
+
+const uint8_t *Model::read_vreg(int index, const bool *needed) {
+  check_read(K_VREG + index);
+  for (int k = 0; k < vbytes_; ++k) {
+    if (needed[k] && !vis_.vreg_defined[index][k]) {
+      error("read of undefined bytes of " + key_name(K_VREG + index));
+      break;
+    }
+  }
+  return vis_.vreg[index];
+}
+
+uint32_t Model::lane_word(const uint8_t *bytes, int lane) {
+  return uint32_t(bytes[4 * lane]) | (uint32_t(bytes[4 * lane + 1]) << 8) |
+         (uint32_t(bytes[4 * lane + 2]) << 16) | (uint32_t(bytes[4 * lane + 3]) << 24);
+}
+
+// =============================================================================
+// Writes
+// =============================================================================
+
+void Model::emit(Write write) {
+  write.issue = issue_;
+  if (write.ready == 0) write.ready = write.vis;
+  packet_writes_.push_back(std::move(write));
+}
+
+void Model::queue_packet_writes() {
+  for (size_t index = 0; index < packet_writes_.size(); ++index) {
+    Write &write = packet_writes_[index];
+    for (int key : write.keys) {
+      bool clash = false;
+      for (const Write &older : pending_) {
+        if (older.ready <= issue_ || (older.chain && write.chain)) continue;
+        if (std::find(older.keys.begin(), older.keys.end(), key) != older.keys.end()) clash = true;
+      }
+      for (size_t other = 0; other < index; ++other) {
+        const Write &sibling = packet_writes_[other];
+        if (sibling.chain && write.chain) continue;
+        if (std::find(sibling.keys.begin(), sibling.keys.end(), key) != sibling.keys.end())
+          clash = true;
+      }
+      if (clash) {
+        error("write of " + key_name(key) + " while a write to it is in flight");
+        break;
+      }
+    }
+  }
+  for (Write &write : packet_writes_) {
+    if (write.vis <= issue_) {
+      write.apply(vis_);
+      write.vis_applied = true;
+    }
+    pending_.push_back(std::move(write));
+  }
+  packet_writes_.clear();
+}
+
+void Model::write_sreg(int index, uint32_t value, int latency) {
+  if (index == 0) return;
+  Write write;
+  write.vis = issue_ + latency;
+  write.commit = issue_ + std::max(latency, 4);
+  write.keys = {K_SREG + index};
+  write.apply = [index, value](Arch &state) {
+    state.sreg[index] = value;
+    state.sreg_defined[index] = true;
+  };
+  char text[32];
+  std::snprintf(text, sizeof text, "R %02x %08x", index, value);
+  write.event = text;
+  emit(std::move(write));
+}
+
+void Model::write_pred(int index, bool value) {
+  if (index == 0) return;
+  Write write;
+  write.vis = issue_ + 1;
+  write.commit = issue_ + 4;
+  write.keys = {K_PRED + index};
+  write.apply = [index, value](Arch &state) { state.pred[index] = value; };
+  char text[16];
+  std::snprintf(text, sizeof text, "P %x %x", index, value ? 1 : 0);
+  write.event = text;
+  emit(std::move(write));
+}
+
+static std::string hex_bytes(const uint8_t *bytes, const bool *mask) {
+  std::string text;
+  char pair[4];
+  for (int k = VLEN_MAX - 1; k >= 0; --k) {
+    std::snprintf(pair, sizeof pair, "%02x", mask[k] ? bytes[k] : 0);
+    text += pair;
+  }
+  return text;
+}
+
+static uint64_t mask_bits(const bool *mask) {
+  uint64_t bits = 0;
+  for (int k = 0; k < VLEN_MAX; ++k)
+    if (mask[k]) bits |= 1ULL << k;
+  return bits;
+}
+
+void Model::write_vreg(int index, const uint8_t *bytes, const bool *mask, int latency) {
+  if (!mask_bits(mask)) return;
+  Write write;
+  write.vis = issue_ + latency;
+  write.commit = issue_ + std::max(latency, 4);
+  write.keys = {K_VREG + index};
+  std::vector<uint8_t> data(bytes, bytes + VLEN_MAX);
+  std::vector<uint8_t> enable(mask, mask + VLEN_MAX);
+  write.apply = [index, data, enable](Arch &state) {
+    for (int k = 0; k < VLEN_MAX; ++k) {
+      if (!enable[k]) continue;
+      state.vreg[index][k] = data[k];
+      state.vreg_defined[index][k] = true;
+    }
+  };
+  char head[48];
+  std::snprintf(head, sizeof head, "V %02x %016llx ", index, (unsigned long long)mask_bits(mask));
+  write.event = head + hex_bytes(bytes, mask);
+  emit(std::move(write));
+}
+
+void Model::write_vpred(int index, const uint8_t *bits, const bool *mask) {
+  if (index == 0) return;
+  Write write;
+  write.vis = issue_ + 4;
+  write.commit = issue_ + 4;
+  write.keys = {K_VPRED + index};
+  std::vector<uint8_t> data(bits, bits + VLEN_MAX);
+  std::vector<uint8_t> enable(mask, mask + VLEN_MAX);
+  write.apply = [index, data, enable](Arch &state) {
+    for (int k = 0; k < VLEN_MAX; ++k)
+      if (enable[k]) state.vpred[index][k] = data[k];
+  };
+  uint64_t value = 0;
+  for (int k = 0; k < VLEN_MAX; ++k)
+    if (mask[k] && bits[k]) value |= 1ULL << k;
+  char text[64];
+  std::snprintf(text, sizeof text, "Q %x %016llx %016llx", index,
+                (unsigned long long)mask_bits(mask), (unsigned long long)value);
+  write.event = text;
+  emit(std::move(write));
+}
+
+void Model::write_va_addr(int index, uint32_t value) {
+  value &= 0x3FFFF;
+  Write write;
+  write.vis = issue_ + 1;
+  write.commit = issue_ + 4;
+  write.keys = {K_CSR + 0x040 + index};
+  write.apply = [index, value](Arch &state) { state.va[VA_ADDR][index] = value; };
+  char text[32];
+  std::snprintf(text, sizeof text, "C %03x %08x", 0x040 + index, value);
+  write.event = text;
+  emit(std::move(write));
+}
+
+// =============================================================================
+// Run control
+// =============================================================================
+
+void Model::kill_younger() {
+  int64_t fault = trap_.cycle;
+  std::vector<Write> kept;
+  for (Write &write : pending_)
+    if (write.issue < fault) kept.push_back(std::move(write));
+  pending_.swap(kept);
+
+  std::vector<ModelError> errors;
+  for (ModelError &entry : errors_)
+    if (entry.issue <= fault) errors.push_back(entry);
+  errors_.swap(errors);
+
+  std::vector<int64_t> issues;
+  for (int64_t cycle : vector_issues_)
+    if (cycle < fault) issues.push_back(cycle);
+  vector_issues_.swap(issues);
+}
+
+void Model::process_writes() {
+  std::vector<Write> kept;
+  for (Write &write : pending_) {
+    if (!write.vis_applied && write.vis <= cycle_) {
+      write.apply(vis_);
+      write.vis_applied = true;
+    }
+    if (write.commit <= cycle_) {
+      write.apply(com_);
+      if (!write.event.empty()) log(cycle_, write.event);
+    } else {
+      kept.push_back(std::move(write));
+    }
+  }
+  pending_.swap(kept);
+}
+
+void Model::take_trap() {
+  // Every younger state change is gone, so the speculative copy restarts from
+  // the committed one
+  vis_ = com_;
+  for (Arch *state : {&vis_, &com_}) {
+    state->cause = trap_.cause;
+    state->tval = trap_.tval;
+    state->epc = trap_.pc;
+    state->estatus = state->status;
+    state->status = (state->status & ~1u) | 4u;
+  }
+
+  halt_issued_ = false;
+  stop_issue_ = false;
+  if (trap_halt_) {
+    halted_cycle_ = trap_.cycle + 7;
+    stop_issue_ = true;
+  } else {
+    halted_cycle_ = -1;
+    pc_ = com_.tvec & PC_MASK;
+    next_issue_ = trap_.cycle + 6;
+  }
+  trap_.active = false;
+}
+
+int Model::run(int64_t max_cycles) {
+  pc_ = start_pc_ & PC_MASK;
+  for (cycle_ = 0;; ++cycle_) {
+    if (cycle_ > max_cycles) {
+      char text[96];
+      std::snprintf(text, sizeof text, "watchdog: no halt within %lld cycles",
+                    (long long)max_cycles);
+      messages.push_back(text);
+      for (const ModelError &entry : errors_) messages.push_back(entry.text);
+      return EXIT_WATCHDOG;
+    }
+
+    bool kill = trap_.active && cycle_ == trap_.cycle + 4;
+    if (kill) kill_younger();
+    process_writes();
+    if (kill) take_trap();
+
+    if (cycle_ == halted_cycle_) {
+      log(cycle_, "H");
+      break;
+    }
+
+    try_issue();
+    if (fatal_) break;
+  }
+
+  for (const ModelError &entry : errors_) messages.push_back(entry.text);
+  return (fatal_ || !errors_.empty()) ? EXIT_PROGRAM_ERROR : EXIT_HALTED;
+}
+
+void Model::try_issue() {
+  if (cycle_ < next_issue_ || halt_issued_ || stop_issue_) return;
+  if (trap_.active && (trap_.decode || cycle_ > trap_.cycle + 3)) return;
+
+  uint32_t base = (pc_ & PC_MASK) * 32;
+  uint32_t slots[8];
+  for (int slot = 0; slot < 8; ++slot) {
+    uint32_t word = 0;
+    for (int byte = 0; byte < 4; ++byte) {
+      uint32_t address = base + 4 * slot + byte;
+      if (!imem_defined_[address]) {
+        fatal("fetch of an undefined IMEM packet");
+        return;
+      }
+      word |= uint32_t(imem_[address]) << (8 * byte);
+    }
+    slots[slot] = word;
+  }
+
+  issue_ = cycle_;
+  issue_pc_ = pc_;
+
+  uint32_t cause = decode_cause(slots);
+  if (cause) {
+    if (!trap_.active) {
+      trap_ = {true, true, cycle_, cause, pc_, 0};
+      char text[32];
+      std::snprintf(text, sizeof text, "T %02x %03x %08x", cause, pc_, 0u);
+      log(cycle_ + 3, text);
+    }
+    stop_issue_ = true;
+    return;
+  }
+
+  // wait is held in DI until 6 cycles after the last packet with a vector slot
+  uint32_t ctl = slots[3];
+  if ((ctl >> 26) == 0x09 && slot_predicate(ctl)) {
+    if (!vector_issues_.empty() && cycle_ < vector_issues_.back() + 6) {
+      // A held cycle has not issued, so drop what the predicate read reported
+      while (!errors_.empty() && errors_.back().issue == issue_) errors_.pop_back();
+      return;
+    }
+  }
+
+  char text[16];
+  std::snprintf(text, sizeof text, "I 0 %03x", pc_);
+  log(cycle_, text);
+  if (slots[4] || slots[5] || slots[6] || slots[7]) vector_issues_.push_back(cycle_);
+
+  execute(slots);
+}
+
+void Model::execute(const uint32_t *slots) {
+  branch_taken_ = false;
+  precise_cause_ = 0;
+  precise_tval_ = 0;
+  halt_request_ = false;
+  for (auto &lane : packet_sticky_) lane = 0;
+
+  exec_scalar(0, slots[0]);
+  exec_scalar(1, slots[1]);
+  exec_sls(slots[2]);
+  exec_ctl(slots[3]);
+  exec_vector(4, slots[4], slots);
+  exec_vector(5, slots[5], slots);
+  exec_vbfp(slots[4]);
+  exec_vbfp(slots[5]);
+  exec_vl(6, slots[6]);
+  exec_vl(7, slots[7]);
+  queue_packet_writes();
+
+  if (precise_cause_ && !trap_.active) {
+    trap_ = {true, false, issue_, precise_cause_, issue_pc_, precise_tval_};
+    char text[32];
+    std::snprintf(text, sizeof text, "T %02x %03x %08x", precise_cause_, issue_pc_,
+                  precise_tval_);
+    log(issue_ + 3, text);
+  }
+
+  if (halt_request_) {
+    halt_issued_ = true;
+    halted_cycle_ = issue_ + 7;
+    return;
+  }
+
+  if (branch_taken_) {
+    pc_ = branch_target_ & PC_MASK;
+    next_issue_ = issue_ + 3;
+    return;
+  }
+
+  // Zero-overhead loops, inner loop first
+  uint32_t next = (issue_pc_ + 1) & PC_MASK;
+  for (int lid = 1; lid >= 0; --lid) {
+    Loop &loop = vis_.loop[lid];
+    if (!loop.active || loop.end != issue_pc_) continue;
+    check_read(K_LOOP + lid);
+    Loop updated = loop;
+    if (loop.count > 1) {
+      updated.count = loop.count - 1;
+      next = loop.start;
+    } else {
+      updated.active = false;
+    }
+    loop = updated;
+    Write write;
+    write.issue = issue_;
+    write.vis = issue_;
+    write.commit = issue_ + 4;
+    write.ready = issue_;
+    write.vis_applied = true;
+    write.apply = [lid, updated](Arch &state) { state.loop[lid] = updated; };
+    pending_.push_back(std::move(write));
+    if (updated.active) break;
+  }
+  pc_ = next;
+}
+
+}  // namespace mvd

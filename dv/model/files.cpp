@@ -1,0 +1,244 @@
+// -----------------------------------------------------------------------------
+// files.cpp : load image, check list, set-up, stimulus, log and image
+// -----------------------------------------------------------------------------
+
+#include <algorithm>
+#include <cstdio>
+#include <fstream>
+#include <sstream>
+
+#include "model.h"
+#include "units.h"
+
+namespace mvd {
+
+namespace {
+
+constexpr uint32_t AXI_IMEM = 0x00000;
+constexpr uint32_t AXI_DMEM = 0x10000;
+constexpr uint32_t AXI_VMEM = 0x40000;
+constexpr uint32_t AXI_TMEM = 0x80000;
+constexpr uint32_t AXI_TMEM_END = 0x81000;
+
+bool parse_hex(const std::string &text, uint64_t &value) {
+  if (text.empty()) return false;
+  char *end = nullptr;
+  value = std::strtoull(text.c_str(), &end, 16);
+  return *end == '\0';
+}
+
+bool blank(const std::string &line) {
+  return line.find_first_not_of(" \t\r") == std::string::npos;
+}
+
+}  // namespace
+
+// =============================================================================
+// Inputs
+// =============================================================================
+
+bool Model::read_load(const std::string &path) {
+  std::ifstream file(path);
+  if (!file) {
+    messages.push_back("cannot open " + path);
+    return false;
+  }
+  std::string line;
+  int number = 0;
+  while (std::getline(file, line)) {
+    ++number;
+    if (blank(line)) continue;
+    std::istringstream fields(line);
+    std::string address_text, word_text, extra;
+    uint64_t address = 0, word = 0;
+    if (!(fields >> address_text >> word_text) || (fields >> extra) ||
+        !parse_hex(address_text, address) || !parse_hex(word_text, word) || (address & 7)) {
+      messages.push_back(path + ":" + std::to_string(number) + ": bad load line");
+      return false;
+    }
+    for (int byte = 0; byte < 8; ++byte) {
+      uint64_t where = address + byte;
+      uint8_t value = uint8_t(word >> (8 * byte));
+      if (where < AXI_IMEM + IMEM_BYTES) {
+        imem_[where] = value;
+        imem_defined_[where] = 1;
+      } else if (where >= AXI_DMEM && where < AXI_DMEM + DMEM_BYTES) {
+        for (Arch *state : {&vis_, &com_}) {
+          state->dmem[where - AXI_DMEM] = value;
+          state->dmem_defined[where - AXI_DMEM] = 1;
+        }
+      } else if (where >= AXI_VMEM && where < AXI_VMEM + VMEM_BYTES) {
+        for (Arch *state : {&vis_, &com_}) {
+          state->vmem[where - AXI_VMEM] = value;
+          state->vmem_defined[where - AXI_VMEM] = 1;
+        }
+      } else if (where >= AXI_TMEM && where < AXI_TMEM_END && !TEMPLATES_BUILT) {
+        messages.push_back(path + ":" + std::to_string(number) +
+                           ": template memory is not built");
+        return false;
+      } else {
+        messages.push_back(path + ":" + std::to_string(number) + ": address outside the map");
+        return false;
+      }
+    }
+  }
+  return true;
+}
+
+bool Model::read_check(const std::string &path) {
+  std::ifstream file(path);
+  if (!file) {
+    messages.push_back("cannot open " + path);
+    return false;
+  }
+  std::string line;
+  int number = 0;
+  while (std::getline(file, line)) {
+    ++number;
+    if (blank(line)) continue;
+    std::istringstream fields(line);
+    std::string address_text, length_text, extra;
+    uint64_t address = 0, length = 0;
+    if (!(fields >> address_text >> length_text) || (fields >> extra) ||
+        !parse_hex(address_text, address) || !parse_hex(length_text, length) || (address & 7) ||
+        (length & 7) || length == 0) {
+      messages.push_back(path + ":" + std::to_string(number) + ": bad check line");
+      return false;
+    }
+    checks_.push_back({uint32_t(address), uint32_t(length)});
+  }
+  std::sort(checks_.begin(), checks_.end());
+  return true;
+}
+
+bool Model::read_apb(const std::string &path) {
+  std::ifstream file(path);
+  if (!file) {
+    messages.push_back("cannot open " + path);
+    return false;
+  }
+  std::string line;
+  int number = 0;
+  while (std::getline(file, line)) {
+    ++number;
+    if (blank(line)) continue;
+    std::istringstream fields(line);
+    std::string offset_text, value_text, extra;
+    uint64_t offset = 0, value = 0;
+    if (!(fields >> offset_text >> value_text) || (fields >> extra) ||
+        !parse_hex(offset_text, offset) || !parse_hex(value_text, value)) {
+      messages.push_back(path + ":" + std::to_string(number) + ": bad APB line");
+      return false;
+    }
+    switch (offset) {
+      case 0x004:
+        if (value & 0x6) {
+          messages.push_back(path + ":" + std::to_string(number) +
+                             ": CTRL.HALT and CTRL.STEP before RUN are not modelled");
+          return false;
+        }
+        trap_halt_ = (value >> 3) & 1;
+        break;
+      case 0x014: start_pc_ = uint32_t(value) & PC_MASK; break;
+      case 0x024:
+      case 0x028:
+        // Injected parity errors surface only as traps the model cannot predict
+        if (value)
+          std::fprintf(stderr, "mvd_model: warning: parity injection is not modelled\n");
+        break;
+      default: break;
+    }
+  }
+  return true;
+}
+
+bool Model::read_stim(const std::string &path) {
+  std::ifstream file(path);
+  if (!file) {
+    messages.push_back("cannot open " + path);
+    return false;
+  }
+  std::string line;
+  int number = 0;
+  while (std::getline(file, line)) {
+    ++number;
+    if (blank(line)) continue;
+    std::istringstream fields(line);
+    long long cycle = 0;
+    std::string event;
+    if (!(fields >> cycle >> event)) {
+      messages.push_back(path + ":" + std::to_string(number) + ": bad stimulus line");
+      return false;
+    }
+    if (event == "irq") {
+      if (!IRQ_BUILT) {
+        messages.push_back(path + ":" + std::to_string(number) +
+                           ": interrupt unit is not built");
+        return false;
+      }
+    } else if (event == "time") {
+      // i_sys_time reaches only the trigger unit, which is not built
+      std::string value, step;
+      if (!(fields >> value >> step)) {
+        messages.push_back(path + ":" + std::to_string(number) + ": bad time event");
+        return false;
+      }
+    } else {
+      messages.push_back(path + ":" + std::to_string(number) + ": unknown event " + event);
+      return false;
+    }
+  }
+  return true;
+}
+
+// =============================================================================
+// Outputs
+// =============================================================================
+
+bool Model::write_log(const std::string &path) {
+  std::vector<std::string> lines = log_;
+  std::sort(lines.begin(), lines.end());
+  std::ofstream file(path);
+  if (!file) return false;
+  for (const std::string &line : lines) file << line << '\n';
+  return bool(file);
+}
+
+bool Model::write_image(const std::string &path) {
+  std::ofstream file(path);
+  if (!file) return false;
+  bool complete = true;
+  for (const auto &region : checks_) {
+    for (uint32_t address = region.first; address < region.first + region.second; address += 8) {
+      uint64_t word = 0;
+      for (int byte = 0; byte < 8; ++byte) {
+        uint32_t where = address + byte;
+        uint8_t value = 0;
+        bool defined = false;
+        if (where < AXI_IMEM + IMEM_BYTES) {
+          value = imem_[where];
+          defined = imem_defined_[where];
+        } else if (where >= AXI_DMEM && where < AXI_DMEM + DMEM_BYTES) {
+          value = com_.dmem[where - AXI_DMEM];
+          defined = com_.dmem_defined[where - AXI_DMEM];
+        } else if (where >= AXI_VMEM && where < AXI_VMEM + VMEM_BYTES) {
+          value = com_.vmem[where - AXI_VMEM];
+          defined = com_.vmem_defined[where - AXI_VMEM];
+        }
+        if (!defined && complete) {
+          char text[64];
+          std::snprintf(text, sizeof text, "checked byte 0x%08x is undefined", where);
+          messages.push_back(text);
+          complete = false;
+        }
+        word |= uint64_t(value) << (8 * byte);
+      }
+      char text[32];
+      std::snprintf(text, sizeof text, "%08x %016llx\n", address, (unsigned long long)word);
+      file << text;
+    }
+  }
+  return bool(file) && complete;
+}
+
+}  // namespace mvd

@@ -1,0 +1,229 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_test.py : assemble, model, simulate and compare one test
+# =============================================================================
+
+import argparse
+import os
+import re
+import shlex
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+CASES_DIR = os.path.join(ROOT, "dv", "tests", "cases")
+GEN_DIR = os.path.join(ROOT, "dv", "gen")
+ASSEMBLER = os.path.join(ROOT, "dv", "asm", "mvdasm.py")
+KNOWN_FAILURES = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
+LANES = 16
+SHOWN_LINES = 8
+BUS_TEST_CYCLES = 50000
+
+
+class TestFailure(Exception):
+    pass
+
+
+def run(command, log_path, what):
+    with open(log_path, "w") as log:
+        log.write("$ %s\n" % " ".join(shlex.quote(part) for part in command))
+        log.flush()
+        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT)
+    return result.returncode
+
+
+def tail(path, count=SHOWN_LINES):
+    try:
+        with open(path) as source:
+            return "".join(source.readlines()[-count:])
+    except OSError:
+        return "(no output)\n"
+
+
+def known_failures():
+    reasons = {}
+    if os.path.exists(KNOWN_FAILURES):
+        with open(KNOWN_FAILURES) as source:
+            for line in source:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    reasons[name] = reason.strip()
+    return reasons
+
+
+# =============================================================================
+# Steps
+# =============================================================================
+
+def source_of(test, work):
+    generated = re.fullmatch(r"rand_([a-z]+)_(\d+)", test)
+    if generated:
+        generator = os.path.join(GEN_DIR, "rand_%s.py" % generated.group(1))
+        if not os.path.exists(generator):
+            raise TestFailure("generator %s not found" % generator)
+        source = os.path.join(work, test + ".s")
+        log = os.path.join(work, "generate.log")
+        if run([sys.executable, generator, "--seed", generated.group(2), "-o", source],
+               log, "generate") != 0:
+            raise TestFailure("generator failed:\n" + tail(log))
+        return source
+    source = os.path.join(CASES_DIR, test + ".s")
+    if not os.path.exists(source):
+        raise TestFailure("test program %s not found" % source)
+    return source
+
+
+def assemble(source, prefix, work):
+    log = os.path.join(work, "assemble.log")
+    if run([sys.executable, ASSEMBLER, source, "-o", prefix], log, "assemble") != 0:
+        raise TestFailure("assembler failed:\n" + tail(log))
+
+
+def run_model(model, prefix, work, max_cycles):
+    if not os.path.exists(model):
+        raise TestFailure("reference model %s not built" % model)
+    log = os.path.join(work, "model.log")
+    command = [model, "--lanes", str(LANES), "--load", prefix + ".load",
+               "--check", prefix + ".check", "--apb", prefix + ".apb",
+               "--stim", prefix + ".stim", "--log", os.path.join(work, "model.commit"),
+               "--image", os.path.join(work, "model.img"), "--max-cycles", str(max_cycles)]
+    status = run(command, log, "model")
+    if status != 0:
+        kind = {1: "program error", 2: "watchdog"}.get(status, "exit %d" % status)
+        raise TestFailure("model reported %s:\n%s" % (kind, tail(log)))
+
+
+def run_simulation(run_command, plusargs, work, name):
+    log = os.path.join(work, name + ".log")
+    command = shlex.split(run_command) + plusargs
+    status = run(command, log, "simulate")
+    with open(log) as source:
+        text = source.read()
+    if status != 0 or "TB RESULT: PASS" not in text:
+        raise TestFailure("simulation failed (exit %d):\n%s" % (status, tail(log, 20)))
+
+
+def normalized(path):
+    if not os.path.exists(path):
+        raise TestFailure("%s was not written" % path)
+    with open(path) as source:
+        lines = [line.strip().lower() for line in source if line.strip()]
+    return sorted(lines)
+
+
+def compare(expected_path, seen_path, what):
+    expected = normalized(expected_path)
+    seen = normalized(seen_path)
+    if expected == seen:
+        return
+    first = 0
+    while first < min(len(expected), len(seen)) and expected[first] == seen[first]:
+        first += 1
+    report = ["%s differs from line %d of %d (model) and %d (RTL)"
+              % (what, first + 1, len(expected), len(seen))]
+    for line in expected[first:first + SHOWN_LINES]:
+        report.append("  model: " + line[:160])
+    for line in seen[first:first + SHOWN_LINES]:
+        report.append("  RTL:   " + line[:160])
+    raise TestFailure("\n".join(report))
+
+
+def compare_after_failure(failure, work, sim_name):
+    """Adds the first log difference to a failed run, where both logs exist."""
+    expected = os.path.join(work, "model.commit")
+    seen = os.path.join(work, sim_name + ".commit")
+    if not (os.path.exists(expected) and os.path.exists(seen)):
+        return str(failure)
+    try:
+        compare(expected, seen, "commit log")
+    except TestFailure as difference:
+        return "%s\n%s" % (failure, difference)
+    return str(failure)
+
+
+def check_numeric(test, prefix, image, work):
+    """Runs the NumPy check of a program that has one beside its source."""
+    script = os.path.join(ROOT, "dv", "tests", "cases", test + ".py")
+    if not os.path.exists(script):
+        return
+    log = os.path.join(work, "numeric.log")
+    if run([sys.executable, script, "--load", prefix + ".load", "--image", image],
+           log, "numeric check") != 0:
+        raise TestFailure("NumPy check failed:\n" + tail(log))
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description="run one Meilen-VDSP test")
+    parser.add_argument("test")
+    parser.add_argument("--sim", choices=["main", "verilator"], default="main",
+                        help="which simulator the run command belongs to")
+    parser.add_argument("--run-cmd", required=True,
+                        help="simulator command line, to which the plusargs are added")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--model", default=os.path.join(ROOT, "build", "model", "mvd_model"))
+    parser.add_argument("--work", default=None, help="folder for the test's files")
+    parser.add_argument("--results", default=os.path.join(ROOT, "build", "results"))
+    parser.add_argument("--result-name", default=None)
+    parser.add_argument("--max-cycles", type=int, default=200000)
+    args = parser.parse_args()
+
+    result_name = args.result_name or args.test
+    work = os.path.abspath(args.work or os.path.join(ROOT, "build", "tests", result_name))
+    os.makedirs(work, exist_ok=True)
+    os.makedirs(args.results, exist_ok=True)
+    sim_name = "sim_" + args.sim
+    common = ["+seed=%d" % args.seed, "+max_cycles=%d" % args.max_cycles]
+
+    try:
+        bus = re.fullmatch(r"bus_([a-z_]+)", args.test)
+        if bus:
+            plusargs = ["+seed=%d" % args.seed, "+max_cycles=%d" % BUS_TEST_CYCLES,
+                        "+bus_test=" + bus.group(1)]
+            run_simulation(args.run_cmd, plusargs, work, sim_name)
+        else:
+            source = source_of(args.test, work)
+            prefix = os.path.join(work, args.test)
+            assemble(source, prefix, work)
+            run_model(args.model, prefix, work, args.max_cycles)
+            plusargs = common + ["+load=" + prefix + ".load", "+check=" + prefix + ".check",
+                                 "+apb=" + prefix + ".apb", "+stim=" + prefix + ".stim",
+                                 "+log=" + os.path.join(work, sim_name + ".commit"),
+                                 "+image=" + os.path.join(work, sim_name + ".img")]
+            try:
+                run_simulation(args.run_cmd, plusargs, work, sim_name)
+            except TestFailure as failure:
+                raise TestFailure(compare_after_failure(failure, work, sim_name))
+            compare(os.path.join(work, "model.commit"), os.path.join(work, sim_name + ".commit"),
+                    "commit log")
+            if not any(line.split()[1:2] == ["h"]
+                       for line in normalized(os.path.join(work, "model.commit"))):
+                raise TestFailure("commit logs hold no halt event")
+            compare(os.path.join(work, "model.img"), os.path.join(work, sim_name + ".img"),
+                    "memory image")
+            check_numeric(args.test, prefix, os.path.join(work, sim_name + ".img"), work)
+        verdict = "PASS"
+        detail = ""
+    except TestFailure as failure:
+        verdict = "FAIL"
+        detail = str(failure)
+
+    known = known_failures().get(args.test)
+    with open(os.path.join(args.results, result_name + ".result"), "w") as out:
+        out.write(verdict + "\n")
+    if verdict == "PASS":
+        print("TEST PASSED %s (%s)" % (result_name, args.sim))
+        return 0
+    print("TEST FAILED %s (%s)" % (result_name, args.sim))
+    if known is not None:
+        print("known failure: %s" % known)
+    print(detail)
+    return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

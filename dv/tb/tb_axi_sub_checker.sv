@@ -1,0 +1,155 @@
+// -----------------------------------------------------------------------------
+// tb_axi_sub_checker.sv : protocol checks on the AXI4 subordinate port
+// -----------------------------------------------------------------------------
+
+module tb_axi_sub_checker #(
+    parameter int DATA_W = 64,
+    parameter int ID_W   = 4
+) (
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic [    ID_W-1:0] i_awid,
+    input logic [        31:0] i_awaddr,
+    input logic [         7:0] i_awlen,
+    input logic [         2:0] i_awsize,
+    input logic [         1:0] i_awburst,
+    input logic                i_awvalid,
+    input logic                i_awready,
+    input logic [  DATA_W-1:0] i_wdata,
+    input logic [DATA_W/8-1:0] i_wstrb,
+    input logic                i_wlast,
+    input logic                i_wvalid,
+    input logic                i_wready,
+    input logic [    ID_W-1:0] i_bid,
+    input logic [         1:0] i_bresp,
+    input logic                i_bvalid,
+    input logic                i_bready,
+    input logic [    ID_W-1:0] i_arid,
+    input logic [        31:0] i_araddr,
+    input logic [         7:0] i_arlen,
+    input logic [         2:0] i_arsize,
+    input logic [         1:0] i_arburst,
+    input logic                i_arvalid,
+    input logic                i_arready,
+    input logic [    ID_W-1:0] i_rid,
+    input logic [  DATA_W-1:0] i_rdata,
+    input logic [         1:0] i_rresp,
+    input logic                i_rlast,
+    input logic                i_rvalid,
+    input logic                i_rready
+);
+
+  localparam int IDS = 1 << ID_W;
+
+  // ===========================================================================
+  // Outstanding transaction book-keeping
+  // ===========================================================================
+
+  // Writes: addresses accepted, data bursts completed, responses given
+  int aw_count_r;
+  int w_last_count_r;
+  int b_count_r;
+  int write_outstanding_r[IDS];
+
+  // Reads: beats still owed per ID, oldest burst first
+  int read_beats_r       [IDS] [$];
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_count_r     <= 0;
+      w_last_count_r <= 0;
+      b_count_r      <= 0;
+      for (int id = 0; id < IDS; id++) begin
+        write_outstanding_r[id] = 0;
+        read_beats_r[id].delete();
+      end
+    end else begin
+      if (i_awvalid && i_awready) begin
+        aw_count_r <= aw_count_r + 1;
+        write_outstanding_r[i_awid]++;
+      end
+      if (i_wvalid && i_wready && i_wlast) w_last_count_r <= w_last_count_r + 1;
+
+      if (i_bvalid && i_bready) begin
+        b_count_r <= b_count_r + 1;
+        if (write_outstanding_r[i_bid] == 0)
+          $error("AXI sub: write response for ID %0h with no write outstanding", i_bid);
+        else write_outstanding_r[i_bid]--;
+      end
+
+      if (i_rvalid && i_rready) begin
+        if (read_beats_r[i_rid].size() == 0) begin
+          $error("AXI sub: read beat for ID %0h with no read outstanding", i_rid);
+        end else begin
+          if (i_rlast != (read_beats_r[i_rid][0] == 1))
+            $error(
+                "AXI sub: RLAST %0b on a beat with %0d beats owed (ID %0h)",
+                i_rlast,
+                read_beats_r[i_rid][0],
+                i_rid
+            );
+          read_beats_r[i_rid][0]--;
+          if (read_beats_r[i_rid][0] == 0) void'(read_beats_r[i_rid].pop_front());
+        end
+      end
+
+      // Pushed after the beat check so a burst accepted now is owed from the next cycle
+      if (i_arvalid && i_arready) read_beats_r[i_arid].push_back(int'(i_arlen) + 1);
+    end
+  end
+
+  // A write response needs both its address and its last data beat
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_bvalid && i_bready) begin
+      if (b_count_r >= aw_count_r || b_count_r >= w_last_count_r)
+        $error("AXI sub: write response before its address and last data beat");
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Manager side: the testbench must hold what it offers
+  awvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_awvalid && !i_awready |=> i_awvalid && $stable(
+      {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst}
+  ));
+  wvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wvalid && !i_wready |=> i_wvalid && $stable(
+      {i_wdata, i_wstrb, i_wlast}
+  ));
+  arvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_arvalid && !i_arready |=> i_arvalid && $stable(
+      {i_arid, i_araddr, i_arlen, i_arsize, i_arburst}
+  ));
+
+  // Subordinate side
+  bvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bvalid && !i_bready |=> i_bvalid && $stable(
+      {i_bid, i_bresp}
+  ));
+  rvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rvalid && !i_rready |=> i_rvalid && $stable(
+      {i_rid, i_rdata, i_rresp, i_rlast}
+  ));
+
+  ready_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_awready, i_wready, i_bvalid, i_arready, i_rvalid}
+  ));
+  b_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid |-> !$isunknown(
+      {i_bid, i_bresp}
+  ));
+  r_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rvalid |-> !$isunknown(
+      {i_rid, i_rresp, i_rlast}
+  ));
+
+endmodule

@@ -1,0 +1,332 @@
+// -----------------------------------------------------------------------------
+// tb_bus_tests.svh : self-checking AXI and APB port tests
+// -----------------------------------------------------------------------------
+
+localparam logic [31:0] DMEM_TEST_BASE = AXI_DMEM_BASE + 32'h0000_0400;
+localparam logic [31:0] VMEM_TEST_BASE = AXI_VMEM_BASE + 32'h0000_1000;
+localparam logic [31:0] IMEM_TEST_BASE = AXI_IMEM_BASE + 32'h0000_8000;
+
+function automatic void bus_fail(string message);
+  $error("bus test: %s", message);
+  error_count++;
+endfunction
+
+task automatic random_burst(input int beats, output logic [63:0] data[$],
+                            output logic [7:0] strb[$]);
+  data.delete();
+  strb.delete();
+  for (int beat = 0; beat < beats; beat++) begin
+    data.push_back({random_next(), random_next()});
+    strb.push_back(8'hFF);
+  end
+endtask
+
+function automatic strb_queue_t full_strobes(int beats);
+  strb_queue_t strb;
+  for (int beat = 0; beat < beats; beat++) strb.push_back(8'hFF);
+  return strb;
+endfunction
+
+task automatic write_expect(input logic [3:0] id, input logic [31:0] addr,
+                            input logic [63:0] data[$], input logic [7:0] strb[$],
+                            input logic [1:0] expected);
+  logic [1:0] resp;
+  axi_write(id, addr, data, strb, 1'b0, resp);
+  if (resp !== expected)
+    bus_fail($sformatf(
+             "write 0x%08h (%0d beats) answered %b, expected %b", addr, data.size(), resp, expected
+             ));
+endtask
+
+task automatic read_expect(input logic [3:0] id, input logic [31:0] addr,
+                           input logic [63:0] expected[$]);
+  logic [63:0] data [$];
+  logic [ 1:0] resp;
+  axi_read(id, addr, expected.size(), 1'b0, data, resp);
+  if (resp !== 2'b00) bus_fail($sformatf("read 0x%08h answered %b", addr, resp));
+  foreach (expected[beat]) begin
+    if (beat >= data.size() || data[beat] !== expected[beat]) begin
+      bus_fail($sformatf(
+               "read 0x%08h beat %0d: 0x%016h, expected 0x%016h",
+               addr,
+               beat,
+               beat < data.size() ? data[beat] : 64'hx,
+               expected[beat]
+               ));
+      break;
+    end
+  end
+endtask
+
+task automatic read_error_expect(input logic [31:0] addr, input int beats,
+                                 input logic [1:0] expected);
+  logic [63:0] data [$];
+  logic [ 1:0] resp;
+  axi_read(4'(random_next()), addr, beats, 1'b0, data, resp);
+  if (resp !== expected)
+    bus_fail($sformatf(
+             "read 0x%08h (%0d beats) answered %b, expected %b", addr, beats, resp, expected));
+endtask
+
+// ===========================================================================
+// Reset in the middle of AXI traffic
+// ===========================================================================
+
+task automatic bus_test_reset_axi();
+  logic [63:0] data      [$];
+  logic [ 7:0] strb      [$];
+  logic [63:0] first_data[$];
+  logic [ 7:0] first_strb[$];
+  logic [ 1:0] resp;
+  logic [63:0] read_data [$];
+
+  random_burst(8, data, strb);
+  write_expect(4'h1, DMEM_TEST_BASE, data, strb, 2'b00);
+  read_expect(4'h2, DMEM_TEST_BASE, data);
+
+  // Long write and read bursts, cut by a reset
+  fork
+    begin
+      logic [63:0] long_data [$];
+      logic [ 7:0] long_strb [$];
+      logic [ 1:0] long_resp;
+      random_burst(64, long_data, long_strb);
+      axi_write(4'h3, DMEM_TEST_BASE + 32'h400, long_data, long_strb, 1'b0, long_resp);
+    end
+    begin
+      logic [63:0] long_data [$];
+      logic [ 1:0] long_resp;
+      axi_read(4'h4, VMEM_TEST_BASE, 64, 1'b0, long_data, long_resp);
+    end
+    begin
+      repeat (12 + random_next() % 8) @(posedge clk);
+      reset_dut(4);
+    end
+  join
+
+  // Queued during reset, so the address and data go out in the first cycle after it
+  random_burst(1, first_data, first_strb);
+  bus_flush();
+  @(negedge clk);
+  reset_request = 1'b1;
+  reset_epoch++;
+  @(negedge clk);
+  fork
+    axi_write(4'h5, DMEM_TEST_BASE + 32'h80, first_data, first_strb, 1'b1, resp);
+    begin
+      @(negedge clk);
+      reset_request = 1'b0;
+    end
+  join
+  if (awvalid_at_exit !== 1'b1) bus_fail("write address not valid in the first cycle after reset");
+  if (resp !== 2'b00) bus_fail($sformatf("first write after reset answered %b", resp));
+  axi_read(4'h6, DMEM_TEST_BASE + 32'h80, 1, 1'b1, read_data, resp);
+  if (resp !== 2'b00 || read_data.size() != 1 || read_data[0] !== first_data[0])
+    bus_fail($sformatf(
+             "first write after reset read back 0x%016h (%b), expected 0x%016h",
+             read_data.size() != 0 ? read_data[0] : 64'hx,
+             resp,
+             first_data[0]
+             ));
+
+  // The subordinate keeps working for ordinary bursts
+  random_burst(16, data, strb);
+  write_expect(4'h7, VMEM_TEST_BASE + 32'h200, data, strb, 2'b00);
+  read_expect(4'h8, VMEM_TEST_BASE + 32'h200, data);
+endtask
+
+// ===========================================================================
+// Reset in the middle of APB traffic
+// ===========================================================================
+
+task automatic bus_test_reset_apb();
+  logic [31:0] value;
+  logic [31:0] rdata;
+  logic        error;
+
+  apb_write(APB_START_PC, 32'h123);
+  apb_read(APB_START_PC, value);
+  if (value[10:0] !== 11'h123) bus_fail($sformatf("START_PC read 0x%08h before reset", value));
+
+  // Reset lands after the setup phase of a write
+  fork
+    apb_access(1'b1, APB_START_PC, 32'h456, 1'b0, rdata, error);
+    begin
+      @(posedge clk);
+      reset_dut(3);
+    end
+  join
+
+  // Setup phase in the first cycle after reset, then read back
+  apb_write(APB_START_PC, 32'h2A5);
+  if (psel_at_exit !== 1'b1) bus_fail("APB setup phase not in the first cycle after reset");
+  apb_read(APB_START_PC, value);
+  if (value[10:0] !== 11'h2A5) bus_fail($sformatf("START_PC read 0x%08h, expected 0x2a5", value));
+
+  apb_read(APB_ID, value);
+  if (value !== CORE_ID) bus_fail($sformatf("ID read 0x%08h after reset", value));
+  apb_read(APB_CTRL, value);
+  if (value[CTRL_TRAP_HALT] !== 1'b1 || value[CTRL_RUN] !== 1'b0)
+    bus_fail($sformatf("CTRL read 0x%08h after reset", value));
+  apb_read(APB_STATUS, value);
+  if (value[0] !== 1'b1) bus_fail($sformatf("STATUS read 0x%08h after reset", value));
+
+  // Reset in the access phase of a read
+  fork
+    apb_access(1'b0, APB_ID, 32'h0, 1'b0, rdata, error);
+    begin
+      @(posedge clk);
+      @(posedge clk);
+      reset_dut(2);
+    end
+  join
+  apb_read(APB_START_PC, value);
+  if (value[10:0] !== 11'h000) bus_fail($sformatf("START_PC read 0x%08h after reset", value));
+endtask
+
+// ===========================================================================
+// Decode errors
+// ===========================================================================
+
+task automatic bus_test_decerr();
+  logic [63:0] data    [$];
+  logic [ 7:0] strb    [$];
+  logic [31:0] unmapped[$];
+
+  unmapped = '{
+      32'h0002_0000,
+      32'h0003_FFF8,
+      32'h0008_1000,
+      32'h000F_0000,
+      32'h1000_0000,
+      32'hFFFF_FFF8
+  };
+  foreach (unmapped[index]) begin
+    random_burst(1, data, strb);
+    write_expect(4'(index), unmapped[index], data, strb, 2'b11);
+    read_error_expect(unmapped[index], 1, 2'b11);
+    random_burst(4, data, strb);
+    write_expect(4'(index + 8), unmapped[index] & ~32'h1F, data, strb, 2'b11);
+    read_error_expect(unmapped[index] & ~32'h1F, 4, 2'b11);
+  end
+
+  // Bursts that leave their region at its end
+  random_burst(4, data, strb);
+  write_expect(4'hA, AXI_DMEM_BASE + AXI_DMEM_SIZE - 16, data, strb, 2'b11);
+  read_error_expect(AXI_DMEM_BASE + AXI_DMEM_SIZE - 16, 4, 2'b11);
+  write_expect(4'hB, AXI_IMEM_BASE + AXI_IMEM_SIZE - 8, data, strb, 2'b11);
+  read_error_expect(AXI_IMEM_BASE + AXI_IMEM_SIZE - 8, 2, 2'b11);
+  write_expect(4'hC, AXI_VMEM_BASE + AXI_VMEM_SIZE - 24, data, strb, 2'b11);
+  read_error_expect(AXI_VMEM_BASE + AXI_VMEM_SIZE - 24, 4, 2'b11);
+
+  // Mapped regions still answer OKAY
+  random_burst(4, data, strb);
+  write_expect(4'hD, DMEM_TEST_BASE, data, strb, 2'b00);
+  read_expect(4'hE, DMEM_TEST_BASE, data);
+endtask
+
+// ===========================================================================
+// IDs, ordering and bursts
+// ===========================================================================
+
+task automatic bus_test_axi_id();
+  logic [31:0] address [4];
+  int          beats   [4];
+  logic [63:0] expected[4] [$];
+  logic [63:0] data_a[$], data_b[$], data_c[$];
+  logic [7:0] strb_a[$], strb_b[$], strb_c[$];
+  logic [63:0] merged;
+  logic [63:0] read_data[$];
+  logic [ 1:0] resp;
+
+  // Outstanding bursts of four IDs into every memory
+  address = '{IMEM_TEST_BASE, DMEM_TEST_BASE, VMEM_TEST_BASE, AXI_VMEM_BASE + 32'h2_0000 + 32'h40};
+  beats   = '{4, 16, 256, 7};
+  for (int index = 0; index < 4; index++) begin
+    logic [7:0] strb[$];
+    random_burst(beats[index], expected[index], strb);
+  end
+  fork
+    write_expect(4'h1, address[0], expected[0], full_strobes(beats[0]), 2'b00);
+    write_expect(4'h2, address[1], expected[1], full_strobes(beats[1]), 2'b00);
+    write_expect(4'h3, address[2], expected[2], full_strobes(beats[2]), 2'b00);
+    write_expect(4'h4, address[3], expected[3], full_strobes(beats[3]), 2'b00);
+  join
+  fork
+    read_expect(4'h9, address[0], expected[0]);
+    read_expect(4'hA, address[1], expected[1]);
+    read_expect(4'hB, address[2], expected[2]);
+    read_expect(4'hC, address[3], expected[3]);
+  join
+
+  // Two writes of one ID to one address complete in order
+  random_burst(2, data_a, strb_a);
+  random_burst(2, data_b, strb_b);
+  fork
+    write_expect(4'h6, DMEM_TEST_BASE + 32'h200, data_a, strb_a, 2'b00);
+    begin
+      @(posedge clk);
+      write_expect(4'h6, DMEM_TEST_BASE + 32'h200, data_b, strb_b, 2'b00);
+    end
+  join
+  read_expect(4'h7, DMEM_TEST_BASE + 32'h200, data_b);
+
+  // Two reads of one ID return their bursts in order
+  random_burst(3, data_c, strb_c);
+  write_expect(4'h8, DMEM_TEST_BASE + 32'h300, data_c, strb_c, 2'b00);
+  ar_queue.push_back('{id: 4'h9, addr: DMEM_TEST_BASE + 32'h200, len: 8'd1, size: 3'd3,
+                     burst: 2'b01, delay: 8'd0});
+  ar_queue.push_back('{id: 4'h9, addr: DMEM_TEST_BASE + 32'h300, len: 8'd2, size: 3'd3,
+                     burst: 2'b01, delay: 8'd0});
+  read_data.delete();
+  while (read_data.size() < 5) begin
+    @(posedge clk);
+    for (int index = 0; index < r_queue.size(); index++) begin
+      if (r_queue[index].id == 4'h9) begin
+        if (r_queue[index].resp !== 2'b00) bus_fail("same-ID read answered an error");
+        if (r_queue[index].last !== (read_data.size() == 1 || read_data.size() == 4))
+          bus_fail($sformatf("same-ID read: RLAST wrong on beat %0d", read_data.size()));
+        read_data.push_back(r_queue[index].data);
+        r_queue.delete(index);
+        index--;
+      end
+    end
+  end
+  if (read_data[0] !== data_b[0] || read_data[1] !== data_b[1] || read_data[2] !== data_c[0]
+        || read_data[3] !== data_c[1] || read_data[4] !== data_c[2])
+    bus_fail("same-ID reads returned out of order or wrong data");
+
+  // Byte strobes leave the other bytes alone
+  random_burst(1, data_a, strb_a);
+  write_expect(4'hA, DMEM_TEST_BASE + 32'h380, data_a, strb_a, 2'b00);
+  random_burst(1, data_b, strb_b);
+  strb_b[0] = 8'b1010_0101;
+  write_expect(4'hB, DMEM_TEST_BASE + 32'h380, data_b, strb_b, 2'b00);
+  for (int lane = 0; lane < 8; lane++)
+    merged[8*lane+:8] = strb_b[0][lane] ? data_b[0][8*lane+:8] : data_a[0][8*lane+:8];
+  read_expect(4'hC, DMEM_TEST_BASE + 32'h380, '{merged});
+
+  // One-beat reads at every word of a packet
+  random_burst(4, data_a, strb_a);
+  write_expect(4'hD, IMEM_TEST_BASE + 32'h100, data_a, strb_a, 2'b00);
+  for (int beat = 0; beat < 4; beat++) begin
+    axi_read(4'hE, IMEM_TEST_BASE + 32'h100 + 32'(8 * beat), 1, 1'b0, read_data, resp);
+    if (resp !== 2'b00 || read_data[0] !== data_a[beat])
+      bus_fail($sformatf("IMEM word %0d read 0x%016h (%b)", beat, read_data[0], resp));
+  end
+endtask
+
+// ===========================================================================
+// Dispatch
+// ===========================================================================
+
+task automatic run_bus_test(input string name);
+  case (name)
+    "reset_axi": bus_test_reset_axi();
+    "reset_apb": bus_test_reset_apb();
+    "decerr":    bus_test_decerr();
+    "axi_id":    bus_test_axi_id();
+    default:     bus_fail($sformatf("unknown bus test '%s'", name));
+  endcase
+  repeat (4) @(posedge clk);
+endtask
