@@ -1,0 +1,113 @@
+/* ---------------------------------------------------------------------------
+ * mvd_regs.h : Meilen-VDSP APB registers, CSRs and memory map
+ * ------------------------------------------------------------------------- */
+
+#ifndef MVD_REGS_H
+#define MVD_REGS_H
+
+/* ==========================================================================
+ * APB registers (byte offsets)
+ * ========================================================================== */
+
+#define MVD_APB_ID                 0x000u
+#define MVD_APB_CTRL               0x004u
+#define MVD_APB_STATUS             0x008u
+#define MVD_APB_TRAP_CAUSE         0x00Cu
+#define MVD_APB_TRAP_PC            0x010u
+#define MVD_APB_START_PC           0x014u
+#define MVD_APB_CYCLE_LO           0x018u
+#define MVD_APB_CYCLE_HI           0x01Cu
+#define MVD_APB_TRAP_TVAL          0x020u
+#define MVD_APB_PARITY_INJ_LO      0x024u
+#define MVD_APB_PARITY_INJ_HI      0x028u
+
+#define MVD_CORE_ID                0x4D564401u
+
+/* CTRL fields */
+#define MVD_CTRL_RUN               (1u << 0)
+#define MVD_CTRL_HALT              (1u << 1)
+#define MVD_CTRL_STEP              (1u << 2)
+#define MVD_CTRL_TRAP_HALT         (1u << 3)
+
+/* STATUS fields */
+#define MVD_STATUS_HALTED          (1u << 0)
+#define MVD_STATUS_RUNNING         (1u << 1)
+#define MVD_STATUS_TRAPPED         (1u << 2)
+#define MVD_STATUS_MODE            (1u << 3)
+#define MVD_STATUS_SEQ_BUSY        (1u << 4)
+
+/* ==========================================================================
+ * Trap causes
+ * ========================================================================== */
+
+#define MVD_TRAP_ILLEGAL           1u
+#define MVD_TRAP_HALF_CONFLICT     2u
+#define MVD_TRAP_MMRF_DOUBLE       3u
+#define MVD_TRAP_ACC_DOUBLE        4u
+#define MVD_TRAP_LOOSE_VECTOR      5u
+#define MVD_TRAP_BCQ_EMPTY         6u
+#define MVD_TRAP_COUPLING          7u
+#define MVD_TRAP_KERNEL_OVERWRITE  8u
+#define MVD_TRAP_HANDLER_COUPLING  9u
+#define MVD_TRAP_DMEM_ALIGN        10u
+#define MVD_TRAP_DMEM_RANGE        11u
+#define MVD_TRAP_VMEM_PARITY       12u
+
+/* ==========================================================================
+ * CSR numbers (csrr and csrw)
+ * ========================================================================== */
+
+#define MVD_CSR_STATUS             0x000u
+#define MVD_CSR_EPC                0x001u
+#define MVD_CSR_ESTATUS            0x002u
+#define MVD_CSR_ESEQ               0x003u
+#define MVD_CSR_CAUSE              0x004u
+#define MVD_CSR_TVAL               0x005u
+#define MVD_CSR_IVEC               0x006u
+#define MVD_CSR_TVEC               0x007u
+#define MVD_CSR_BEXP               0x008u
+#define MVD_CSR_SC0                0x009u
+#define MVD_CSR_SC1                0x00Au
+#define MVD_CSR_MCFG               0x00Bu
+#define MVD_CSR_BCQ_COUNT          0x00Cu
+#define MVD_CSR_BCQ_DATA           0x00Du
+#define MVD_CSR_CYCLE_LO           0x00Eu
+#define MVD_CSR_CYCLE_HI           0x00Fu
+#define MVD_CSR_LP0_START          0x010u
+#define MVD_CSR_LP0_END            0x011u
+#define MVD_CSR_LP0_COUNT          0x012u
+#define MVD_CSR_LP1_START          0x013u
+#define MVD_CSR_LP1_END            0x014u
+#define MVD_CSR_LP1_COUNT          0x015u
+#define MVD_CSR_VA_ADDR(n)         (0x040u + (n))
+#define MVD_CSR_VA_STEP(n)         (0x048u + (n))
+#define MVD_CSR_VA_BASE(n)         (0x050u + (n))
+#define MVD_CSR_VA_LEN(n)          (0x058u + (n))
+#define MVD_CSR_VA_MODE(n)         (0x060u + (n))
+
+#define MVD_STATUS_IE              (1u << 0)
+
+#define MVD_VA_LINEAR              0u
+#define MVD_VA_STRIDE              1u
+#define MVD_VA_CIRCULAR            2u
+#define MVD_VA_BITREV              3u
+
+/* ==========================================================================
+ * AXI subordinate map (byte addresses)
+ * ========================================================================== */
+
+#define MVD_AXI_IMEM_BASE          0x00000000u
+#define MVD_AXI_DMEM_BASE          0x00010000u
+#define MVD_AXI_VMEM_BASE          0x00040000u
+#define MVD_AXI_VMEM_HALF1_BASE    0x00060000u
+#define MVD_AXI_TMEM_BASE          0x00080000u
+
+#define MVD_AXI_IMEM_SIZE          0x00010000u
+#define MVD_AXI_DMEM_SIZE          0x00010000u
+#define MVD_AXI_VMEM_SIZE          0x00040000u
+#define MVD_AXI_TMEM_SIZE          0x00001000u
+
+#define MVD_IMEM_PACKET_ADDR(p)    (MVD_AXI_IMEM_BASE + 0x20u * (p))
+#define MVD_TMEM_TEMPLATE_ADDR(n)  (MVD_AXI_TMEM_BASE + 0x40u * (n))
+
+#endif
