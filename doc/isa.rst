@@ -27,13 +27,13 @@ table. Optional predicates are written before the operation, as ``(p2)`` or
 
 The scalar compute slots use three formats, shown in the following table.
 
-======  ======  ======  ========  ========  ========  ========
-Format  31:26   25:22   21:16     15:10     9:4       3:0
-======  ======  ======  ========  ========  ========  ========
-R       op      pred    rd        rs1       rs2       fn
-I       op      pred    rd        rs1       imm10 [9:0]
+======  ======  ======  ========  ====================================
+Format  31:26   25:22   21:16     15:0
+======  ======  ======  ========  ====================================
+R       op      pred    rd        rs1 [15:10], rs2 [9:4], fn [3:0]
+I       op      pred    rd        rs1 [15:10], imm10 [9:0]
 U       op      pred    rd        imm16 [15:0]
-======  ======  ======  ========  ========  ========  ========
+======  ======  ======  ========  ====================================
 
 The opcodes of S0 and S1 are listed in the following table.
 
@@ -191,7 +191,6 @@ Both vector compute slots use one format, shown in the following table.
 31:26   25:23  22:18  17:13  12:7    6:5    4:0
 ======  =====  =====  =====  ======  =====  =====
 op      vp     vd     va     b       grain  fn
-======  =====  =====  =====  ======  =====  =====
 ======  =====  =====  =====  ======  =====  =====
 
 The b field names vb in b[4:0] (b[5] zero) in the ``.vv`` form, a scalar register

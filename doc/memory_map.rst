@@ -42,15 +42,15 @@ The 64-bit AXI4 subordinate decodes the byte addresses of the following table.
 Any other address is answered with DECERR, and so is a burst that leaves its
 region.
 
-=========================  ===========  ============================================
-Address                    Region       Notes
-=========================  ===========  ============================================
-0x0000_0000 to 0x0000_FFFF IMEM         packet p at 0x20 x p
-0x0001_0000 to 0x0001_FFFF DMEM
-0x0004_0000 to 0x0007_FFFF VMEM         half 0 at 0x4_0000, half 1 at 0x6_0000
-0x0008_0000 to 0x0008_0FFF Templates    template n at 0x8_0000 + 0x40 x n; bytes
-                                        48 to 63 of each read as 0 and ignore writes
-=========================  ===========  ============================================
+==========================  ===========  ============================================
+Address                     Region       Notes
+==========================  ===========  ============================================
+0x0000_0000 to 0x0000_FFFF  IMEM         packet p at 0x20 x p
+0x0001_0000 to 0x0001_FFFF  DMEM
+0x0004_0000 to 0x0007_FFFF  VMEM         half 0 at 0x4_0000, half 1 at 0x6_0000
+0x0008_0000 to 0x0008_0FFF  Templates    template n at 0x8_0000 + 0x40 x n; bytes
+                                         48 to 63 of each read as 0 and ignore writes
+==========================  ===========  ============================================
 
 A read of a VMEM byte with bad parity is answered with SLVERR and the data read.
 

@@ -1,0 +1,86 @@
+=================================
+Meilen-VDSP Design Review Record
+=================================
+
+1 Scope
+=======
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults below, each with its failing case. A second reading of the plan added
+the cases of section 3. Each row gives the fix now in the specification and the
+test or run that covers it. A row whose unit is not built yet names the test
+that the test plan holds for it, marked "planned".
+
+2 First Review
+==============
+
+The findings of the first review are listed in the following table.
+
+===  ==============================================  ========  ==================================================  ==================================
+#    Failing case                                    Severity  Fix or outcome                                      Coverage
+===  ==============================================  ========  ==================================================  ==================================
+1    A store commits to a single-port memory in the  high      Delayed-store buffer per memory, written in the     ``scalar_st_ld``,
+     cycle in which a load of the next packet reads            next store's slot or an idle slot, with load        ``vmem_store_load``
+     it, and the core may not stall.                           merge. Loads and stores use the port at one
+                                                               pipeline offset.
+2    A trigger falls due while the SU issues vector  high      A trigger starts only in loose mode with the        planned: ``trig_tight_late``
+     slots in tight mode, so two packets claim                 sequencer idle, nothing in flight and no handler
+     vector issue.                                             active, else it is late.
+3    An interrupt between a load and a reader of     high      In-flight rule, reported by the model. The          in-flight check of every program
+     the old value changes what the reader sees                interrupted streams stop issuing from the cycle     test; interrupt trials planned
+     after ``rti``.                                            after the line is sampled, so every result lands
+                                                               before the handler.
+4    The scalar demap reads vector memory that the   high      The SU reaches only DMEM, in two halves. The DMA    planned: ``bench_fft_demap``
+     FFT keeps busy, so the chained pair takes                 moves blocks between VMEM and DMEM in idle cycles.
+     about 1.7 times the longer kernel.
+5    Producers of different latency meet on one SRF  medium    One SRF write port per producer. Every MMRF write   ``vec_mixed_latency``,
+     or MMRF write port.                                       lands at issue + 6, and two MMRF writes in one      ``unit_su_s1``; MMRF planned
+                                                               packet trap.
+6    A kernel's parity trap lands after the          high      Traps of the interrupted context are raised by the  planned: ``irq_parity_window``
+     handler's first packets and cancels them, or              end of *t* + 3, before the handler issues, and
+     skips the faulting packet.                                take precedence.
+7    ``start_l`` and an empty pop, or a full push    high      Coupling trap when neither side can move.           planned: ``coupling_deadlock``
+     with nothing to pop, hang the core.                       ``start_l`` and ``vrel`` in a handler with a
+                                                               suspended kernel trap.
+8    ``i_sys_time`` holds or steps by more than      medium    An entry is due on a crossing, and an entry         planned: ``trig_time_steps``
+     one, so an entry armed just after its time                already past at its first comparison is late.
+     starts late silently.
+9    The FFT's use of both halves leaves the DMA no  high      Per-half slot budget, FFT scheduled at about 1.45   planned: ``bench_fft4096``
+     slots.                                                    accesses per cycle, DMA writes whole lines.
+10   One block floating point shift for both         medium    Two scale registers, one per layer, with one        ``vec_bfly``; SQNR over 30 seeds
+     radix-2 layers misses 60 dB SQNR on some                  rounding.                                           planned
+     seeds.
+11   ``start_l`` of a kernel that is not resident    medium    ``start_l`` holds at issue until the kernel is      planned: ``startl_latency``
+     cannot issue its first packet 2 cycles later.             resident.
+===  ==============================================  ========  ==================================================  ==================================
+
+Four further leads were settled without a worked case. A single set of shadow
+registers under nesting is safe because entry clears IE. A handler's prefetch
+over a suspended kernel traps, and ``rti`` prefetches a kernel that is no longer
+resident. Stale AXI responses after a reset are excluded because the SoC resets
+its interconnect with the core.
+
+3 Second Review
+===============
+
+The cases of the second reading are listed in the following table.
+
+===  ==============================================  ========  ==================================================  ==================================
+#    Failing case                                    Severity  Fix or outcome                                      Coverage
+===  ==============================================  ========  ==================================================  ==================================
+1    With an accumulator latency of 4 and four       high      The accumulate stage feeds back its own sum, so     ``vec_cmac``, ``unit_lane16_s1``
+     accumulators, at most one ``vcmac`` per lane              ``vcmac`` may follow ``vcmac`` on one accumulator
+     issues per cycle, which halves the MAC rate.              in the next cycle. The chain is exempt from the
+                                                               in-flight rule.
+2    A prefetch accepted before ``start_l``          high      Accepting a prefetch removes every completed        planned: ``ibuf_prefetch_overlap``
+     overwrites a resident kernel while it runs.               descriptor whose entries it will overwrite.
+3    An interrupt between a template write or        medium    Templates and the MMRF configuration are in the     planned: ``shuf_template_rewrite``
+     ``mcfg`` and a use within its latency changes             in-flight rule, so such a use is a program error
+     the result.                                               that the model reports.
+4    A handler that broadcasts takes the suspended   medium    BCQ_COUNT and BCQ_DATA let a handler save, empty    planned: ``irq_bcq_save``
+     kernel's queue words.                                     and refill the queue.
+5    A full push traps as a deadlock although an     medium    A full push in loose mode with the sequencer idle   planned: ``coupling_push_trigger``
+     armed trigger would start a kernel that drains            is held while any trigger entry is armed.
+     the queue.
+===  ==============================================  ========  ==================================================  ==================================
