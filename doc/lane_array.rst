@@ -156,9 +156,14 @@ arithmetic shift, which equals adding half of the last kept bit.
 ``mvd_vbfly`` forms the four 17-bit sums and differences of ``vbfly`` at age 2 and
 scales them at age 3 as (x >> s) plus the last bit shifted out, which equals the
 rounded form of the instruction set without an eighteenth bit. ``mvd_cmac`` holds
-four 16 x 16 multipliers. The -j of ``vcbfly`` and the conjugate of ``vcmac`` and
-``vcmul`` are applied as sign and operand choices in the complex sum, so no
-multiplier input needs a seventeenth bit.
+four 16 x 16 products, each registered at age 2 as two 16 x 8 partial
+products, and adds the pieces of each part in one carry-save tree at age 3. The
+-j of ``vcbfly`` swaps the operand halves at age 1, and the conjugate of
+``vcmac`` and ``vcmul`` is a sign choice in the complex sum, so no multiplier
+input needs a seventeenth bit. Each multiplier has its own operand registers,
+loaded at age 1 with the parts that it multiplies. Each group of four
+lanes has its own copy of the age 3 and age 4 control registers, and each lane
+its own copy of the age 4 accumulator index.
 
 5 Cross-Lane Units
 ==================

@@ -12,13 +12,13 @@ module mvd_cmac
     // Age 2
     input  vctl_t               i_ctl_a2,
     input  logic  [ WORD_W-1:0] i_a,
-    input  logic  [ WORD_W-1:0] i_b,
-    input  logic  [ WORD_W-1:0] i_c,
+    input  logic  [ PART_W-1:0] i_x      [PRODUCTS],
+    input  logic  [ PART_W-1:0] i_y      [PRODUCTS],
     input  logic  [  ACC_W-1:0] i_acc_rd,
     // Age 3
     input  vctl_t               i_ctl_a3,
-    input  logic                i_scale_en,
-    input  logic  [SCALE_W-1:0] i_scale,
+    input  logic  [SCALE_W-1:0] i_sc0,
+    input  logic  [SCALE_W-1:0] i_sc1,
     // Age 4
     input  vctl_t               i_ctl_a4,
     input  logic  [  ACC_W-1:0] i_acc,
@@ -27,63 +27,122 @@ module mvd_cmac
     output logic  [  ACC_W-1:0] o_acc_nxt
 );
 
-  localparam int PROD_W = 2 * PART_W;
+  localparam int LOW_W = 8;
+  localparam int PIECE_W = PART_W + LOW_W;
   localparam int Q_W = ACC_PART_W + 1;
   localparam int X_W = 36;
+  localparam int SHIFT_W = 5;
 
-  typedef logic signed [PROD_W-1:0] prod_t;
+  // Products that each part adds or subtracts
+  localparam int FIRST[2] = '{PROD_RR, PROD_RI};
+  localparam int SECOND[2] = '{PROD_II, PROD_IR};
+
+  typedef logic signed [PIECE_W-1:0] piece_t;
   typedef logic signed [Q_W-1:0] q_t;
   typedef logic signed [X_W-1:0] x_t;
 
-  logic                     en_a2;
-  logic                     en_a3;
-  logic signed [      15:0] x_re;
-  logic signed [      15:0] x_im;
-  logic signed [      15:0] y_re;
-  logic signed [      15:0] y_im;
-  prod_t                    p_rr_nxt;
-  prod_t                    p_ii_nxt;
-  prod_t                    p_ri_nxt;
-  prod_t                    p_ir_nxt;
-  q_t                       round_nxt[2];
+  typedef struct packed {
+    x_t first_hi;
+    x_t first_lo;
+    x_t second_hi;
+    x_t second_lo;
+  } pieces_t;
 
-  prod_t                    p_rr_r;
-  prod_t                    p_ii_r;
-  prod_t                    p_ri_r;
-  prod_t                    p_ir_r;
-  logic        [WORD_W-1:0] a_r;
-  q_t                       round_r  [2];
+  // Subtracted products, by part
+  typedef struct packed {
+    logic [1:0] first;
+    logic [1:0] second;
+  } negate_t;
 
-  x_t                       first    [2];
-  x_t                       second   [2];
-  logic        [       1:0] subtract;
-  q_t                       q_nxt    [2];
-  logic        [WORD_W-1:0] cbfly_nxt[2];
+  // Subtracted pieces of one part
+  typedef struct packed {
+    logic first_hi;
+    logic first_lo;
+    logic second_hi;
+    logic second_lo;
+  } signs_t;
 
-  q_t                       q_r      [2];
-  logic        [WORD_W-1:0] cbfly_r  [2];
+  logic                  en_a2;
+  logic                  en_a3;
+  piece_t                high_nxt      [PRODUCTS];
+  piece_t                low_nxt       [PRODUCTS];
+  q_t                    round_nxt     [       2];
+  negate_t               neg_nxt;
+
+  piece_t                high_r        [PRODUCTS];
+  piece_t                low_r         [PRODUCTS];
+  logic    [ WORD_W-1:0] a_r;
+  q_t                    round_r       [       2];
+  logic                  cmul_round_r;
+  logic                  acc_read_r;
+  logic    [SHIFT_W-1:0] acc_shift_r;
+  logic                  cbfly_scale_r;
+  logic                  scale_one_r;
+
+  (* keep *)signs_t                signs_q_r     [       2];
+  (* keep *)signs_t                signs_plus_r  [       2];
+  (* keep *)signs_t                signs_minus_r [       2];
+
+  pieces_t               pieces        [       2];
+  q_t                    q_nxt         [       2];
+  logic    [ WORD_W-1:0] cbfly_nxt     [       2];
+
+  q_t                    q_r           [       2];
+  logic    [ WORD_W-1:0] cbfly_r       [       2];
+
+  // ---------------------------------------------------------------------------
+  // Complex sum control
+  // ---------------------------------------------------------------------------
+
+  // The -j of vcbfly exchanges the x parts of all products at age 1, and
+  // vmulq loads a_hi b_hi into ri and clears ii and ir, so that only the
+  // signs are left to choose here. The vcmac subtract is applied in the
+  // accumulate stage instead, so that no part needs a negated sum here.
+  function automatic negate_t product_signs(vcls_e cls, logic [SHIFT_W-1:0] fn);
+    negate_t neg;
+    neg           = '0;
+    neg.second[0] = 1'b1;
+    if (cls == VCLS_CBFLY && fn[BFLY_FN_MINUS_J]) begin
+      neg.second = 2'b10;
+    end else if (cls inside {VCLS_CMAC, VCLS_CMUL} && fn[CMAC_FN_CONJ]) begin
+      neg.second[0] = 1'b0;
+      neg.first[1]  = 1'b1;
+    end
+    return neg;
+  endfunction
+
+  function automatic signs_t part_signs(negate_t neg, logic part);
+    signs_t signs;
+    signs.first_hi  = neg.first[part];
+    signs.first_lo  = neg.first[part];
+    signs.second_hi = neg.second[part];
+    signs.second_lo = neg.second[part];
+    return signs;
+  endfunction
+
+  // first +/- second from the pieces of both products. A subtracted piece is
+  // inverted and its one comes in as a single bit, so that each sum below
+  // stays one adder tree with one carry network.
+  function automatic x_t part_sum(pieces_t terms, signs_t signs);
+    x_t ones_hi;
+    x_t ones_lo;
+    ones_hi = x_t'({signs.first_hi & signs.second_hi, signs.first_hi ^ signs.second_hi});
+    ones_lo = x_t'({signs.first_lo & signs.second_lo, signs.first_lo ^ signs.second_lo});
+    return ((terms.first_hi ^ {X_W{signs.first_hi}}) <<< LOW_W) +
+        (terms.first_lo ^ {X_W{signs.first_lo}}) +
+        ((terms.second_hi ^ {X_W{signs.second_hi}}) <<< LOW_W) +
+        (terms.second_lo ^ {X_W{signs.second_lo}}) + (ones_hi <<< LOW_W) + ones_lo;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Partial products (age 2)
   // ---------------------------------------------------------------------------
 
-  // vcbfly multiplies w (vb) by b (va + 1), the others va by vb
-  always_comb begin
-    if (i_ctl_a2.cls == VCLS_CBFLY) begin
-      x_re = $signed(i_b[15:0]);
-      x_im = $signed(i_b[31:16]);
-      y_re = $signed(i_c[15:0]);
-      y_im = $signed(i_c[31:16]);
-    end else begin
-      x_re = $signed(i_a[15:0]);
-      x_im = $signed(i_a[31:16]);
-      y_re = $signed(i_b[15:0]);
-      y_im = $signed(i_b[31:16]);
-    end
-    p_rr_nxt = x_re * y_re;
-    p_ii_nxt = x_im * y_im;
-    p_ri_nxt = x_re * y_im;
-    p_ir_nxt = x_im * y_re;
+  // Each product x y is kept as x y[15:8] and x y[7:0], with the low byte
+  // unsigned
+  for (genvar k = 0; k < PRODUCTS; k++) begin : g_piece
+    assign high_nxt[k] = piece_t'($signed(i_x[k])) * piece_t'($signed(i_y[k][PART_W-1:LOW_W]));
+    assign low_nxt[k]  = piece_t'($signed(i_x[k])) * piece_t'({1'b0, i_y[k][LOW_W-1:0]});
   end
 
   // Read-out rounding adds half of the last kept bit
@@ -100,12 +159,40 @@ module mvd_cmac
 
   always_ff @(posedge i_clk) begin
     if (en_a2) begin
-      p_rr_r  <= p_rr_nxt;
-      p_ii_r  <= p_ii_nxt;
-      p_ri_r  <= p_ri_nxt;
-      p_ir_r  <= p_ir_nxt;
+      high_r  <= high_nxt;
+      low_r   <= low_nxt;
       a_r     <= i_a;
       round_r <= round_nxt;
+    end
+  end
+
+  // The age 3 control is decoded here from age 2, because the shared age 3
+  // registers reach every bit of the sums too late. The control pipeline
+  // moves every field but valid one age on in every cycle. Each sum and each
+  // piece has its own copy of the signs, to keep their fan-out low.
+  assign neg_nxt = product_signs(i_ctl_a2.cls, i_ctl_a2.fn);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmul_round_r  <= 1'b0;
+      acc_read_r    <= 1'b0;
+      acc_shift_r   <= '0;
+      cbfly_scale_r <= 1'b0;
+      scale_one_r   <= 1'b0;
+      signs_q_r     <= '{default: '0};
+      signs_plus_r  <= '{default: '0};
+      signs_minus_r <= '{default: '1};
+    end else begin
+      cmul_round_r  <= i_ctl_a2.cls inside {VCLS_CMUL, VCLS_MULQ};
+      acc_read_r    <= i_ctl_a2.cls == VCLS_ACCRD;
+      acc_shift_r   <= i_ctl_a2.fn;
+      cbfly_scale_r <= i_ctl_a2.cls == VCLS_CBFLY && i_ctl_a2.fn[BFLY_FN_SCALE_EN];
+      scale_one_r   <= i_ctl_a2.fn[BFLY_FN_SCALE_1];
+      for (int part = 0; part < 2; part++) begin
+        signs_q_r[part]     <= part_signs(neg_nxt, part[0]);
+        signs_plus_r[part]  <= part_signs(neg_nxt, part[0]);
+        signs_minus_r[part] <= ~part_signs(neg_nxt, part[0]);
+      end
     end
   end
 
@@ -113,63 +200,29 @@ module mvd_cmac
   // Complex sum (age 3)
   // ---------------------------------------------------------------------------
 
-  // Each part is first + second or first - second of two products. The
-  // vcmac subtract is applied in the accumulate stage instead, so that no
-  // part needs a negated sum here.
   always_comb begin
-    x_t rr;
-    x_t ii;
-    x_t ri;
-    x_t ir;
-    rr          = x_t'(p_rr_r);
-    ii          = x_t'(p_ii_r);
-    ri          = x_t'(p_ri_r);
-    ir          = x_t'(p_ir_r);
-    first[0]    = rr;
-    second[0]   = ii;
-    subtract[0] = 1'b1;
-    first[1]    = ri;
-    second[1]   = ir;
-    subtract[1] = 1'b0;
-    if (i_ctl_a3.cls == VCLS_CBFLY && i_ctl_a3.fn[BFLY_FN_MINUS_J]) begin
-      first[0]    = ir;
-      second[0]   = ri;
-      subtract[0] = 1'b0;
-      first[1]    = ii;
-      second[1]   = rr;
-      subtract[1] = 1'b1;
-    end else if (i_ctl_a3.cls != VCLS_CBFLY && i_ctl_a3.fn[CMAC_FN_CONJ]) begin
-      subtract[0] = 1'b0;
-      first[1]    = ir;
-      second[1]   = ri;
-      subtract[1] = 1'b1;
-    end
-    if (i_ctl_a3.cls == VCLS_MULQ) begin
-      second[0] = '0;
-      second[1] = '0;
-      first[1]  = ii;
+    for (int part = 0; part < 2; part++) begin
+      pieces[part].first_hi  = x_t'(high_r[FIRST[part]]);
+      pieces[part].first_lo  = x_t'(low_r[FIRST[part]]);
+      pieces[part].second_hi = x_t'(high_r[SECOND[part]]);
+      pieces[part].second_lo = x_t'(low_r[SECOND[part]]);
     end
   end
 
-  // vcbfly rounds once, on a x 2^15 plus or minus the exact product. Every
-  // part is one sum of four terms.
+  // vcbfly rounds once, on a x 2^15 plus or minus the exact product
   always_comb begin
     logic [SCALE_W-1:0] shift;
     x_t                 rnd;
     x_t                 a_part;
     x_t                 x_plus;
     x_t                 x_minus;
-    shift = i_scale_en ? i_scale : '0;
-    rnd   = x_t'(1) <<< (5'd14 + 5'(shift));
+    shift = '0;
+    if (cbfly_scale_r) shift = scale_one_r ? i_sc1 : i_sc0;
+    rnd = x_t'(1) <<< (5'd14 + 5'(shift));
     for (int part = 0; part < 2; part++) begin
       a_part = x_t'($signed(a_r[PART_W*part+:PART_W])) <<< 15;
-      if (subtract[part]) begin
-        x_plus  = a_part + rnd + first[part] - second[part];
-        x_minus = a_part + rnd - first[part] + second[part];
-      end else begin
-        x_plus  = a_part + rnd + first[part] + second[part];
-        x_minus = a_part + rnd - first[part] - second[part];
-      end
+      x_plus = a_part + rnd + part_sum(pieces[part], signs_plus_r[part]);
+      x_minus = a_part + rnd + part_sum(pieces[part], signs_minus_r[part]);
       cbfly_nxt[0][PART_W*part+:PART_W] = sat16(48'(x_plus >>> (5'd15 + 5'(shift))));
       cbfly_nxt[1][PART_W*part+:PART_W] = sat16(48'(x_minus >>> (5'd15 + 5'(shift))));
     end
@@ -179,10 +232,9 @@ module mvd_cmac
     for (int part = 0; part < 2; part++) begin
       x_t rnd;
       x_t sum;
-      rnd = (i_ctl_a3.cls inside {VCLS_CMUL, VCLS_MULQ}) ? x_t'(1 << 14) : '0;
-      if (subtract[part]) sum = first[part] - second[part] + rnd;
-      else sum = first[part] + second[part] + rnd;
-      if (i_ctl_a3.cls == VCLS_ACCRD) q_nxt[part] = round_r[part] >>> i_ctl_a3.fn;
+      rnd = cmul_round_r ? x_t'(1 << 14) : '0;
+      sum = rnd + part_sum(pieces[part], signs_q_r[part]);
+      if (acc_read_r) q_nxt[part] = round_r[part] >>> acc_shift_r;
       else q_nxt[part] = q_t'(sum);
     end
   end
@@ -237,11 +289,28 @@ module mvd_cmac
   default clocking @(posedge i_clk);
   endclocking
 
-  a_scale_only_on_cbfly :
-  assert property (i_ctl_a3.valid && i_scale_en |-> i_ctl_a3.cls == VCLS_CBFLY);
+  a_scale_in_step :
+  assert property (i_ctl_a3.valid |-> cbfly_scale_r == (i_ctl_a3.cls == VCLS_CBFLY &&
+                   i_ctl_a3.fn[BFLY_FN_SCALE_EN]) && scale_one_r == i_ctl_a3.fn[BFLY_FN_SCALE_1]);
 
   // The control pipeline outside moves in step with the product registers
   a_stage_in_step :
   assert property (en_a2 |=> !i_ctl_a3.valid || i_ctl_a3.cls == $past(i_ctl_a2.cls));
+
+  a_mode_in_step :
+  assert property (i_ctl_a3.valid |-> cmul_round_r == (i_ctl_a3.cls inside {VCLS_CMUL, VCLS_MULQ})
+                   && acc_read_r == (i_ctl_a3.cls == VCLS_ACCRD) && acc_shift_r == i_ctl_a3.fn);
+
+  for (genvar part = 0; part < 2; part++) begin : g_sign_check
+    signs_t signs_a3;
+
+    assign signs_a3 = part_signs(product_signs(i_ctl_a3.cls, i_ctl_a3.fn), 1'(part));
+
+    a_signs_in_step :
+    assert property (i_ctl_a3.valid |-> signs_q_r[part] == signs_a3);
+
+    a_sign_copies :
+    assert property (signs_plus_r[part] == signs_q_r[part] && signs_minus_r[part] == ~signs_q_r[part]);
+  end
 
 endmodule

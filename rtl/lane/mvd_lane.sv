@@ -52,6 +52,7 @@ module mvd_lane
   logic [     ACC_W-1:0] acc_nxt     [   ACC_COUNT];
   logic [     ACC_W-1:0] acc_sum     [           2];
   logic [           1:0] acc_mask    [           2];
+  logic [           1:0] acc_idx     [           2];
 
   logic [  STICKY_W-1:0] sticky_r;
   logic [    LANE_B-1:0] slot_wr_mask[           2] [        2];
@@ -114,7 +115,7 @@ module mvd_lane
         .i_acc_rd    (acc_r[i_ctl_a1[slot].va[1:0]]),
         .i_sc0       (i_sc0),
         .i_sc1       (i_sc1),
-        .i_acc       (acc_r[i_ctl_a4[slot].vd[1:0]]),
+        .i_acc       (acc_r[acc_idx[slot]]),
         .o_wr_mask   (slot_wr_mask[slot]),
         .o_wr_data   (slot_wr_data[slot]),
         .o_pred_mask (o_pred_mask[slot]),
@@ -176,11 +177,25 @@ module mvd_lane
   // Accumulators
   // ---------------------------------------------------------------------------
 
+  // The age 4 accumulator index is copied into every lane, because it selects
+  // the read and the write of all accumulator bits. Keep stops synthesis from
+  // merging the copies with the control register of the lane group.
+  for (genvar slot = 0; slot < 2; slot++) begin : g_acc_idx
+    (* keep *) logic [1:0] idx_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) idx_r <= '0;
+      else idx_r <= i_ctl_a3[slot].vd[1:0];
+    end
+
+    assign acc_idx[slot] = idx_r;
+  end
+
   always_comb begin
     acc_nxt = acc_r;
     for (int slot = 0; slot < 2; slot++) begin
       logic [1:0] idx;
-      idx         = i_ctl_a4[slot].vd[1:0];
+      idx         = acc_idx[slot];
       o_acc[slot] = acc_r[idx];
       for (int part = 0; part < 2; part++) begin
         if (acc_mask[slot][part]) begin
@@ -222,6 +237,12 @@ module mvd_lane
   a_no_double_pred_write :
   assert property (!(o_pred_mask[0] != '0 && o_pred_mask[1] != '0
                      && i_ctl_a4[0].pred_dst == i_ctl_a4[1].pred_dst));
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_assert_acc_idx
+    // An empty slot can carry unknown fields, so the copy uses case equality
+    a_acc_idx_copy :
+    assert property (acc_idx[slot] === i_ctl_a4[slot].vd[1:0]);
+  end
 
   a_no_double_acc_write :
   assert property (!(acc_mask[0] != '0 && acc_mask[1] != '0

@@ -35,25 +35,30 @@ module mvd_lane_array
     output trace_csr_t                      o_trace_csr3
 );
 
-  vctl_t                 ctl_a1     [    2];
-  vctl_t                 ctl_a2_r   [    2];
-  vctl_t                 ctl_a3_r   [    2];
-  vctl_t                 ctl_a4_r   [    2];
-  vctl_t                 ctl_a4     [    2];
-  vlctl_t                vl_a1      [    2];
+  localparam int GROUP_LANES = 4;
+  localparam int GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
+
+  vctl_t                 ctl_a1     [     2];
+  vctl_t                 ctl_a2_r   [     2];
+  vctl_t                 ctl_a3_r   [     2];
+  vctl_t                 ctl_a4_r   [     2];
+  vctl_t                 ctl_a4     [     2];
+  vctl_t                 ctl_a3_grp [GROUPS] [           2];
+  vctl_t                 ctl_a4_grp [GROUPS] [           2];
+  vlctl_t                vl_a1      [     2];
 
   logic   [ SCALE_W-1:0] sc0;
   logic   [ SCALE_W-1:0] sc1;
   logic                  sticky_clr;
 
-  logic   [  WORD_W-1:0] red_word   [    2] [       LANES];
-  logic   [STICKY_W-1:0] mag        [    2] [       LANES];
-  logic   [STICKY_W-1:0] sticky     [LANES];
-  logic   [  LANE_B-1:0] vrf_mask   [LANES] [VRF_WR_PORTS];
-  logic   [  WORD_W-1:0] vrf_data   [LANES] [VRF_WR_PORTS];
-  logic   [  LANE_B-1:0] pred_mask  [LANES] [           2];
-  logic   [  LANE_B-1:0] pred_value [LANES] [           2];
-  logic   [   ACC_W-1:0] acc        [LANES] [           2];
+  logic   [  WORD_W-1:0] red_word   [     2] [       LANES];
+  logic   [STICKY_W-1:0] mag        [     2] [       LANES];
+  logic   [STICKY_W-1:0] sticky     [ LANES];
+  logic   [  LANE_B-1:0] vrf_mask   [ LANES] [VRF_WR_PORTS];
+  logic   [  WORD_W-1:0] vrf_data   [ LANES] [VRF_WR_PORTS];
+  logic   [  LANE_B-1:0] pred_mask  [ LANES] [           2];
+  logic   [  LANE_B-1:0] pred_value [ LANES] [           2];
+  logic   [   ACC_W-1:0] acc        [ LANES] [           2];
 
   // ---------------------------------------------------------------------------
   // Decode (age 1)
@@ -118,6 +123,38 @@ module mvd_lane_array
     end
   end
 
+  // Each group of four lanes takes its own copy of the age 3 and age 4
+  // control. The copies carry keep because synthesis merges equal registers,
+  // and the single register left would again drive every lane.
+  for (genvar group = 0; group < GROUPS; group++) begin : g_ctl_copy
+    (* keep *)vctl_t ctl_a3_copy_r[2];
+    (* keep *)vctl_t ctl_a4_copy_r[2];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          ctl_a3_copy_r[slot] <= '0;
+          ctl_a4_copy_r[slot] <= '0;
+        end
+      end else begin
+        for (int slot = 0; slot < 2; slot++) begin
+          ctl_a3_copy_r[slot]       <= ctl_a2_r[slot];
+          ctl_a3_copy_r[slot].valid <= ctl_a2_r[slot].valid && !i_kill;
+          ctl_a4_copy_r[slot]       <= ctl_a3_copy_r[slot];
+          ctl_a4_copy_r[slot].valid <= ctl_a3_copy_r[slot].valid && !i_kill;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int slot = 0; slot < 2; slot++) begin
+        ctl_a3_grp[group][slot]       = ctl_a3_copy_r[slot];
+        ctl_a4_grp[group][slot]       = ctl_a4_copy_r[slot];
+        ctl_a4_grp[group][slot].valid = ctl_a4_copy_r[slot].valid && !i_kill;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
@@ -146,8 +183,8 @@ module mvd_lane_array
         .i_rst_n     (i_rst_n),
         .i_ctl_a1    (ctl_a1),
         .i_ctl_a2    (ctl_a2_r),
-        .i_ctl_a3    (ctl_a3_r),
-        .i_ctl_a4    (ctl_a4),
+        .i_ctl_a3    (ctl_a3_grp[lane/GROUP_LANES]),
+        .i_ctl_a4    (ctl_a4_grp[lane/GROUP_LANES]),
         .i_vl_a1     (vl_a1),
         .i_sc0       (sc0),
         .i_sc1       (sc1),
@@ -282,6 +319,15 @@ module mvd_lane_array
 
     a_kill_drops_commit :
     assert property (i_kill |-> !ctl_a4[slot].valid && !o_v2s_valid[slot]);
+  end
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_assert_copy
+    for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+      // An empty slot can carry unknown fields, so the copies use case equality
+      a_copy_equal :
+      assert property (g_ctl_copy[group].ctl_a3_copy_r[slot] === ctl_a3_r[slot]
+                       && g_ctl_copy[group].ctl_a4_copy_r[slot] === ctl_a4_r[slot]);
+    end
   end
 
   a_acc_double :

@@ -15,6 +15,13 @@ package mvd_lane_pkg;
   localparam int VRF_WR_PORTS = 6;
   localparam int VRF_RD_PORTS = 8;
 
+  // CMAC partial products, by the parts of x and y that they multiply
+  localparam int PRODUCTS = 4;
+  localparam int PROD_RR = 0;
+  localparam int PROD_II = 1;
+  localparam int PROD_RI = 2;
+  localparam int PROD_IR = 3;
+
   // ===========================================================================
   // Operation classes
   // ===========================================================================

@@ -39,7 +39,13 @@ module mvd_vslot
   logic               commit;
   logic [ WORD_W-1:0] a_r;
   logic [ WORD_W-1:0] b_r;
-  logic [ WORD_W-1:0] c_r;
+  logic [ WORD_W-1:0] operand_b;
+  logic [ WORD_W-1:0] mul_x;
+  logic [ WORD_W-1:0] mul_y;
+  logic               swap_x;
+  logic               mulq;
+  logic [ PART_W-1:0] prod_x     [PRODUCTS];
+  logic [ PART_W-1:0] prod_y     [PRODUCTS];
   logic [ LANE_B-1:0] pbits_r;
   logic [ LANE_B-1:0] emask_a2_r;
   logic [  ACC_W-1:0] acc_rd_r;
@@ -69,11 +75,12 @@ module mvd_vslot
   // Operand registers (age 1)
   // ---------------------------------------------------------------------------
 
+  assign operand_b = i_ctl_a1.use_scalar ? i_ctl_a1.scalar : i_opb;
+
   always_ff @(posedge i_clk) begin
     if (i_ctl_a1.valid) begin
       a_r        <= i_opa;
-      b_r        <= i_ctl_a1.use_scalar ? i_ctl_a1.scalar : i_opb;
-      c_r        <= i_opc;
+      b_r        <= operand_b;
       pbits_r    <= i_pbits;
       emask_a2_r <= i_pbits;
       acc_rd_r   <= i_acc_rd;
@@ -81,6 +88,48 @@ module mvd_vslot
   end
 
   assign o_red_word = a_r;
+
+  // ---------------------------------------------------------------------------
+  // CMAC product operands (age 1)
+  // ---------------------------------------------------------------------------
+
+  // vcbfly multiplies w (vb) by b (va + 1), the others va by vb
+  assign mul_x      = (i_ctl_a1.cls == VCLS_CBFLY) ? operand_b : i_opa;
+  assign mul_y      = (i_ctl_a1.cls == VCLS_CBFLY) ? i_opc : operand_b;
+
+  // The -j of vcbfly exchanges the x parts of every product, so that the
+  // products are ir, ri, ii and rr. vmulq needs a_lo b_lo and a_hi b_hi
+  // alone, and takes them from rr and ri with ii and ir cleared.
+  assign swap_x     = (i_ctl_a1.cls == VCLS_CBFLY) && i_ctl_a1.fn[BFLY_FN_MINUS_J];
+  assign mulq       = (i_ctl_a1.cls == VCLS_MULQ);
+
+  // Each multiplier loads its own operand parts, so that no register drives
+  // more than one product. Synthesis merges equal registers (the x part of
+  // rr and ri, for example), and keep prevents that.
+  for (genvar k = 0; k < PRODUCTS; k++) begin : g_prod_operand
+    localparam logic X_HIGH = (k == PROD_II || k == PROD_IR);
+    localparam logic Y_HIGH = (k == PROD_II || k == PROD_RI);
+    localparam logic MULQ_X_HIGH = (k == PROD_RI);
+    localparam logic MULQ_CLEAR = (k == PROD_II || k == PROD_IR);
+
+    (* keep *)logic [PART_W-1:0] x_r;
+    (* keep *)logic [PART_W-1:0] y_r;
+    logic              x_high;
+    logic [PART_W-1:0] y_part;
+
+    assign x_high = mulq ? MULQ_X_HIGH : (X_HIGH ^ swap_x);
+    assign y_part = (mulq && MULQ_CLEAR) ? '0 : mul_y[PART_W*Y_HIGH+:PART_W];
+
+    always_ff @(posedge i_clk) begin
+      if (i_ctl_a1.valid) begin
+        x_r <= mul_x[PART_W*x_high+:PART_W];
+        y_r <= y_part;
+      end
+    end
+
+    assign prod_x[k] = x_r;
+    assign prod_y[k] = y_r;
+  end
 
   // ---------------------------------------------------------------------------
   // ALU and butterfly sums (age 2)
@@ -138,21 +187,21 @@ module mvd_vslot
   // ---------------------------------------------------------------------------
 
   mvd_cmac u_cmac (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_ctl_a2  (i_ctl_a2),
-      .i_a       (a_r),
-      .i_b       (b_r),
-      .i_c       (c_r),
-      .i_acc_rd  (acc_rd_r),
-      .i_ctl_a3  (i_ctl_a3),
-      .i_scale_en(scale_en && i_ctl_a3.cls == VCLS_CBFLY),
-      .i_scale   (scale),
-      .i_ctl_a4  (i_ctl_a4),
-      .i_acc     (i_acc),
-      .o_res0    (cmac_res0),
-      .o_res1    (cmac_res1),
-      .o_acc_nxt (o_acc_nxt)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_ctl_a2 (i_ctl_a2),
+      .i_a      (a_r),
+      .i_x      (prod_x),
+      .i_y      (prod_y),
+      .i_acc_rd (acc_rd_r),
+      .i_ctl_a3 (i_ctl_a3),
+      .i_sc0    (i_sc0),
+      .i_sc1    (i_sc1),
+      .i_ctl_a4 (i_ctl_a4),
+      .i_acc    (i_acc),
+      .o_res0   (cmac_res0),
+      .o_res1   (cmac_res1),
+      .o_acc_nxt(o_acc_nxt)
   );
 
   // ---------------------------------------------------------------------------
