@@ -1,0 +1,363 @@
+=================================
+Meilen-VDSP Interface
+=================================
+
+1 Top-Level Ports
+=================
+
+``mvd_top`` has one clock, one synchronous active-low reset, an APB4
+subordinate for control, a 64-bit AXI4 subordinate into the core memories and a
+256-bit AXI4 manager for the DMA. Every input is sampled and every output
+changes on the rising edge of ``i_clk``. The parameter ``LANES`` is 16 in the
+product.
+
+1.1 Clock, Reset and Status
+---------------------------
+
+The system ports are listed in the following table.
+
+==============  =====  =====  ===============================================  ==================
+Port            Dir    Width  Description                                      Timing
+==============  =====  =====  ===============================================  ==================
+``i_clk``       in     1      core clock                                       425 MHz
+``i_rst_n``     in     1      synchronous reset, active low                    sampled
+``i_sys_time``  in     64     system time for the triggers                     sampled
+``i_irq``       in     32     interrupt lines, rising edge sets pending        sampled
+``o_halted``    out    1      core halted, every operation landed              registered
+``o_irq``       out    1      interrupt request of the DMA and TIU             registered
+==============  =====  =====  ===============================================  ==================
+
+1.2 APB Subordinate
+-------------------
+
+The APB4 ports are listed in the following table. The port has zero wait
+states.
+
+==============  =====  =====  ===============================================  ==================
+Port            Dir    Width  Description                                      Timing
+==============  =====  =====  ===============================================  ==================
+``i_psel``      in     1      select                                           sampled
+``i_penable``   in     1      access phase                                     sampled
+``i_pwrite``    in     1      write                                            sampled
+``i_paddr``     in     12     byte address, bits [1:0] ignored                 sampled
+``i_pwdata``    in     32     write data                                       sampled
+``i_pstrb``     in     4      write byte strobes                               sampled
+``i_pprot``     in     3      protection, ignored                              sampled
+``o_prdata``    out    32     read data, zero outside a read access            combinational
+``o_pready``    out    1      ready, low while ``i_rst_n`` is low              from ``i_rst_n``
+``o_pslverr``   out    1      error, asserted only in an access phase          combinational
+==============  =====  =====  ===============================================  ==================
+
+1.3 AXI Subordinate
+-------------------
+
+The 64-bit AXI4 subordinate ports are listed in the following table. IDs are
+4 bits wide. The ready outputs come from buffer fill levels and are forced low
+while ``i_rst_n`` is low, and the response channels are driven from registers.
+
+==================  =====  =====  ===========================================  ==================
+Port                Dir    Width  Description                                  Timing
+==================  =====  =====  ===========================================  ==================
+``i_s_awid``        in     4      write burst ID                               sampled
+``i_s_awaddr``      in     32     write burst byte address                     sampled
+``i_s_awlen``       in     8      beats minus one                              sampled
+``i_s_awsize``      in     3      bytes per beat, log2                         sampled
+``i_s_awburst``     in     2      burst type                                   sampled
+``i_s_awvalid``     in     1      write address valid                          sampled
+``o_s_awready``     out    1      write address ready                          registered
+``i_s_wdata``       in     64     write data                                   sampled
+``i_s_wstrb``       in     8      write byte strobes                           sampled
+``i_s_wlast``       in     1      last beat of the burst                       sampled
+``i_s_wvalid``      in     1      write data valid                             sampled
+``o_s_wready``      out    1      write data ready                             registered
+``o_s_bid``         out    4      write response ID                            registered
+``o_s_bresp``       out    2      write response                               registered
+``o_s_bvalid``      out    1      write response valid                         registered
+``i_s_bready``      in     1      write response ready                         sampled
+``i_s_arid``        in     4      read burst ID                                sampled
+``i_s_araddr``      in     32     read burst byte address                      sampled
+``i_s_arlen``       in     8      beats minus one                              sampled
+``i_s_arsize``      in     3      bytes per beat, log2                         sampled
+``i_s_arburst``     in     2      burst type                                   sampled
+``i_s_arvalid``     in     1      read address valid                           sampled
+``o_s_arready``     out    1      read address ready                           registered
+``o_s_rid``         out    4      read data ID                                 registered
+``o_s_rdata``       out    64     read data                                    registered
+``o_s_rresp``       out    2      read response                                registered
+``o_s_rlast``       out    1      last beat of the burst                       registered
+``o_s_rvalid``      out    1      read data valid                              registered
+``i_s_rready``      in     1      read data ready                              sampled
+==================  =====  =====  ===========================================  ==================
+
+1.4 AXI Manager
+---------------
+
+The 256-bit AXI4 manager belongs to the DMA. Its ports are listed in the
+following table. IDs are 4 bits wide. Until the DMA is built, every output is
+driven to zero, so the port never starts a transfer and never accepts a
+response.
+
+==================  =====  =====  ===========================================  ==================
+Port                Dir    Width  Description                                  Timing
+==================  =====  =====  ===========================================  ==================
+``o_m_awid``        out    4      write burst ID                               registered
+``o_m_awaddr``      out    32     write burst byte address                     registered
+``o_m_awlen``       out    8      beats minus one                              registered
+``o_m_awsize``      out    3      bytes per beat, log2                         registered
+``o_m_awburst``     out    2      burst type                                   registered
+``o_m_awvalid``     out    1      write address valid                          registered
+``i_m_awready``     in     1      write address ready                          sampled
+``o_m_wdata``       out    256    write data                                   registered
+``o_m_wstrb``       out    32     write byte strobes                           registered
+``o_m_wlast``       out    1      last beat of the burst                       registered
+``o_m_wvalid``      out    1      write data valid                             registered
+``i_m_wready``      in     1      write data ready                             sampled
+``i_m_bid``         in     4      write response ID                            sampled
+``i_m_bresp``       in     2      write response                               sampled
+``i_m_bvalid``      in     1      write response valid                         sampled
+``o_m_bready``      out    1      write response ready                         registered
+``o_m_arid``        out    4      read burst ID                                registered
+``o_m_araddr``      out    32     read burst byte address                      registered
+``o_m_arlen``       out    8      beats minus one                              registered
+``o_m_arsize``      out    3      bytes per beat, log2                         registered
+``o_m_arburst``     out    2      burst type                                   registered
+``o_m_arvalid``     out    1      read address valid                           registered
+``i_m_arready``     in     1      read address ready                           sampled
+``i_m_rid``         in     4      read data ID                                 sampled
+``i_m_rdata``       in     256    read data                                    sampled
+``i_m_rresp``       in     2      read response                                sampled
+``i_m_rlast``       in     1      last beat of the burst                       sampled
+``i_m_rvalid``      in     1      read data valid                              sampled
+``o_m_rready``      out    1      read data ready                              registered
+==================  =====  =====  ===========================================  ==================
+
+2 APB Registers
+===============
+
+2.1 Transfers
+-------------
+
+Every transfer completes in its first access cycle. A write takes effect at the
+end of that cycle, and a read returns the value that the register holds during
+it. Writes honour ``i_pstrb`` per byte, and writes to read-only registers or
+read-only fields are ignored without an error. ``o_pslverr`` is asserted for an
+offset outside the control group, including the two reserved windows, and such
+a transfer has no effect. The decoded windows are listed in the following
+table.
+
+=================  ==================  =========================================
+Offsets            Window              Response
+=================  ==================  =========================================
+0x000 to 0x028     control group       OKAY
+0x02C to 0x3FF     unused              ``o_pslverr``
+0x400 to 0x7FF     DMA registers       ``o_pslverr`` until the DMA is built
+0x800 to 0x8FF     IRQ registers       ``o_pslverr`` until the TIU is built
+0x900 to 0xFFF     unused              ``o_pslverr``
+=================  ==================  =========================================
+
+2.2 Register Map
+----------------
+
+The control group is listed in the following table. The ID value and field
+positions are those of the Meilen-VDSP Memory Map, section 6.
+
+=======  ==============  ====  ============  ======================================
+Offset   Name            Acc   Reset         Content
+=======  ==============  ====  ============  ======================================
+0x000    ID              RO    0x4D56_4401   core identification
+0x004    CTRL            RW    0x0000_0008   run, halt and trap control
+0x008    STATUS          RO    0x0000_0001   core state
+0x00C    TRAP_CAUSE      RO    0x0000_0000   [4:0] cause of the last trap
+0x010    TRAP_PC         RO    0x0000_0000   [10:0] PC of the last faulting packet
+0x014    START_PC        RW    0x0000_0000   [10:0] PC used by RUN
+0x018    CYCLE_LO        RO    0x0000_0000   cycle counter [31:0]
+0x01C    CYCLE_HI        RO    0x0000_0000   cycle counter [63:32], see 2.4
+0x020    TRAP_TVAL       RO    0x0000_0000   faulting address of the last trap
+0x024    PARITY_INJECT   RW    0x0000_0000   VMEM byte lanes 0 to 31
+0x028    PARITY_INJ_HI   RW    0x0000_0000   VMEM byte lanes 32 to 63
+=======  ==============  ====  ============  ======================================
+
+The fields of CTRL are listed in the following table.
+
+=====  ==========  ====  =====  =======================================================
+Bit    Field       Acc   Reset  Description
+=====  ==========  ====  =====  =======================================================
+0      RUN         RW    0      write 1 to start at START_PC, reads 1 while running
+1      HALT        WO    0      write 1 to request a halt, reads 0
+2      STEP        --    0      reserved, reads 0, writes ignored
+3      TRAP_HALT   RW    1      a trap halts the core instead of entering the handler
+31:4   --          --    0      reserved
+=====  ==========  ====  =====  =======================================================
+
+The fields of STATUS are listed in the following table.
+
+=====  ==========  =====  ==============================================================
+Bit    Field       Reset  Description
+=====  ==========  =====  ==============================================================
+0      HALTED      1      the level of ``o_halted``
+1      RUNNING     0      the core issues packets
+2      TRAPPED     0      a trap halted the core, cleared by a RUN write
+3      MODE        0      1 in loose coupling, 0 until the sequencer is built
+4      SEQ_BUSY    0      the sequencer runs a kernel, 0 until the sequencer is built
+31:5   --          0      reserved
+=====  ==========  =====  ==============================================================
+
+2.3 Run and Halt
+----------------
+
+A write of 1 to CTRL.RUN whose access cycle is *E* reaches the front end as a
+one-cycle request in cycle *E* + 1, and the first packet issues in cycle
+*E* + 3. The front end ignores the request unless the core is halted. A write of
+1 to CTRL.HALT reaches the front end in the same way and halts the core at the
+next packet boundary, and ``o_halted`` follows once every operation in flight
+has landed. TRAP_HALT takes the value written with RUN and HALT.
+
+When the core halts, START_PC is loaded with the next unissued SU PC, so a
+later RUN resumes where the program stopped. A trap loads TRAP_CAUSE, TRAP_PC
+and TRAP_TVAL whatever the value of TRAP_HALT, and sets STATUS.TRAPPED only
+when TRAP_HALT is 1.
+
+PARITY_INJECT and PARITY_INJ_HI drive the VMEM directly. Bit *n* stands for
+byte column *n* of a VMEM line. While it is set, every write to that column
+stores inverted parity, so a later read of the byte reports a parity error.
+
+2.4 Cycle Counter
+-----------------
+
+The cycle counter is cleared by reset and counts every cycle. A read of
+CYCLE_LO copies the upper half into a shadow register, and CYCLE_HI returns the
+shadow. Reading CYCLE_LO and then CYCLE_HI therefore gives one consistent
+64-bit value. CYCLE_HI read without a preceding CYCLE_LO read returns the upper
+half captured by the last CYCLE_LO read.
+
+3 AXI Subordinate
+=================
+
+3.1 Bursts
+----------
+
+The subordinate accepts INCR bursts of 1 to 256 beats with 1, 2, 4 or 8 bytes
+per beat. The first beat may be unaligned, and every later beat is aligned to
+the beat size, as the AXI protocol defines. A narrow beat moves the bytes of its
+active byte lanes. Write strobes outside the active lanes are ignored, and read
+data outside the active lanes holds the other bytes of the aligned 8-byte word.
+The subordinate counts the beats of a write burst itself. The manager must
+still drive ``i_s_wlast`` correctly.
+
+A whole burst is checked when it starts, against the AXI subordinate map of the
+Meilen-VDSP Memory Map, section 3. A burst that fails the check gets one error response for all its
+beats, and none of its beats reaches a memory. FIXED and WRAP bursts are not
+supported. The checks and their responses are listed in the following table in
+order of priority.
+
+=====================================================  ========  =====================
+Condition                                              Response  Read data
+=====================================================  ========  =====================
+first or last byte outside every region                DECERR    zero
+first and last byte in different regions               DECERR    zero
+burst type FIXED, WRAP or reserved                     SLVERR    zero
+beat size above 8 bytes                                SLVERR    zero
+template region while the template memory is absent    SLVERR    zero
+VMEM read of a byte with bad parity                    SLVERR    data read
+otherwise                                              OKAY      data read
+=====================================================  ========  =====================
+
+The parity check applies per beat. Only the beats that read a byte with bad
+parity in their active lanes are answered with SLVERR, and the other beats of
+the burst are answered with OKAY. A write burst gets a single response for the
+burst, which is OKAY when every beat was written.
+
+3.2 Memory Access
+-----------------
+
+Each region maps onto the external port of its memory, as listed in the
+following table. A port moves one line per request, and the subordinate writes
+with byte enables and reads whole lines.
+
+===========  ===========================  ================  ===========================
+Region       Line index                   Line width        Write
+===========  ===========================  ================  ===========================
+IMEM         packet, address [15:5]       256 bits          whole packet only
+DMEM         line, address [15:5]         256 bits          byte enables
+VMEM         half and line, [17:6]        512 bits          byte enables
+Templates    template, address [11:6]     384 bits          byte enables
+===========  ===========================  ================  ===========================
+
+The IMEM macros have no write mask, so the subordinate always writes whole
+packets. Write beats are gathered into a packet buffer until the burst ends or
+moves to the next packet. A packet whose 32 bytes were all written is written
+in one request. Otherwise the packet is read, the new bytes are merged in, and
+the result is written back. This read-merge-write takes five cycles when every
+grant is given, so single-beat writes to the IMEM run at a fraction of the rate
+of a burst that covers whole packets.
+
+Template bytes 48 to 63 have no storage. Beats there read zero and their writes
+are dropped without a request, and the response is OKAY.
+
+3.3 Ordering and Throughput
+---------------------------
+
+Read responses return in the order of the read bursts, and write responses in
+the order of the write bursts, whatever their IDs. The read and write channels
+are independent, and the subordinate gives no order between a read and a write
+that are outstanding at the same time. A write response is sent only after
+every beat of the burst has been granted by its memory, so a read that starts
+after the write response returns the written data.
+
+The address, write data and response channels are buffered, and memory requests
+are pipelined, so a burst moves one beat per cycle while its memory grants every
+cycle and the manager keeps its valid and ready signals asserted. Up to eight
+read beats are in flight. A read and a write to different memories proceed in
+the same cycle, and a read and a write to the same memory take its port in
+turn. A request that is not granted is presented again unchanged until the
+memory grants it.
+
+4 Shared Resources
+==================
+
+4.1 Conflicts
+-------------
+
+Requests that can meet on one memory, one address or one register are listed in
+the following table with their outcome.
+
+===============================================  ==============================================
+Case                                             Outcome
+===============================================  ==============================================
+core and AXI subordinate on one memory port      the core is served, the AXI request waits
+                                                 for a grant with no time limit
+delayed-store buffer and AXI subordinate         the buffer is served first
+DMA and AXI subordinate on one memory port       the DMA is served first
+AXI read and AXI write on one memory port        the two alternate
+AXI write, then core read of the same bytes      the core reads the new bytes once the write
+                                                 response has been sent
+core store, then AXI read of the same bytes      the AXI read returns the new bytes once the
+                                                 store has left the delayed-store buffer
+AXI write to the IMEM while the core runs        fetch sees the new packet only if it reads
+                                                 it after the write is granted, and the
+                                                 I-Buff is never updated
+IMEM read-merge-write and a DMA IMEM write       a DMA write to the packet between the read
+                                                 and the write is lost
+APB write to START_PC and a halt in one cycle    the halt PC is kept, the APB write is lost
+APB write of RUN while the core runs             no effect
+APB write of HALT while the core is halted       no effect
+===============================================  ==============================================
+
+Because the core always has priority, a program that uses a memory port in
+every cycle stalls the AXI subordinate for as long as it runs. The testbench
+loads and reads the memories while the core is halted.
+
+4.2 Reset
+---------
+
+``i_rst_n`` is synchronous and resets every control register of the
+subordinate, the control registers and the core. Memory contents are kept. While
+``i_rst_n`` is low, ``o_s_awready``, ``o_s_wready``, ``o_s_arready`` and
+``o_pready`` are held low, so no port accepts a transfer. From the first rising
+edge with ``i_rst_n`` high, both bus ports accept transfers, and a transfer
+presented in the first cycle after reset is taken in that cycle.
+
+A reset while AXI bursts are outstanding drops them without a response. Beats
+already granted by a memory stay written, and the others are lost, so a burst
+cut by reset can leave its bytes partly written. The AXI manager must be reset
+together with the core, or must abandon every outstanding transaction.

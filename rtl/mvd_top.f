@@ -1,0 +1,39 @@
+// Synthesizable RTL of mvd_top, packages first
+pkg/mvd_pkg.sv
+lane/mvd_lane_pkg.sv
+common/mvd_ram_sp_tile.sv
+common/mvd_ram_sp.sv
+common/mvd_ram_1r1w_tile.sv
+common/mvd_ram_1r1w.sv
+common/mvd_fifo.sv
+fe/mvd_csr.sv
+fe/mvd_decode.sv
+fe/mvd_dispatch.sv
+fe/mvd_fetch.sv
+fe/mvd_loop_ctl.sv
+su/mvd_dmem.sv
+su/mvd_sagu.sv
+su/mvd_salu.sv
+su/mvd_scalar.sv
+su/mvd_smac.sv
+su/mvd_srf.sv
+lane/mvd_bfp.sv
+lane/mvd_cmac.sv
+lane/mvd_lane.sv
+lane/mvd_lane_array.sv
+lane/mvd_valu.sv
+lane/mvd_vbfly.sv
+lane/mvd_vdec.sv
+lane/mvd_vissue.sv
+lane/mvd_vred.sv
+lane/mvd_vrf.sv
+lane/mvd_vslot.sv
+vmem/mvd_parity.sv
+vmem/mvd_vagu.sv
+vmem/mvd_vmem.sv
+vmem/mvd_vmem_half.sv
+vmem/mvd_vmem_rotate.sv
+vmem/mvd_vmem_stbuf.sv
+sys/mvd_ctrl.sv
+sys/mvd_axi_sub.sv
+top/mvd_top.sv
