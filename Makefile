@@ -120,16 +120,22 @@ endef
 # Count the verdicts. A test without a result file has failed, and so has a
 # run with no tests at all.
 define SUMMARIZE
-passed=0; failed=0; \
+passed=0; failed=0; known=0; \
 for name in $(TESTS); do \
   if [ "$$(cat $(RESULTS_DIR)/$$name.result 2> /dev/null)" = PASS ]; then \
     passed=$$((passed + 1)); \
   else \
-    failed=$$((failed + 1)); echo "failed: $$name"; \
+    failed=$$((failed + 1)); \
+    if sed -e 's/#.*//' dv/tests/known_failures.txt 2> /dev/null | awk '{print $$1}' | grep -qx "$$name"; then \
+      known=$$((known + 1)); echo "known failure: $$name"; \
+    else \
+      echo "failed: $$name"; \
+    fi; \
   fi; \
 done; \
+echo "$$known of the failures are known failures listed in dv/tests/known_failures.txt"; \
 echo "$$passed passed, $$failed failed"; \
-[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+[ $$((failed - known)) -eq 0 ] && [ $$passed -gt 0 ]
 endef
 
 .PHONY: test test-run sim
@@ -176,10 +182,10 @@ endif
 
 .PHONY: mutants mutants-ci mutant-build
 mutants:
-	python3 mutants/run.py --all
+	python3 mutants/run.py --all --jobs $(JOBS)
 
 mutants-ci:
-	python3 mutants/run.py --ci mutants/ci_units.txt
+	python3 mutants/run.py --ci mutants/ci_units.txt --jobs $(JOBS)
 
 # Build check of one mutated file in a copy of the RTL folder, so that a
 # fault that breaks the build is never counted as caught

@@ -65,7 +65,7 @@ test-%:
 	$(call DV_BUILD,$(TB_BUILD)/main/elab.stamp,$*); \
 	if [ $$built -eq 0 ]; then \
 	  python3 dv/run_test.py $* --sim main --seed $(SEED) --max-cycles $(DV_MAX_CYCLES) \
-	    --model $(MODEL_BIN) --results $(RESULTS_DIR) \
+	    --model $(MODEL_BIN) --results $(RESULTS_DIR) --work $(abspath $(BUILD_DIR))/tests/$*/work \
 	    --run-cmd '$(call TB_MAIN_RUN,$(TB_FILES),$(TB_BUILD)/main)' > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,$*,$$log)
@@ -76,7 +76,7 @@ test-%_vl:
 	$(call DV_BUILD,$(TB_BUILD)/verilator/Vtb_top,$*_vl); \
 	if [ $$built -eq 0 ]; then \
 	  python3 dv/run_test.py $* --sim verilator --seed $(SEED) --max-cycles $(DV_MAX_CYCLES) \
-	    --model $(MODEL_BIN) --results $(RESULTS_DIR) --result-name $*_vl \
+	    --model $(MODEL_BIN) --results $(RESULTS_DIR) --result-name $*_vl --work $(abspath $(BUILD_DIR))/tests/$*_vl/work \
 	    --run-cmd '$(TB_BUILD)/verilator/Vtb_top +verilator+rand+reset+2 +verilator+seed+$(SEED)' \
 	    > $$log 2>&1 || status=$$?; \
 	fi; \

@@ -18,6 +18,7 @@ import csv
 import io
 import re
 import shutil
+import concurrent.futures
 import subprocess
 import sys
 from pathlib import Path
@@ -142,6 +143,7 @@ def main():
     parser.add_argument("--work", default="build/mutants", type=Path)
     parser.add_argument("--timeout", default=600, type=int, help="seconds for one make call")
     parser.add_argument("--update", action="store_true", help="write statuses into the table")
+    parser.add_argument("--jobs", default=1, type=int, help="rows run at once")
     args = parser.parse_args()
 
     if args.ci:
@@ -175,14 +177,28 @@ def main():
     waived = sum(1 for row in rows if row["status"] == "waived")
     counts = {}
     baselines = {}
-    for row in selected:
-        if row["status"] in SETTLED:
-            status, detail = row["status"], row["note"]
-        else:
-            status, detail = judge(args, row, baselines)
-            row["status"] = status
-        counts[status] = counts.get(status, 0) + 1
-        print(f"{row['id']:>4}  {status:<13} {row['file']}:{row['line']}  {detail}")
+    pending = [row for row in selected if row["status"] not in SETTLED]
+
+    # Baselines first, one per test, so that rows never race on them
+    tests = sorted({row["test"] for row in pending if row["test"]})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        base_dirs = {test: (args.root / args.work / f"baseline-{test}").resolve() for test in tests}
+        for path in base_dirs.values():
+            path.mkdir(parents=True, exist_ok=True)
+        futures = {test: pool.submit(run_test, args, test, args.rtl.resolve(), base_dirs[test])
+                   for test in tests}
+        baselines.update({test: future.result() for test, future in futures.items()})
+
+        verdicts = {row["id"]: pool.submit(judge, args, row, baselines) for row in pending}
+        for row in selected:
+            if row["status"] in SETTLED:
+                status, detail = row["status"], row["note"]
+            else:
+                status, detail = verdicts[row["id"]].result()
+                row["status"] = status
+            counts[status] = counts.get(status, 0) + 1
+            print(f"{row['id']:>4}  {status:<13} {row['file']}:{row['line']}  {detail}",
+                  flush=True)
 
     if args.update:
         write_table(args.table, rows, header)
