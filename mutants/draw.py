@@ -269,12 +269,19 @@ def main():
     parser.add_argument("--table", default="mutants/table.csv", type=Path)
     parser.add_argument("--tests", default="mutants/tests.txt", type=Path)
     parser.add_argument("--count", default=30, type=int, help="rows to add, half of them control")
+    parser.add_argument("--control", type=int, default=None,
+                        help="control rows to add, overriding the even split of --count")
+    parser.add_argument("--retired", default="mutants/retired.csv", type=Path,
+                        help="rows that left the table, whose lines are never drawn again")
     parser.add_argument("--seed", default=1, type=int)
     parser.add_argument("--units", nargs="*", help="draw from these units only")
     args = parser.parse_args()
 
     rows, header = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in rows}
+    if args.retired.exists():
+        retired, _ = read_table(args.retired)
+        taken |= {(row["file"], row["line"]) for row in retired}
 
     candidates = {}
     for unit, file_name, number, text in candidate_lines(args.rtl):
@@ -285,7 +292,8 @@ def main():
     if not candidates:
         sys.exit("draw.py: no candidate lines under " + str(args.rtl))
 
-    quota = {"control": args.count // 2, "datapath": args.count - args.count // 2}
+    control = args.count // 2 if args.control is None else args.control
+    quota = {"control": control, "datapath": args.count - control}
     next_id = max((int(row["id"]) for row in rows), default=0) + 1
     patterns = read_tests(args.tests)
     added = 0
