@@ -27,7 +27,10 @@ otherwise, where c counts the 64 byte columns of the line and L + 1 wraps to lin
 0 inside the half.
 
 Every VMEM byte has a parity bit, which makes the 9-bit byte plus parity have
-even parity. Parity is written with every byte write and checked on every read.
+even parity. Parity is generated when a byte is written into the RAM and checked
+when it is read from the RAM. A load that takes a byte from a delayed-store
+buffer does not check it. The parity injection of the APB registers inverts the
+parity of the chosen byte columns on every write into the RAM.
 
 2 SLS Map
 =========

@@ -79,6 +79,8 @@ M      address (5), byte mask (16), data (128)      vector store commit
 C      CSR number (3), data (8)                     CSR write, VAGU update, ``vbfp`` result
 T      cause (2), PC (3), TVAL (8)                  trap taken
 H      (none)                                       ``o_halted`` rises
+S      STATUS (2), TRAP_CAUSE (2), TRAP_PC (3),     APB registers read after the halt, logged
+       TRAP_TVAL (8), START_PC (3)                  at the cycle of H
 =====  ===========================================  ==========================================
 
 Wide data is written most significant byte first. A register written with the

@@ -327,9 +327,14 @@ void Model::take_trap() {
 
   halt_issued_ = false;
   stop_issue_ = false;
+  apb_trap_cause_ = trap_.cause;
+  apb_trap_pc_ = trap_.pc;
+  apb_trap_tval_ = trap_.tval;
   if (trap_halt_) {
     halted_cycle_ = trap_.cycle + 7;
     stop_issue_ = true;
+    apb_trapped_ = true;
+    apb_start_pc_ = trap_.pc & PC_MASK;
   } else {
     halted_cycle_ = -1;
     pc_ = com_.tvec & PC_MASK;
@@ -357,6 +362,11 @@ int Model::run(int64_t max_cycles) {
 
     if (cycle_ == halted_cycle_) {
       log(cycle_, "H");
+      char text[48];
+      std::snprintf(text, sizeof text, "S %02x %02x %03x %08x %03x",
+                    1u | (apb_trapped_ ? 4u : 0u), apb_trap_cause_, apb_trap_pc_,
+                    apb_trap_tval_, apb_start_pc_);
+      log(cycle_, text);
       break;
     }
 
@@ -450,6 +460,7 @@ void Model::execute(const uint32_t *slots) {
   if (halt_request_) {
     halt_issued_ = true;
     halted_cycle_ = issue_ + 7;
+    apb_start_pc_ = (issue_pc_ + 1) & PC_MASK;
     return;
   }
 

@@ -187,6 +187,13 @@ class Model {
   bool halt_issued_ = false;
   bool stop_issue_ = false;
   int64_t halted_cycle_ = -1;
+  // APB view after the halt: STATUS.TRAPPED, TRAP_CAUSE, TRAP_PC, TRAP_TVAL
+  // and the START_PC that the halt loads
+  bool apb_trapped_ = false;
+  uint32_t apb_trap_cause_ = 0;
+  uint32_t apb_trap_pc_ = 0;
+  uint32_t apb_trap_tval_ = 0;
+  uint32_t apb_start_pc_ = 0;
   Trap trap_;
   std::vector<int64_t> vector_issues_;
 

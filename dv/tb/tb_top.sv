@@ -565,6 +565,24 @@ module tb_top;
     penable <= 1'b0;
   endtask
 
+  // APB view after the halt, logged at the halt cycle
+  longint halt_cycle;
+
+  task automatic log_apb_status();
+    logic [31:0] status;
+    logic [31:0] cause;
+    logic [31:0] pc;
+    logic [31:0] tval;
+    logic [31:0] start_pc;
+    apb_read(APB_STATUS, status);
+    apb_read(APB_TRAP_CAUSE, cause);
+    apb_read(APB_TRAP_PC, pc);
+    apb_read(APB_TRAP_TVAL, tval);
+    apb_read(APB_START_PC, start_pc);
+    $fwrite(log_file, "%08d S %02h %02h %03h %08h %03h\n", halt_cycle, status[7:0], cause[7:0],
+            pc[10:0], tval, start_pc[10:0]);
+  endtask
+
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] wdata);
     logic [31:0] rdata;
     logic        error;
@@ -722,6 +740,7 @@ module tb_top;
 
       if (run_known && cycle >= run_cycle && halted && !halted_prev) begin
         $fwrite(log_file, "%08d H\n", rel_cycle());
+        halt_cycle = rel_cycle();
         halted_seen = 1'b1;
       end
     end
@@ -1038,6 +1057,7 @@ module tb_top;
 
     wait (halted_seen);
     repeat (DRAIN_CYCLES) @(posedge clk);
+    log_apb_status();
     read_back(check_path, image_path);
   endtask
 
