@@ -169,14 +169,28 @@ module mvd_vmem_stbuf #(
 
   // Every byte address is held by one live entry at most. The check compares
   // the entries pairwise, because the lookup address is unknown while no load
-  // looks.
-  for (genvar a = 0; a < DEPTH; a++) begin : g_unique
-    for (genvar b = a + 1; b < DEPTH; b++) begin : g_pair
-      a_one_holder :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !(live[a] && live[b]) || (wbe_r[a] & wbe_r[b] &
-          column_match(line_r[a], offset_r[a], line_r[b], offset_r[b])) == '0);
+  // looks. Plain copies of the entry fields keep memory reads out of the
+  // assertion, which the proof's front end refuses.
+  logic [  COLUMNS-1:0] held_wbe   [DEPTH];
+  logic [   LINE_W-1:0] held_line  [DEPTH];
+  logic [ OFFSET_W-1:0] held_offset[DEPTH];
+  logic [DEPTH*DEPTH-1:0] overlap;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      held_wbe[e]    = live[e] ? wbe_r[e] : '0;
+      held_line[e]   = line_r[e];
+      held_offset[e] = offset_r[e];
+    end
+    for (int a = 0; a < DEPTH; a++) begin
+      for (int b = 0; b < DEPTH; b++) begin
+        overlap[a*DEPTH+b] = (a != b) && |(held_wbe[a] & held_wbe[b] &
+            column_match(held_line[a], held_offset[a], held_line[b], held_offset[b]));
+      end
     end
   end
+
+  a_one_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) overlap == '0);
 
 endmodule
