@@ -187,11 +187,11 @@ mutants:
 mutants-ci:
 	python3 mutants/run.py --ci mutants/ci_units.txt --jobs $(JOBS)
 
-# Build check of one mutated file in a copy of the RTL folder, so that a
+# Build check of a mutated copy of the RTL folder, so that a
 # fault that breaks the build is never counted as caught
 mutant-build:
-	verilator --lint-only -Wno-fatal $(wildcard $(RTL_DIR)/pkg/*.sv) $(MUTANT_FILE) \
-	  $(addprefix -y ,$(wildcard $(RTL_DIR)/*/)) --top-module $(MUTANT_TOP)
+	verilator --lint-only -Wno-fatal -F $(RTL_DIR)/mvd_top.f -y $(RTL_DIR)/macros \
+	  --top-module mvd_top
 
 # -----------------------------------------------------------------------------
 # Synthesis
