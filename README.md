@@ -76,8 +76,8 @@ that measured it.
 
 | Measure | Result | Target |
 | --- | --- | --- |
-| Unit and top-level tests, simulator and Verilator | TESTS_RESULT | `make test` |
-| Top-level programs compared with the model cycle by cycle (commit log and memory image) | 57 programs, of which 16 are random on fixed seeds | `make test` |
+| Unit and top-level tests, simulator and Verilator | 110 passed, 0 failed | `make test` |
+| Top-level programs compared with the model cycle by cycle (commit log and memory image) | 59 programs, of which 16 are random on fixed seeds | `make test` |
 | Unaligned VMEM loads and stores against a byte-array model, 4 lanes | proved to depth 11 | `make prove` |
 | Mutants (30 one-line faults, 15 in control logic) | 29 killed, 1 proved equivalent | `make mutants` |
 | Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +56 ps, 706,444 cells, 633,149 um2 | `make synth` |
