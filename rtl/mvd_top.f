@@ -1,6 +1,7 @@
 // Synthesizable RTL of mvd_top, packages first
 pkg/mvd_pkg.sv
 lane/mvd_lane_pkg.sv
+common/mvd_ram_pkg.sv
 common/mvd_ram_sp_tile.sv
 common/mvd_ram_sp.sv
 common/mvd_ram_1r1w_tile.sv

@@ -6,7 +6,9 @@
 // Read data appears on o_rdata in the cycle after a read and holds through
 // idle cycles. A read of the word written on the same edge is undefined. Any
 // output register stage belongs to the caller.
-module mvd_ram_1r1w #(
+module mvd_ram_1r1w
+  import mvd_ram_pkg::*;
+#(
     parameter  int DEPTH       = 128,
     parameter  int WIDTH       = 64,
     parameter  bit FORCE_FLOPS = 1'b0,
@@ -22,59 +24,14 @@ module mvd_ram_1r1w #(
 );
 
   // ---------------------------------------------------------------------------
-  // Macro table
+  // Tiling
   // ---------------------------------------------------------------------------
 
-  // Footprints in nm from the macros' LEF, costed with a 2 um halo per macro
-  localparam int NUM_MACROS = 3;
-  localparam int FLOP_LIMIT_BITS = 4096;
-  localparam int HALO_NM = 2000;
-
-  // verilog_format: off
-  localparam int MACROS[NUM_MACROS][4] = '{
-      //  depth  width  x (nm)  y (nm)
-      '{   128,    64,   8360,  33600},  // fakeregfile_128x64
-      '{    64,    64,   8360,  28000},  // fakeregfile_64x64
-      '{    32,    46,   6080,  16800}   // fakeregfile_32x46
-  };
-  // verilog_format: on
-
-  localparam logic [1:0] FIELD_DEPTH = 2'd0;
-  localparam logic [1:0] FIELD_WIDTH = 2'd1;
-  localparam logic [1:0] FIELD_X_NM = 2'd2;
-  localparam logic [1:0] FIELD_Y_NM = 2'd3;
-
-  // The row is found by comparison, which keeps lint from flagging the unused
-  // upper bits of an int index
-  function automatic int macro_field(int index, logic [1:0] field);
-    int value = 0;
-    for (int row = 0; row < NUM_MACROS; row++) begin
-      if (row == index) value = MACROS[row][field];
-    end
-    return value;
-  endfunction
-
-  // Area of the tiling in units of 0.01 um2, halo included
-  function automatic int tiling_cost(int index);
-    int rows = (DEPTH + macro_field(index, FIELD_DEPTH) - 1) / macro_field(index, FIELD_DEPTH);
-    int cols = (WIDTH + macro_field(index, FIELD_WIDTH) - 1) / macro_field(index, FIELD_WIDTH);
-    int x = (macro_field(index, FIELD_X_NM) + 2 * HALO_NM) / 100;
-    int y = (macro_field(index, FIELD_Y_NM) + 2 * HALO_NM) / 100;
-    return rows * cols * x * y;
-  endfunction
-
-  function automatic int best_macro();
-    int best = 0;
-    for (int index = 1; index < NUM_MACROS; index++) begin
-      if (tiling_cost(index) < tiling_cost(best)) best = index;
-    end
-    return best;
-  endfunction
-
+  localparam bit REGFILE = 1'b1;
   localparam bit USE_FLOPS = FORCE_FLOPS || (DEPTH * WIDTH <= FLOP_LIMIT_BITS);
-  localparam int MACRO = best_macro();
-  localparam int M_DEPTH = macro_field(MACRO, FIELD_DEPTH);
-  localparam int M_WIDTH = macro_field(MACRO, FIELD_WIDTH);
+  localparam int MACRO = best_macro(REGFILE, DEPTH, WIDTH);
+  localparam int M_DEPTH = macro_field(REGFILE, MACRO, FIELD_DEPTH);
+  localparam int M_WIDTH = macro_field(REGFILE, MACRO, FIELD_WIDTH);
   localparam int M_ADDR_W = $clog2(M_DEPTH);
   localparam int ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;
   localparam int COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;

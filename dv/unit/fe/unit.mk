@@ -8,7 +8,7 @@ FE_TB_DIR   := dv/unit/fe
 FE_TESTS    := unit_fe unit_fe_decode
 TESTS       += $(FE_TESTS) $(addsuffix _vl,$(FE_TESTS))
 
-FE_RTL = $(RTL_DIR)/pkg/mvd_pkg.sv $(RTL_DIR)/common/mvd_ram_sp.sv \
+FE_RTL = $(RTL_DIR)/pkg/mvd_pkg.sv $(RTL_DIR)/common/mvd_ram_pkg.sv $(RTL_DIR)/common/mvd_ram_sp.sv \
   $(RTL_DIR)/common/mvd_ram_sp_tile.sv $(sort $(wildcard $(RTL_DIR)/fe/*.sv))
 
 FE_BENCH_unit_fe        := tb_fe

@@ -12,7 +12,8 @@ UNIT_VL_TESTS  := $(addsuffix _vl,$(UNIT_SIM_TESTS))
 
 TESTS += $(UNIT_SIM_TESTS) $(UNIT_VL_TESTS)
 
-UNIT_RTL = $(wildcard $(RTL_DIR)/common/mvd_ram_*.sv) $(RTL_DIR)/common/mvd_fifo.sv
+UNIT_RTL = $(RTL_DIR)/common/mvd_ram_pkg.sv $(filter-out %_pkg.sv,$(wildcard $(RTL_DIR)/common/mvd_ram_*.sv)) \
+  $(RTL_DIR)/common/mvd_fifo.sv
 
 unit_tb_files = $(UNIT_TB_DIR)/$(1)_check.sv $(UNIT_TB_DIR)/tb_$(1).sv
 
