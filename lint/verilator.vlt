@@ -12,3 +12,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/mvd_lane_array.sv" -match "*'i_vec'
 
 // The VL slot format is decoded for its predicate, grain and register only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/mvd_lane_array.sv" -match "*'fmt'*"
+
+// The RAM package holds the macro tables of both wrappers, and a build that
+// instantiates neither wrapper leaves them unused
+lint_off -rule UNUSEDPARAM -file "*/common/mvd_ram_pkg.sv"
