@@ -182,9 +182,10 @@ module mvd_vmem_stbuf #(
       held_line[e]   = line_r[e];
       held_offset[e] = offset_r[e];
     end
+    overlap = '0;
     for (int a = 0; a < DEPTH; a++) begin
-      for (int b = 0; b < DEPTH; b++) begin
-        overlap[a*DEPTH+b] = (a != b) && |(held_wbe[a] & held_wbe[b] &
+      for (int b = a + 1; b < DEPTH; b++) begin
+        overlap[a*DEPTH+b] = |(held_wbe[a] & held_wbe[b] &
             column_match(held_line[a], held_offset[a], held_line[b], held_offset[b]));
       end
     end
