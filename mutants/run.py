@@ -108,10 +108,6 @@ def judge(args, row, baselines):
         return "error", "no test named"
 
     test = row["test"]
-    if test not in baselines:
-        base_dir = (args.root / args.work / f"baseline-{test}").resolve()
-        base_dir.mkdir(parents=True, exist_ok=True)
-        baselines[test] = run_test(args, test, args.rtl.resolve(), base_dir)
     if baselines[test] != "PASS":
         return "baseline-fail", f"{test} gives {baselines[test]} on the unchanged RTL"
 
