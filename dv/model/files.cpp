@@ -31,13 +31,12 @@ bool blank(const std::string &line) {
   return line.find_first_not_of(" \t\r") == std::string::npos;
 }
 
-}  // namespace
-
-// =============================================================================
-// Inputs
-// =============================================================================
-
-bool Model::read_load(const std::string &path) {
+// Reads a file of two hexadecimal fields a line and hands each pair to take,
+// which returns an empty string, "bad" for a malformed line, or a message of
+// its own. A file or line error leaves a message and returns false.
+template <typename Take>
+bool read_pairs(const std::string &path, const std::string &what,
+                std::vector<std::string> &messages, Take take) {
   std::ifstream file(path);
   if (!file) {
     messages.push_back("cannot open " + path);
@@ -49,13 +48,30 @@ bool Model::read_load(const std::string &path) {
     ++number;
     if (blank(line)) continue;
     std::istringstream fields(line);
-    std::string address_text, word_text, extra;
-    uint64_t address = 0, word = 0;
-    if (!(fields >> address_text >> word_text) || (fields >> extra) ||
-        !parse_hex(address_text, address) || !parse_hex(word_text, word) || (address & 7)) {
-      messages.push_back(path + ":" + std::to_string(number) + ": bad load line");
+    std::string first_text, second_text, extra;
+    uint64_t first = 0, second = 0;
+    std::string problem = "bad";
+    if ((fields >> first_text >> second_text) && !(fields >> extra) &&
+        parse_hex(first_text, first) && parse_hex(second_text, second))
+      problem = take(first, second);
+    if (!problem.empty()) {
+      std::string where = path + ":" + std::to_string(number) + ": ";
+      messages.push_back(where + (problem == "bad" ? "bad " + what + " line" : problem));
       return false;
     }
+  }
+  return true;
+}
+
+}  // namespace
+
+// =============================================================================
+// Inputs
+// =============================================================================
+
+bool Model::read_load(const std::string &path) {
+  return read_pairs(path, "load", messages, [this](uint64_t address, uint64_t word) -> std::string {
+    if (address & 7) return "bad";
     for (int byte = 0; byte < 8; ++byte) {
       uint64_t where = address + byte;
       uint8_t value = uint8_t(word >> (8 * byte));
@@ -73,70 +89,30 @@ bool Model::read_load(const std::string &path) {
           state->vmem_defined[where - AXI_VMEM] = 1;
         }
       } else if (where >= AXI_TMEM && where < AXI_TMEM_END && !TEMPLATES_BUILT) {
-        messages.push_back(path + ":" + std::to_string(number) +
-                           ": template memory is not built");
-        return false;
+        return "template memory is not built";
       } else {
-        messages.push_back(path + ":" + std::to_string(number) + ": address outside the map");
-        return false;
+        return "address outside the map";
       }
     }
-  }
-  return true;
+    return "";
+  });
 }
 
 bool Model::read_check(const std::string &path) {
-  std::ifstream file(path);
-  if (!file) {
-    messages.push_back("cannot open " + path);
-    return false;
-  }
-  std::string line;
-  int number = 0;
-  while (std::getline(file, line)) {
-    ++number;
-    if (blank(line)) continue;
-    std::istringstream fields(line);
-    std::string address_text, length_text, extra;
-    uint64_t address = 0, length = 0;
-    if (!(fields >> address_text >> length_text) || (fields >> extra) ||
-        !parse_hex(address_text, address) || !parse_hex(length_text, length) || (address & 7) ||
-        (length & 7) || length == 0) {
-      messages.push_back(path + ":" + std::to_string(number) + ": bad check line");
-      return false;
-    }
+  bool read = read_pairs(path, "check", messages, [this](uint64_t address, uint64_t length) {
+    if ((address & 7) || (length & 7) || length == 0) return std::string("bad");
     checks_.push_back({uint32_t(address), uint32_t(length)});
-  }
+    return std::string();
+  });
   std::sort(checks_.begin(), checks_.end());
-  return true;
+  return read;
 }
 
 bool Model::read_apb(const std::string &path) {
-  std::ifstream file(path);
-  if (!file) {
-    messages.push_back("cannot open " + path);
-    return false;
-  }
-  std::string line;
-  int number = 0;
-  while (std::getline(file, line)) {
-    ++number;
-    if (blank(line)) continue;
-    std::istringstream fields(line);
-    std::string offset_text, value_text, extra;
-    uint64_t offset = 0, value = 0;
-    if (!(fields >> offset_text >> value_text) || (fields >> extra) ||
-        !parse_hex(offset_text, offset) || !parse_hex(value_text, value)) {
-      messages.push_back(path + ":" + std::to_string(number) + ": bad APB line");
-      return false;
-    }
+  return read_pairs(path, "APB", messages, [this](uint64_t offset, uint64_t value) -> std::string {
     switch (offset) {
       case 0x004:
-        if (value & 0x6) {
-          messages.push_back(path + ":" + std::to_string(number) +
-                             ": CTRL.HALT and CTRL.STEP before RUN are not modelled");
-          return false;
-        }
+        if (value & 0x6) return "CTRL.HALT and CTRL.STEP before RUN are not modelled";
         trap_halt_ = (value >> 3) & 1;
         break;
       case 0x014: start_pc_ = uint32_t(value) & PC_MASK; break;
@@ -148,8 +124,8 @@ bool Model::read_apb(const std::string &path) {
         break;
       default: break;
     }
-  }
-  return true;
+    return "";
+  });
 }
 
 bool Model::read_stim(const std::string &path) {
