@@ -363,7 +363,10 @@ The MMRF is a 16 x 16 array W of 32-bit words. With order g of 16, 8 or 4 it hol
 matrix in that block row. A column access ``mK.cJ`` reaches W[b g + i][q g + J] in
 lane q g + i. The MMRF has one write port and two read ports per cycle, and two
 MMRF writes in one packet are a decode trap. J must be below g and K below
-(16 / g)^2, else the operation is illegal. At 4 lanes the MMRF is 4 x 4 and g is
+(16 / g)^2, else the operation is illegal. The check uses the order that applies
+to the packet, so an ``mcfg`` counts for packets issued 6 or more cycles after
+it. A packet may hold at most two MMRF reads (``mrd`` in V0 and V1, ``vst.m`` in
+VL0 and VL1), and a third is an illegal encoding. At 4 lanes the MMRF is 4 x 4 and g is
 4, 2 or 1.
 
 Assembler syntax: ``valu.add.h v1, v2, v3``, ``vadds.h v1, v2, r5``,

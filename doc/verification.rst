@@ -77,13 +77,21 @@ Q      predicate (1), byte mask (16), value (16)    vector predicate write
 A      accumulator (1), data (20 per lane)          accumulator write, lane ``LANES`` - 1 first
 M      address (5), byte mask (16), data (128)      vector store commit
 C      CSR number (3), data (8)                     CSR write, VAGU update, ``vbfp`` result
-T      cause (2), PC (3), TVAL (8)                  trap taken
+                                                    (SC0 or SC1, and BEXP), ``mcfg`` (MCFG)
+X      column (1), matrix (1), index (1),           MMRF write by ``mwr`` or ``vld.m``
+       data (128)
+W      template (2), data (96)                      template write by ``vtm.wr``
+T      cause (2), PC (3), TVAL (8)                  trap taken, or interrupt entry
 H      (none)                                       ``o_halted`` rises
 S      STATUS (2), TRAP_CAUSE (2), TRAP_PC (3),     APB registers read after the halt, logged
        TRAP_TVAL (8), START_PC (3)                  at the cycle of H
 =====  ===========================================  ==========================================
 
-Wide data is written most significant byte first. A register written with the
+An interrupt entry is logged as a T event whose cause is 0x20 plus the line,
+with EPC as its PC and ESEQ as its TVAL. An MMRF write and an ``mcfg`` are logged
+in the cycle in which they land (issue + 6), and an X event gives the operation's
+own matrix and index, not the physical words. Wide data is written most
+significant byte first. A register written with the
 same value is still an event. A write that loses to a higher-priority port in the
 same cycle (Programming Model, section 4.4) is not an event, and a D event shows
 zero above the store's size. Writes to r0 and p0 are not events.

@@ -2,10 +2,12 @@
 # dv.mk : system testbench builds and program tests
 # -----------------------------------------------------------------------------
 
-DV_LIST       := dv/tests/list.txt
-DV_VLT_LIST   := dv/tests/list_verilator.txt
-DV_TESTS      := $(shell sed -e 's/\#.*//' $(DV_LIST) 2> /dev/null)
-DV_VLT_TESTS  := $(shell sed -e 's/\#.*//' $(DV_VLT_LIST) 2> /dev/null)
+# Each area keeps its own lists: <area>.txt for the simulator and
+# <area>_verilator.txt for the subset also run in Verilator
+DV_VLT_LIST   := $(sort $(wildcard dv/tests/lists/*_verilator.txt))
+DV_LIST       := $(filter-out $(DV_VLT_LIST),$(sort $(wildcard dv/tests/lists/*.txt)))
+DV_TESTS      := $(shell cat $(DV_LIST) /dev/null | sed -e 's/\#.*//')
+DV_VLT_TESTS  := $(shell cat $(DV_VLT_LIST) /dev/null | sed -e 's/\#.*//')
 DV_MAX_CYCLES ?= 200000
 
 TESTS += $(DV_TESTS) $(addsuffix _vl,$(DV_VLT_TESTS))

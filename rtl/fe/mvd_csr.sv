@@ -410,6 +410,8 @@ module mvd_csr
   assign o_trap_tval        = trap_tval_r;
 
   assign o_trace_trap.valid = take_trap;
+  assign o_trace_trap.irq   = 1'b0;
+  assign o_trace_trap.line  = '0;
   assign o_trace_trap.cause = trap_cause;
   assign o_trace_trap.pc    = trap_pc;
   assign o_trace_trap.tval  = trap_tval;

@@ -7,6 +7,7 @@ module mvd_decode
   import mvd_pkg::*;
 (
     input  logic [PACKET_W-1:0] i_packet,
+    input  mcfg_e               i_mcfg,
     output logic                o_illegal,
     output logic                o_vector,
     output logic                o_vq_pop,
@@ -15,6 +16,10 @@ module mvd_decode
     output logic                o_mmrf_double,
     output logic                o_acc_double
 );
+
+  // The MMRF index checks against the order are not built yet
+  logic unused_mcfg;
+  assign unused_mcfg = ^i_mcfg;
 
   // The format overlays below read only the fields that each check needs
   // verilator lint_off UNUSEDSIGNAL

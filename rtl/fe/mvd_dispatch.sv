@@ -47,6 +47,7 @@ module mvd_dispatch
     // Vector issue
     output vec_issue_t                o_vec_issue,
     input  logic       [VA_COUNT-1:0] i_va_half,
+    input  mcfg_e                     i_mcfg,
 
     // CSR bus
     output csr_addr_t              o_csr_rd_addr,
@@ -118,6 +119,7 @@ module mvd_dispatch
 
   mvd_decode u_decode (
       .i_packet     (i_di_packet),
+      .i_mcfg       (i_mcfg),
       .o_illegal    (illegal),
       .o_vector     (vector),
       .o_vq_pop     (vq_pop),

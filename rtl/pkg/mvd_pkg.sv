@@ -581,6 +581,93 @@ package mvd_pkg;
   } mem_rsp_t;
 
   // ===========================================================================
+  // Matrix register file and shuffle
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    MCFG_16X16 = 2'd0,
+    MCFG_8X8   = 2'd1,
+    MCFG_4X4   = 2'd2
+  } mcfg_e;
+
+  localparam int MMRF_READ_PORTS = 2;
+
+  // ===========================================================================
+  // Coupling control, interrupts and triggers
+  // ===========================================================================
+
+  localparam int IBUF_PACKETS       = 128;
+  localparam int IBUF_IDX_W         = 7;
+  localparam int RESIDENT_SLOTS     = 4;
+  localparam int PREFETCH_QUEUE     = 4;
+  localparam int START_L_LATENCY    = 2;
+  localparam int IRQ_LATENCY        = 6;
+  localparam int TRIG_LATENCY       = 4;
+  localparam int IRQ_LINES          = 32;
+  localparam int IRQ_LINE_DMA_DONE  = 29;
+  localparam int IRQ_LINE_DMA_ERROR = 30;
+  localparam int IRQ_LINE_LATE_TRIG = 31;
+  localparam int TRIG_ENTRIES       = 8;
+  localparam int TRIG_IDX_W         = 3;
+  localparam int SYS_TIME_W         = 64;
+
+  // trig.arm or trig.dis from the SU, in its commit cycle
+  typedef struct packed {
+    logic                  valid;
+    logic                  arm;
+    logic [TRIG_IDX_W-1:0] entry;
+    logic [SYS_TIME_W-1:0] at;
+    kdesc_t                kernel;
+  } trig_cmd_t;
+
+  // Start request of a due entry, in its decision cycle
+  typedef struct packed {
+    logic                  valid;
+    logic [TRIG_IDX_W-1:0] entry;
+    kdesc_t                kernel;
+  } trig_req_t;
+
+  // Answer of the coupling control. start_ok is combinational on the
+  // request; started and cancelled close a claimed start.
+  typedef struct packed {
+    logic start_ok;
+    logic started;
+    logic cancelled;
+  } trig_rsp_t;
+
+  // ===========================================================================
+  // APB register windows of the DMA and the interrupt and trigger unit
+  // ===========================================================================
+
+  localparam int APB_WIN_ADDR_W = 10;
+
+  localparam logic [APB_ADDR_W-1:0] APB_DMA_BASE = 12'h400;
+  localparam logic [APB_ADDR_W-1:0] APB_DMA_LAST = 12'h7FF;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_BASE = 12'h800;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_LAST = 12'h8FF;
+
+  // One access phase inside a window; the read data and error are
+  // combinational in the same cycle
+  typedef struct packed {
+    logic                      sel;
+    logic                      write;
+    logic [APB_WIN_ADDR_W-1:0] addr;
+    logic [31:0]               wdata;
+    logic [3:0]                strb;
+  } apb_win_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic        slverr;
+  } apb_win_rsp_t;
+
+  // ===========================================================================
+  // DMA
+  // ===========================================================================
+
+  localparam int DMA_CHANNELS = 8;
+
+  // ===========================================================================
   // Front end to dispatch and issue to execution units
   // ===========================================================================
 
@@ -663,15 +750,40 @@ package mvd_pkg;
     logic [31:0] data;
   } trace_csr_t;
 
+  // An interrupt entry sets irq and line, with EPC in pc and ESEQ in tval
   typedef struct packed {
-    logic        valid;
-    trap_cause_e cause;
-    pc_t         pc;
-    logic [31:0] tval;
+    logic                    valid;
+    logic                    irq;
+    logic [TRAP_CAUSE_W-1:0] line;
+    trap_cause_e             cause;
+    pc_t                     pc;
+    logic [31:0]             tval;
   } trace_trap_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  col;
+    logic [3:0]            matrix;
+    logic [3:0]            index;
+    logic [VLEN_MAX_W-1:0] data;
+  } trace_mmrf_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [5:0]            index;
+    logic [TEMPLATE_W-1:0] data;
+  } trace_tmem_t;
 
   localparam int TRACE_SRF_PORTS = 8;
   localparam int TRACE_VRF_PORTS = 6;
-  localparam int TRACE_CSR_PORTS = 4;
+  localparam int TRACE_CSR_PORTS = 6;
+
+  // Trace CSR ports
+  localparam int TRACE_CSR_CSRW = 0;
+  localparam int TRACE_CSR_VL0  = 1;
+  localparam int TRACE_CSR_VL1  = 2;
+  localparam int TRACE_CSR_SC   = 3;
+  localparam int TRACE_CSR_BEXP = 4;
+  localparam int TRACE_CSR_MCFG = 5;
 
 endpackage

@@ -109,6 +109,8 @@ module mvd_top
   trace_vmem_t                     trace_vmem        [              2];
   trace_csr_t                      trace_csr         [TRACE_CSR_PORTS];
   trace_trap_t                     trace_trap;
+  trace_mmrf_t                     trace_mmrf;
+  trace_tmem_t                     trace_tmem;
 
   // ===========================================================================
   // Nets between units
@@ -178,6 +180,9 @@ module mvd_top
   logic         [      WORD_W-1:0] csr_rd_data_core;
   logic         [      WORD_W-1:0] csr_rd_data_lane;
   logic         [      WORD_W-1:0] csr_rd_data_vmem;
+  logic         [      WORD_W-1:0] csr_rd_data_mmrf;
+  logic         [      WORD_W-1:0] csr_rd_data_tiu;
+  logic         [      WORD_W-1:0] csr_rd_data_dma;
   csr_wr_t                         csr_wr_spec;
   csr_wr_t                         csr_wr;
 
@@ -229,6 +234,17 @@ module mvd_top
   logic                            tmem_axi_grant;
   logic                            tmem_axi_rvalid;
   logic         [  TEMPLATE_W-1:0] tmem_axi_rdata;
+  mcfg_e                           mcfg;
+  trig_cmd_t                       trig_cmd;
+  trig_req_t                       trig_req;
+  trig_rsp_t                       trig_rsp;
+  logic                            trig_armed;
+  logic                            dma_done_event;
+  logic                            dma_error_event;
+  apb_win_req_t                    dma_apb_req;
+  apb_win_rsp_t                    dma_apb_rsp;
+  apb_win_req_t                    tiu_apb_req;
+  apb_win_rsp_t                    tiu_apb_rsp;
 
   // ===========================================================================
   // Front end
@@ -306,8 +322,10 @@ module mvd_top
       .i_pred            (pred),
       .o_vec_issue       (vec_issue),
       .i_va_half         (va_half),
+      .i_mcfg            (mcfg),
       .o_csr_rd_addr     (csr_rd_addr),
-      .i_csr_rd_data     (csr_rd_data_lane | csr_rd_data_vmem),
+      .i_csr_rd_data     (csr_rd_data_lane | csr_rd_data_vmem | csr_rd_data_mmrf |
+                          csr_rd_data_tiu | csr_rd_data_dma),
       .i_core_csr_rd_data(csr_rd_data_core),
       .i_loop_csr_rd_data(csr_rd_data_fetch),
       .o_csr_wr_spec     (csr_wr_spec),
@@ -427,7 +445,7 @@ module mvd_top
       .o_trace_vrf  (trace_vrf),
       .o_trace_vpred(trace_vpred),
       .o_trace_acc  (trace_acc),
-      .o_trace_csr3 (trace_csr[3])
+      .o_trace_csr3 (trace_csr[TRACE_CSR_SC])
   );
 
   mvd_vmem #(
@@ -576,10 +594,35 @@ module mvd_top
   assign o_m_arvalid     = 1'b0;
   assign o_m_rready      = 1'b0;
 
-  // TIU: no interrupt requests, i_irq and i_sys_time unread
+  // DMA: no CSR window, no APB window, no events
+  assign csr_rd_data_dma = '0;
+  assign dma_apb_rsp     = '{rdata: '0, slverr: 1'b1};
+  assign dma_done_event  = 1'b0;
+  assign dma_error_event = 1'b0;
+
+  // TIU: no interrupt requests, no triggers, i_irq and i_sys_time unread
   assign irq_req         = 1'b0;
   assign irq_line        = '0;
   assign o_irq           = 1'b0;
+  assign csr_rd_data_tiu = '0;
+  assign tiu_apb_rsp     = '{rdata: '0, slverr: 1'b1};
+  assign trig_req        = '0;
+  assign trig_armed      = 1'b0;
+
+  // Sequencer: no trigger commands taken, no trigger starts
+  assign trig_cmd        = '0;
+  assign trig_rsp        = '0;
+
+  // APB windows: not yet forwarded by the control block
+  assign dma_apb_req     = '0;
+  assign tiu_apb_req     = '0;
+
+  // MMRF: absent, order 16x16, no BEXP or MCFG events
+  assign mcfg                          = MCFG_16X16;
+  assign csr_rd_data_mmrf              = '0;
+  assign trace_mmrf                    = '0;
+  assign trace_csr[TRACE_CSR_BEXP]     = '0;
+  assign trace_csr[TRACE_CSR_MCFG]     = '0;
 
   // Sequencer and coupling: tight mode only, no kernel issue, BCQ absent
   assign core_mode       = 1'b0;
@@ -591,6 +634,7 @@ module mvd_top
   assign tmem_axi_grant  = 1'b0;
   assign tmem_axi_rvalid = 1'b0;
   assign tmem_axi_rdata  = '0;
+  assign trace_tmem      = '0;
 
   // Outputs and inputs with no reader until the units above exist
   logic unused_tieoff;
@@ -615,7 +659,17 @@ module mvd_top
       dmem_dma_rvalid,
       vmem_dma_grant,
       vmem_dma_rvalid,
-      tmem_axi_req
+      tmem_axi_req,
+      trig_cmd,
+      trig_req,
+      trig_rsp,
+      trig_armed,
+      dma_done_event,
+      dma_error_event,
+      dma_apb_req,
+      dma_apb_rsp,
+      tiu_apb_req,
+      tiu_apb_rsp
   };
 
   // ===========================================================================
