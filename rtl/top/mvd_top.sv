@@ -239,6 +239,8 @@ module mvd_top
   trig_req_t                       trig_req;
   trig_rsp_t                       trig_rsp;
   logic                            trig_armed;
+  trig_req_t                       trig_prefetch;
+  logic         [TRAP_CAUSE_W-1:0] irq_ack_line;
   logic                            dma_done_event;
   logic                            dma_error_event;
   apb_win_req_t                    dma_apb_req;
@@ -608,10 +610,12 @@ module mvd_top
   assign tiu_apb_rsp     = '{rdata: '0, slverr: 1'b1};
   assign trig_req        = '0;
   assign trig_armed      = 1'b0;
+  assign trig_prefetch   = '0;
 
   // Sequencer: no trigger commands taken, no trigger starts
   assign trig_cmd        = '0;
   assign trig_rsp        = '0;
+  assign irq_ack_line    = '0;
 
   // APB windows: not yet forwarded by the control block
   assign dma_apb_req     = '0;
@@ -664,6 +668,8 @@ module mvd_top
       trig_req,
       trig_rsp,
       trig_armed,
+      trig_prefetch,
+      irq_ack_line,
       dma_done_event,
       dma_error_event,
       dma_apb_req,
