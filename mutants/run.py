@@ -95,7 +95,14 @@ def apply_row(args, row, work_dir):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"]:
-        return "line-gone"
+        # A line that other edits moved keeps its row when its text stands
+        # exactly once in the file
+        matches = [number for number, text in enumerate(lines)
+                   if text.split("//", 1)[0].strip() == row["old"]]
+        if len(matches) != 1:
+            return "line-gone"
+        index = matches[0]
+        row["line"] = str(index + 1)
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
