@@ -160,21 +160,29 @@ FORMAL_DIR ?= formal
 PROOFS     := $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
 
 .PHONY: prove
+# The proofs run side by side, one make job each, and every one is reported
 prove:
 ifeq ($(strip $(PROOFS)),)
 	@echo "No proofs: $(FORMAL_DIR)/ holds no .sby files"
+	@false
 else
-	@mkdir -p $(BUILD_DIR)/formal
+	@rm -f $(BUILD_DIR)/formal/*.verdict
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix prove-,$(PROOFS))
 	@failed=0; \
 	for proof in $(PROOFS); do \
-	  workdir=$(CURDIR)/$(BUILD_DIR)/formal/$$proof; \
-	  (cd $(FORMAL_DIR) && sby -f -d $$workdir $$proof.sby) > $(BUILD_DIR)/formal/$$proof.log 2>&1; \
-	  verdict=$$(awk '{print $$1; exit}' $$workdir/status 2> /dev/null); \
+	  verdict=$$(cat $(BUILD_DIR)/formal/$$proof.verdict 2> /dev/null); \
 	  if [ "$$verdict" = PASS ]; then echo "PASS $$proof"; \
 	  else echo "FAIL $$proof ($${verdict:-no verdict}, see $(BUILD_DIR)/formal/$$proof.log)"; failed=1; fi; \
 	done; \
 	exit $$failed
 endif
+
+prove-%:
+	@mkdir -p $(BUILD_DIR)/formal
+	@workdir=$(CURDIR)/$(BUILD_DIR)/formal/$*; \
+	(cd $(FORMAL_DIR) && sby -f -d $$workdir $*.sby) > $(BUILD_DIR)/formal/$*.log 2>&1; \
+	awk '{print $$1; exit}' $$workdir/status > $(BUILD_DIR)/formal/$*.verdict 2> /dev/null; \
+	echo "$* $$(cat $(BUILD_DIR)/formal/$*.verdict 2> /dev/null)"
 
 # -----------------------------------------------------------------------------
 # Mutants
