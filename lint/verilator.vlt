@@ -16,3 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/mvd_lane_array.sv" -match "*'fmt'*"
 // The RAM package holds the macro tables of both wrappers, and a build that
 // instantiates neither wrapper leaves them unused
 lint_off -rule UNUSEDPARAM -file "*/common/mvd_ram_pkg.sv"
+
+// The MMRF reads the slot words of the issue word only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mmrf/mvd_mmrf.sv" -match "*'i_vec'*"

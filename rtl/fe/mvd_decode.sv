@@ -5,21 +5,19 @@
 
 module mvd_decode
   import mvd_pkg::*;
-(
-    input  logic [PACKET_W-1:0] i_packet,
-    input  mcfg_e               i_mcfg,
-    output logic                o_illegal,
-    output logic                o_vector,
-    output logic                o_vq_pop,
-    output logic [         1:0] o_vmem_access,
-    output logic [VA_IDX_W-1:0] o_vmem_va    [2],
-    output logic                o_mmrf_double,
-    output logic                o_acc_double
+#(
+    parameter int LANES = 16
+) (
+    input  logic  [PACKET_W-1:0] i_packet,
+    input  mcfg_e                i_mcfg,
+    output logic                 o_illegal,
+    output logic                 o_vector,
+    output logic                 o_vq_pop,
+    output logic  [         1:0] o_vmem_access,
+    output logic  [VA_IDX_W-1:0] o_vmem_va    [2],
+    output logic                 o_mmrf_double,
+    output logic                 o_acc_double
 );
-
-  // The MMRF index checks against the order are not built yet
-  logic unused_mcfg;
-  assign unused_mcfg = ^i_mcfg;
 
   // The format overlays below read only the fields that each check needs
   // verilator lint_off UNUSEDSIGNAL
@@ -90,8 +88,21 @@ module mvd_decode
   localparam int VALU_LAST = 22;
   localparam int VBFP_LAST = 2;
   localparam int VRED_LAST = 3;
+  localparam int MCFG_LAST = 2;
 
-  function automatic logic v_legal(slot_word_t word);
+  // Matrix K and index J at the order of the packet: J below g and K below
+  // (LANES / g)^2, where LANES / g is 2^code
+  function automatic logic mmrf_legal(logic [3:0] matrix, logic [3:0] index, mcfg_e order);
+    logic [1:0] code;
+    logic [4:0] order_g;
+    logic [4:0] matrices;
+    code     = 2'(order);
+    order_g  = 5'(LANES) >> code;
+    matrices = 5'(1) << {code, 1'b0};
+    return code != 2'd3 && 5'(index) < order_g && 5'(matrix) < matrices;
+  endfunction
+
+  function automatic logic v_legal(slot_word_t word, mcfg_e order);
     v_fmt_t v = v_fmt_t'(word);
     logic   grain_ok = v.grain != 2'd3;
     logic   half = v.grain == GRAIN_H;
@@ -119,25 +130,32 @@ module mvd_decode
         return v.vp == '0 && v.vd == '0 && v.va == '0 && v.b == '0 && v.grain == '0
             && v.fn <= 5'(VBFP_LAST);
       end
-      V_MOV_S:         return grain_ok && !v.fn[4];
+      V_MOV_S:         return grain_ok && !v.fn[4] && 5'(v.fn[3:0]) < 5'(LANES);
       V_RED:           return grain_ok && v.fn <= 5'(VRED_LAST);
       V_SHUF, V_TM_WR: return grain_ok;
-      V_MCFG:          return v.fn <= 5'(VBFP_LAST);
-      V_MRD, V_MWR:    return v.fn[4:1] == '0 && v.grain == '0 && v.vp == '0;
+      V_MCFG:          return grain_ok && v.fn <= 5'(MCFG_LAST);
+      V_MRD: begin
+        return v.fn[4:1] == '0 && v.grain == '0 && v.vp == '0 &&
+            mmrf_legal(v.b[3:0], v.va[3:0], order);
+      end
+      V_MWR: begin
+        return v.fn[4:1] == '0 && v.grain == '0 && v.vp == '0 &&
+            mmrf_legal(v.b[3:0], v.vd[3:0], order);
+      end
       V_MULQ_VV:       return half && v.fn == '0 && !v.b[5];
       V_MULQ_VS:       return half && v.fn == '0;
       default:         return 1'b0;
     endcase
   endfunction
 
-  function automatic logic vl_legal(slot_word_t word);
+  function automatic logic vl_legal(slot_word_t word, mcfg_e order);
     vl_fmt_t       f = vl_fmt_t'(word);
     vl_mmrf_fmt_t  m = vl_mmrf_fmt_t'(word);
     vl_vaadd_fmt_t a = vl_vaadd_fmt_t'(word);
     case (vl_op_e'(f.op))
       VL_NOP:           return word == '0;
       VL_LD, VL_ST:     return f.grain != 2'd3;
-      VL_LD_M, VL_ST_M: return m.zero == '0;
+      VL_LD_M, VL_ST_M: return m.zero == '0 && mmrf_legal(m.matrix, m.index, order);
       VL_VAADD:         return a.zero == '0;
       default:          return 1'b0;
     endcase
@@ -147,8 +165,8 @@ module mvd_decode
   // Units not built
   // ===========================================================================
 
-  // Operations of the coupling control, trigger unit, shuffle unit and MMRF
-  // raise ILLEGAL until their unit exists. Removing an entry here is the only
+  // Operations of the coupling control, trigger unit and shuffle unit raise
+  // ILLEGAL until their unit exists. Removing an entry here is the only
   // change dispatch needs when the unit lands.
   function automatic logic ctl_not_built(slot_word_t word);
     case (ctl_op_e'(word[31:26]))
@@ -159,15 +177,8 @@ module mvd_decode
 
   function automatic logic v_not_built(slot_word_t word);
     case (v_op_e'(word[31:26]))
-      V_SHUF, V_TM_WR, V_MCFG, V_MRD, V_MWR: return 1'b1;
-      default:                               return 1'b0;
-    endcase
-  endfunction
-
-  function automatic logic vl_not_built(slot_word_t word);
-    case (vl_op_e'(word[31:26]))
-      VL_LD_M, VL_ST_M: return 1'b1;
-      default:          return 1'b0;
+      V_SHUF, V_TM_WR: return 1'b1;
+      default:         return 1'b0;
     endcase
   endfunction
 
@@ -175,13 +186,16 @@ module mvd_decode
   // Packet checks
   // ===========================================================================
 
-  slot_word_t             slot       [SLOTS];
+  slot_word_t             slot         [SLOTS];
   logic       [SLOTS-1:0] legal;
   logic       [SLOTS-1:0] not_built;
   logic       [      1:0] vq_form;
   logic       [      1:0] cmac;
   logic       [      1:0] mmrf_write;
-  logic       [      1:0] vd_low     [    2];
+  logic       [      1:0] mmrf_read;
+  logic       [      1:0] vl_mmrf_read;
+  logic       [      2:0] mmrf_reads;
+  logic       [      1:0] vd_low       [    2];
 
   for (genvar n = 0; n < SLOTS; n++) begin : g_slot
     assign slot[n] = i_packet[n*SLOT_W+:SLOT_W];
@@ -191,10 +205,10 @@ module mvd_decode
   assign legal[SLOT_S1]      = s_legal(slot[SLOT_S1], 1'b0);
   assign legal[SLOT_SLS]     = sls_legal(slot[SLOT_SLS]);
   assign legal[SLOT_CTL]     = ctl_legal(slot[SLOT_CTL]);
-  assign legal[SLOT_V0]      = v_legal(slot[SLOT_V0]);
-  assign legal[SLOT_V1]      = v_legal(slot[SLOT_V1]);
-  assign legal[SLOT_VL0]     = vl_legal(slot[SLOT_VL0]);
-  assign legal[SLOT_VL1]     = vl_legal(slot[SLOT_VL1]);
+  assign legal[SLOT_V0]      = v_legal(slot[SLOT_V0], i_mcfg);
+  assign legal[SLOT_V1]      = v_legal(slot[SLOT_V1], i_mcfg);
+  assign legal[SLOT_VL0]     = vl_legal(slot[SLOT_VL0], i_mcfg);
+  assign legal[SLOT_VL1]     = vl_legal(slot[SLOT_VL1], i_mcfg);
 
   assign not_built[SLOT_S0]  = 1'b0;
   assign not_built[SLOT_S1]  = 1'b0;
@@ -202,10 +216,11 @@ module mvd_decode
   assign not_built[SLOT_CTL] = ctl_not_built(slot[SLOT_CTL]);
   assign not_built[SLOT_V0]  = v_not_built(slot[SLOT_V0]);
   assign not_built[SLOT_V1]  = v_not_built(slot[SLOT_V1]);
-  assign not_built[SLOT_VL0] = vl_not_built(slot[SLOT_VL0]);
-  assign not_built[SLOT_VL1] = vl_not_built(slot[SLOT_VL1]);
+  assign not_built[SLOT_VL0] = 1'b0;
+  assign not_built[SLOT_VL1] = 1'b0;
 
-  assign o_illegal           = !(&legal) || (|not_built);
+  // A packet reaches the two MMRF read ports at most
+  assign o_illegal           = !(&legal) || (|not_built) || mmrf_reads > 2;
   assign o_vector            = |{slot[SLOT_V0], slot[SLOT_V1], slot[SLOT_VL0], slot[SLOT_VL1]};
 
   // V0 and V1
@@ -225,6 +240,8 @@ module mvd_decode
     assign vq_form[k] = op == V_ALU_VQ || op == V_CMP_VQ || op == V_CMAC_VQ || op == V_CMUL_VQ;
     assign cmac[k] = op == V_CMAC_VV || op == V_CMAC_VS || op == V_CMAC_VQ;
     assign mmrf_write[k] = op == V_MWR;
+    assign mmrf_read[k] = op == V_MRD;
+    assign vl_mmrf_read[k] = vl_op == VL_ST_M;
 
     // VL0 and VL1
     assign o_vmem_access[k] = vl_op == VL_LD || vl_op == VL_ST
@@ -234,8 +251,11 @@ module mvd_decode
 
   // verilator lint_on UNUSEDSIGNAL
 
-  assign o_vq_pop     = |vq_form;
+  assign o_vq_pop = |vq_form;
   assign o_acc_double = &cmac && (vd_low[0] == vd_low[1]);
+
+  assign mmrf_reads = 3'(mmrf_read[0]) + 3'(mmrf_read[1]) + 3'(vl_mmrf_read[0])
+      + 3'(vl_mmrf_read[1]);
 
   always_comb begin
     int writes;

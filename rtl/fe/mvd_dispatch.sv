@@ -5,7 +5,9 @@
 
 module mvd_dispatch
   import mvd_pkg::*;
-(
+#(
+    parameter int LANES = 16
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -117,7 +119,9 @@ module mvd_dispatch
   logic                       half_conflict;
   trap_cause_e                cause;
 
-  mvd_decode u_decode (
+  mvd_decode #(
+      .LANES(LANES)
+  ) u_decode (
       .i_packet     (i_di_packet),
       .i_mcfg       (i_mcfg),
       .o_illegal    (illegal),

@@ -290,7 +290,9 @@ module mvd_top
   logic unused_di_next_pc;
   assign unused_di_next_pc = ^di_next_pc;
 
-  mvd_dispatch u_dispatch (
+  mvd_dispatch #(
+      .LANES(LANES)
+  ) u_dispatch (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_di_valid        (di_valid),

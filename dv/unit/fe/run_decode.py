@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Random slot words through mvd_decode, compared with a legality table of the ISA."""
+"""Random slot words through mvd_decode at 16 and 4 lanes, compared with a legality table of the ISA."""
 
 import os
 import random
@@ -7,6 +7,7 @@ import sys
 
 SEEDS = (1, 2, 3)
 PACKETS_PER_SEED = 20000
+LANE_COUNTS = (16, 4)
 
 
 def bits(w, hi, lo):
@@ -71,7 +72,14 @@ def ctl_ok(w):
     return False
 
 
-def v_ok(w):
+def mmrf_ok(lanes, order, matrix, index):
+    """J below g and K below (LANES / g)^2 at the packet's order."""
+    g = lanes >> order
+    blocks = lanes // g
+    return order <= 2 and index < g and matrix < blocks * blocks
+
+
+def v_ok(w, lanes, order):
     op, vp, vd, va, b, g, fn = (bits(w, 31, 26), bits(w, 25, 23), bits(w, 22, 18), bits(w, 17, 13),
                                 bits(w, 12, 7), bits(w, 6, 5), bits(w, 4, 0))
     if op == 0:
@@ -105,31 +113,39 @@ def v_ok(w):
     if op == 0x12:
         return vp == 0 and vd == 0 and va == 0 and b == 0 and g == 0 and fn <= 2
     if op == 0x13:
-        return fn < 16
+        return fn < lanes
     if op == 0x14:
         return fn <= 3
     if op in (0x1A, 0x1B):
         return half and fn == 0
-    # vshuf, vtm.wr, mcfg, mrd, mwr: units not built
+    if op == 0x17:
+        return fn <= 2
+    if op in (0x18, 0x19):
+        index = (va if op == 0x18 else vd) & 0xF
+        return fn < 2 and g == 0 and vp == 0 and mmrf_ok(lanes, order, b & 0xF, index)
+    # vshuf, vtm.wr: unit not built
     return False
 
 
-def vl_ok(w):
+def vl_ok(w, lanes, order):
     op = bits(w, 31, 26)
     if op == 0:
         return w == 0
     if op in (1, 2):
         return bits(w, 11, 10) != 3
+    if op in (3, 4):
+        return bits(w, 12, 10) == 0 and mmrf_ok(lanes, order, bits(w, 24, 21), bits(w, 20, 17))
     if op == 5:
         return bits(w, 25, 18) == 0
-    # vld.m and vst.m: MMRF not built
     return False
 
 
-def expected(p):
+def expected(p, lanes, order):
     s = [bits(p, 32 * n + 31, 32 * n) for n in range(8)]
+    reads = sum(w >> 26 == 0x18 for w in s[4:6]) + sum(w >> 26 == 4 for w in s[6:8])
     legal = (s_ok(s[0], True) and s_ok(s[1], False) and sls_ok(s[2]) and ctl_ok(s[3])
-             and v_ok(s[4]) and v_ok(s[5]) and vl_ok(s[6]) and vl_ok(s[7]))
+             and v_ok(s[4], lanes, order) and v_ok(s[5], lanes, order)
+             and vl_ok(s[6], lanes, order) and vl_ok(s[7], lanes, order) and reads <= 2)
     vq = any(w >> 26 in (3, 6, 0x0C, 0x0F) for w in s[4:6])
     mem = [w >> 26 in (1, 2, 3, 4) for w in s[6:8]]
     va = [bits(w, 16, 14) if w >> 26 in (3, 4) else bits(w, 17, 15) for w in s[6:8]]
@@ -142,7 +158,7 @@ def expected(p):
             f"{int(mmrf > 1)} {int(acc)}")
 
 
-def random_word(rng, max_op):
+def random_word(rng, max_op, slot):
     if rng.random() < 0.3:
         return 0
     op = rng.randrange(1, max_op + 3) if rng.random() < 0.9 else rng.randrange(64)
@@ -152,6 +168,19 @@ def random_word(rng, max_op):
     for lo in range(0, 26, 2):
         if rng.random() < 0.35:
             body |= rng.randrange(4) << lo
+    # MMRF forms with small legal-looking fields, so that the order decides
+    if rng.random() < 0.3 and slot in (4, 5):
+        op = rng.choice((0x18, 0x19))
+        body = rng.randrange(2)
+        body |= rng.randrange(16) << (7 if rng.random() < 0.8 else 0)
+        body |= rng.randrange(16) << (13 if op == 0x18 else 18)
+        if rng.random() < 0.1:
+            body |= rng.randrange(1 << 26)
+    elif rng.random() < 0.3 and slot in (6, 7):
+        op = rng.choice((3, 4))
+        body = (rng.randrange(32) << 21) | (rng.randrange(16) << 17) | rng.randrange(1 << 17)
+        if rng.random() < 0.8:
+            body &= ~(7 << 10)
     return (op << 26) | body
 
 
@@ -161,7 +190,27 @@ def random_packet(rng):
     single = rng.randrange(8) if rng.random() < 0.5 else None
     for n, limit in enumerate(limits):
         if n == single or (single is None and rng.random() < 0.6):
-            p |= random_word(rng, limit) << (32 * n)
+            p |= random_word(rng, limit, n) << (32 * n)
+    return p
+
+
+def mmrf_packet(rng):
+    """Vector slots only, each an MMRF access or a NOP, to reach the read and write limits."""
+    p = 0
+    for n in (4, 5, 6, 7):
+        if rng.random() < 0.15:
+            continue
+        col, matrix, index = rng.randrange(2), rng.randrange(16), rng.randrange(16)
+        if rng.random() < 0.7:
+            matrix, index = rng.randrange(4), rng.randrange(4)
+        if n < 6:
+            op = 0x18 if rng.random() < 0.7 else 0x19
+            word = (op << 26) | (matrix << 7) | col
+            word |= index << (13 if op == 0x18 else 18)
+        else:
+            op = 4 if rng.random() < 0.7 else 3
+            word = (op << 26) | (col << 25) | (matrix << 21) | (index << 17) | rng.randrange(1 << 10)
+        p |= word << (32 * n)
     return p
 
 
@@ -173,9 +222,10 @@ def prepare(folder):
             f.write(f"+in={base}.in +out={base}.out\n")
     for seed in SEEDS:
         rng = random.Random(seed)
-        packets = [random_packet(rng) for _ in range(PACKETS_PER_SEED)]
+        packets = [(random_packet(rng), rng.randrange(3)) for _ in range(PACKETS_PER_SEED)]
+        packets += [(mmrf_packet(rng), rng.randrange(3)) for _ in range(PACKETS_PER_SEED // 10)]
         with open(os.path.join(folder, f"decode_{seed}.in"), "w") as f:
-            f.writelines(f"{p:064x}\n" for p in packets)
+            f.writelines(f"{p:064x} {order}\n" for p, order in packets)
         out = os.path.join(folder, f"decode_{seed}.out")
         if os.path.exists(out):
             os.remove(out)
@@ -186,7 +236,8 @@ def check(folder):
     failures = 0
     total = 0
     for seed in SEEDS:
-        packets = [int(line, 16) for line in open(os.path.join(folder, f"decode_{seed}.in"))]
+        packets = [(int(line.split()[0], 16), int(line.split()[1]))
+                   for line in open(os.path.join(folder, f"decode_{seed}.in"))]
         out = os.path.join(folder, f"decode_{seed}.out")
         got = open(out).read().split("\n") if os.path.exists(out) else []
         got = [line for line in got if line]
@@ -194,14 +245,14 @@ def check(folder):
             print(f"seed {seed}: {len(got)} results for {len(packets)} packets")
             failures += 1
         illegal = 0
-        for p, line in zip(packets, got):
+        for (p, order), line in zip(packets, got):
             total += 1
-            want = expected(p)
+            want = " | ".join(expected(p, lanes, order) for lanes in LANE_COUNTS)
             illegal += want[0] == "1"
             if line != want:
                 failures += 1
                 if failures <= 10:
-                    print(f"seed {seed} packet {p:064x}: got {line} expected {want}")
+                    print(f"seed {seed} packet {p:064x} order {order}: got {line} expected {want}")
         print(f"seed {seed}: {len(packets)} packets, {illegal} illegal")
     print(f"{total - failures} passed, {failures} failed")
     if failures == 0 and total > 0:
