@@ -234,6 +234,7 @@ module mvd_vmem_formal
   // Outputs outside the property are left open
   /* verilator lint_off UNUSEDSIGNAL */
   logic                       ld_valid    [2];
+  logic                       ld_mmrf     [2];
   logic         [        4:0] ld_vd       [2];
   logic         [COLUMNS-1:0] ld_mask     [2];
   logic         [ VLEN_W-1:0] ld_data     [2];
@@ -279,6 +280,8 @@ module mvd_vmem_formal
       .i_vec            (vec),
       .i_st_data        (st_data),
       .i_st_mask        (st_mask),
+      .i_mmrf_st_data   (st_data),
+      .o_ld_mmrf        (ld_mmrf),
       .o_ld_valid       (ld_valid),
       .o_ld_vd          (ld_vd),
       .o_ld_mask        (ld_mask),

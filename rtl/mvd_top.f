@@ -1,6 +1,7 @@
 // Synthesizable RTL of mvd_top, packages first
 pkg/mvd_pkg.sv
 lane/mvd_lane_pkg.sv
+mmrf/mvd_mmrf_pkg.sv
 common/mvd_ram_pkg.sv
 common/mvd_ram_sp_tile.sv
 common/mvd_ram_sp.sv
@@ -29,6 +30,8 @@ lane/mvd_vissue.sv
 lane/mvd_vred.sv
 lane/mvd_vrf.sv
 lane/mvd_vslot.sv
+mmrf/mvd_mmrf_array.sv
+mmrf/mvd_mmrf.sv
 vmem/mvd_parity.sv
 vmem/mvd_vagu.sv
 vmem/mvd_vmem.sv

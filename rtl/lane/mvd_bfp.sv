@@ -20,7 +20,8 @@ module mvd_bfp
     output logic       [ SCALE_W-1:0] o_sc0,
     output logic       [ SCALE_W-1:0] o_sc1,
     output logic                      o_sticky_clr,
-    output trace_csr_t                o_trace_csr
+    output trace_csr_t                o_trace_csr,
+    output trace_csr_t                o_trace_bexp
 );
 
   logic [STICKY_W-1:0] magnitude_or;
@@ -110,7 +111,6 @@ module mvd_bfp
   // CSR read and trace
   // ---------------------------------------------------------------------------
 
-  // MCFG reads 0 until the MMRF exists
   always_comb begin
     case (i_csr_rd_addr)
       CSR_BEXP: o_csr_rd_data = bexp_r;
@@ -120,8 +120,17 @@ module mvd_bfp
     endcase
   end
 
-  // One trace port carries the scale register write, V0 first. The BEXP
-  // update of the same vbfp is not traced.
+  // One trace port carries the scale register write, V0 first, and another
+  // the BEXP update
+  always_comb begin
+    o_trace_bexp = '0;
+    if (|{red0, red1}) begin
+      o_trace_bexp.valid = 1'b1;
+      o_trace_bexp.addr  = CSR_BEXP;
+      o_trace_bexp.data  = bexp_nxt;
+    end
+  end
+
   always_comb begin
     o_trace_csr = '0;
     if (red0[0] || red1[0]) begin

@@ -25,6 +25,9 @@ module mvd_lane
     // Store source (age 2)
     output logic   [    WORD_W-1:0] o_st_data   [           2],
     output logic   [    LANE_B-1:0] o_st_mask   [           2],
+    // va to the MMRF and shuffle unit (age 2), their result (age 4)
+    output logic   [    WORD_W-1:0] o_src       [           2],
+    input  logic   [    WORD_W-1:0] i_ext_res   [           2],
     // Cross-lane operands
     output logic   [    WORD_W-1:0] o_red_word  [           2],
     output logic   [  STICKY_W-1:0] o_mag       [           2],
@@ -116,6 +119,7 @@ module mvd_lane
         .i_sc0       (i_sc0),
         .i_sc1       (i_sc1),
         .i_acc       (acc_r[acc_idx[slot]]),
+        .i_ext_res   (i_ext_res[slot]),
         .o_wr_mask   (slot_wr_mask[slot]),
         .o_wr_data   (slot_wr_data[slot]),
         .o_pred_mask (o_pred_mask[slot]),
@@ -171,6 +175,18 @@ module mvd_lane
 
   always_comb begin
     for (int slot = 0; slot < 2; slot++) o_st_mask[slot] = ld_pred_r[slot][0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operand export
+  // ---------------------------------------------------------------------------
+
+  // The va word leaves from a register of its own, because the bus crosses
+  // the array to the MMRF and the shuffle unit
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < 2; slot++) begin
+      if (i_ctl_a1[slot].valid && i_ctl_a1[slot].export_va) o_src[slot] <= rd_data[3*slot];
+    end
   end
 
   // ---------------------------------------------------------------------------

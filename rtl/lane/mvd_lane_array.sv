@@ -28,11 +28,18 @@ module mvd_lane_array
     input  logic         [  VREG_IDX_W-1:0] i_ld_vd      [              2],
     input  logic         [LANES*LANE_B-1:0] i_ld_mask    [              2],
     input  logic         [LANES*WORD_W-1:0] i_ld_data    [              2],
+    // MMRF and shuffle unit: va at age 2, vd result at age 4
+    output logic         [LANES*WORD_W-1:0] o_src        [              2],
+    input  logic                            i_mmrf_valid [              2],
+    input  logic         [LANES*WORD_W-1:0] i_mmrf_data  [              2],
+    input  logic                            i_shuf_valid [              2],
+    input  logic         [LANES*WORD_W-1:0] i_shuf_data  [              2],
     // Trace
     output trace_vrf_t                      o_trace_vrf  [TRACE_VRF_PORTS],
     output trace_vpred_t                    o_trace_vpred[              2],
     output trace_acc_t                      o_trace_acc  [              2],
-    output trace_csr_t                      o_trace_csr3
+    output trace_csr_t                      o_trace_csr3,
+    output trace_csr_t                      o_trace_bexp
 );
 
   localparam int GROUP_LANES = 4;
@@ -167,6 +174,8 @@ module mvd_lane_array
     logic [  LANE_B-1:0] st_mask [2];
     logic [  WORD_W-1:0] lane_red[2];
     logic [STICKY_W-1:0] lane_mag[2];
+    logic [  WORD_W-1:0] src     [2];
+    logic [  WORD_W-1:0] ext_res [2];
 
     for (genvar slot = 0; slot < 2; slot++) begin : g_port
       assign ld_valid[slot]                       = i_ld_valid[slot];
@@ -176,6 +185,16 @@ module mvd_lane_array
       assign o_st_mask[slot][LANE_B*lane+:LANE_B] = st_mask[slot];
       assign red_word[slot][lane]                 = lane_red[slot];
       assign mag[slot][lane]                      = lane_mag[slot];
+      assign o_src[slot][WORD_W*lane+:WORD_W]     = src[slot];
+    end
+
+    for (genvar slot = 0; slot < 2; slot++) begin : g_ext
+      logic [WORD_W-1:0] mmrf_word;
+      logic [WORD_W-1:0] shuf_word;
+
+      assign mmrf_word     = i_mmrf_data[slot][WORD_W*lane+:WORD_W];
+      assign shuf_word     = i_shuf_data[slot][WORD_W*lane+:WORD_W];
+      assign ext_res[slot] = i_shuf_valid[slot] ? shuf_word : mmrf_word;
     end
 
     mvd_lane u_lane (
@@ -195,6 +214,8 @@ module mvd_lane_array
         .i_ld_data   (ld_data),
         .o_st_data   (st_data),
         .o_st_mask   (st_mask),
+        .o_src       (src),
+        .i_ext_res   (ext_res),
         .o_red_word  (lane_red),
         .o_mag       (lane_mag),
         .o_sticky    (sticky[lane]),
@@ -244,7 +265,8 @@ module mvd_lane_array
       .o_sc0        (sc0),
       .o_sc1        (sc1),
       .o_sticky_clr (sticky_clr),
-      .o_trace_csr  (o_trace_csr3)
+      .o_trace_csr  (o_trace_csr3),
+      .o_trace_bexp (o_trace_bexp)
   );
 
   // ---------------------------------------------------------------------------
@@ -319,6 +341,14 @@ module mvd_lane_array
 
     a_kill_drops_commit :
     assert property (i_kill |-> !ctl_a4[slot].valid && !o_v2s_valid[slot]);
+
+    // The MMRF or the shuffle unit answers exactly the vd writes of its class
+    a_ext_result :
+    assert property ((i_mmrf_valid[slot] || i_shuf_valid[slot])
+                     == (ctl_a4[slot].valid && ctl_a4[slot].cls == VCLS_EXT && ctl_a4[slot].wr_vrf));
+
+    a_ext_one_source :
+    assert property (!(i_mmrf_valid[slot] && i_shuf_valid[slot]));
   end
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_assert_copy

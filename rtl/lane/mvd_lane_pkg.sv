@@ -39,7 +39,8 @@ package mvd_lane_pkg;
     VCLS_MULQ  = 4'd9,
     VCLS_BFP   = 4'd10,
     VCLS_MOVS  = 4'd11,
-    VCLS_RED   = 4'd12
+    VCLS_RED   = 4'd12,
+    VCLS_EXT   = 4'd13
   } vcls_e;
 
   // ===========================================================================
@@ -62,6 +63,7 @@ package mvd_lane_pkg;
     logic                  wr_pair;
     logic                  wr_pred;
     logic [PRED_IDX_W-1:0] pred_dst;
+    logic                  export_va;
   } vctl_t;
 
   // Decoded VL slot, as far as the lanes need it

@@ -18,8 +18,8 @@ module mvd_vdec
 
   assign fmt = v_fmt_t'(i_word);
 
-  // Shuffle, template and MMRF operations belong to units not built yet and
-  // pass through the lanes as NOP
+  // Shuffle, template and MMRF operations run in their own units. The lanes
+  // export va at age 2 and write the vd result of vshuf and mrd at age 4.
   always_comb begin
     o_ctl          = '0;
     o_ctl.fn       = fmt.fn;
@@ -82,6 +82,20 @@ module mvd_vdec
         o_ctl.use_scalar = (fmt.op != V_MULQ_VV);
         o_ctl.wr_vrf     = 1'b1;
       end
+      V_SHUF: begin
+        o_ctl.cls       = VCLS_EXT;
+        o_ctl.wr_vrf    = 1'b1;
+        o_ctl.export_va = 1'b1;
+      end
+      V_TM_WR, V_MWR: begin
+        o_ctl.cls       = VCLS_EXT;
+        o_ctl.export_va = 1'b1;
+      end
+      V_MRD: begin
+        o_ctl.cls    = VCLS_EXT;
+        o_ctl.wr_vrf = 1'b1;
+      end
+      V_MCFG:  o_ctl.cls = VCLS_EXT;
       V_BFP:   o_ctl.cls = VCLS_BFP;
       V_MOV_S: o_ctl.cls = VCLS_MOVS;
       V_RED:   o_ctl.cls = VCLS_RED;
@@ -99,9 +113,10 @@ module mvd_vdec
 
     o_ctl.valid = i_valid && known;
     if (!o_ctl.valid) begin
-      o_ctl.wr_vrf  = 1'b0;
-      o_ctl.wr_pair = 1'b0;
-      o_ctl.wr_pred = 1'b0;
+      o_ctl.wr_vrf    = 1'b0;
+      o_ctl.wr_pair   = 1'b0;
+      o_ctl.wr_pred   = 1'b0;
+      o_ctl.export_va = 1'b0;
     end
   end
 

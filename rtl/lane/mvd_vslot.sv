@@ -24,6 +24,8 @@ module mvd_vslot
     input  logic  [ SCALE_W-1:0] i_sc1,
     // Age 4 accumulator of the written index
     input  logic  [   ACC_W-1:0] i_acc,
+    // Age 4 result of the MMRF or the shuffle unit
+    input  logic  [  WORD_W-1:0] i_ext_res,
     // Commit (age 4)
     output logic  [  LANE_B-1:0] o_wr_mask   [2],
     output logic  [  WORD_W-1:0] o_wr_data   [2],
@@ -216,6 +218,7 @@ module mvd_vslot
     res1 = res1_a4_r;
     if (i_ctl_a4.cls inside {VCLS_CMUL, VCLS_MULQ, VCLS_ACCRD, VCLS_CBFLY}) res0 = cmac_res0;
     if (i_ctl_a4.cls == VCLS_CBFLY) res1 = cmac_res1;
+    if (i_ctl_a4.cls == VCLS_EXT) res0 = i_ext_res;
   end
 
   always_comb begin

@@ -173,6 +173,16 @@ module mvd_top
   logic         [  VREG_IDX_W-1:0] ld_vd             [              2];
   logic         [  LANE_BYTES-1:0] ld_mask           [              2];
   logic         [      VLEN_W-1:0] ld_data           [              2];
+  logic                            ld_mmrf           [              2];
+  logic         [      VLEN_W-1:0] lane_src          [              2];
+
+  // MMRF and shuffle unit
+  mcfg_e                           mcfg;
+  logic                            mmrf_res_valid    [              2];
+  logic         [      VLEN_W-1:0] mmrf_res_data     [              2];
+  logic         [      VLEN_W-1:0] mmrf_st_data      [              2];
+  logic                            shuf_res_valid    [              2];
+  logic         [      VLEN_W-1:0] shuf_res_data     [              2];
 
   // CSR bus
   csr_addr_t                       csr_rd_addr;
@@ -234,7 +244,6 @@ module mvd_top
   logic                            tmem_axi_grant;
   logic                            tmem_axi_rvalid;
   logic         [  TEMPLATE_W-1:0] tmem_axi_rdata;
-  mcfg_e                           mcfg;
   trig_cmd_t                       trig_cmd;
   trig_req_t                       trig_req;
   trig_rsp_t                       trig_rsp;
@@ -446,10 +455,36 @@ module mvd_top
       .i_ld_vd      (ld_vd),
       .i_ld_mask    (ld_mask),
       .i_ld_data    (ld_data),
+      .o_src        (lane_src),
+      .i_mmrf_valid (mmrf_res_valid),
+      .i_mmrf_data  (mmrf_res_data),
+      .i_shuf_valid (shuf_res_valid),
+      .i_shuf_data  (shuf_res_data),
       .o_trace_vrf  (trace_vrf),
       .o_trace_vpred(trace_vpred),
       .o_trace_acc  (trace_acc),
-      .o_trace_csr3 (trace_csr[TRACE_CSR_SC])
+      .o_trace_csr3 (trace_csr[TRACE_CSR_SC]),
+      .o_trace_bexp (trace_csr[TRACE_CSR_BEXP])
+  );
+
+  mvd_mmrf #(
+      .LANES(LANES)
+  ) u_mmrf (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_kill       (kill),
+      .i_vec        (vec),
+      .o_mcfg       (mcfg),
+      .i_src        (lane_src),
+      .o_res_valid  (mmrf_res_valid),
+      .o_res_data   (mmrf_res_data),
+      .o_st_data    (mmrf_st_data),
+      .i_ld_valid   (ld_mmrf),
+      .i_ld_data    (ld_data),
+      .i_csr_rd_addr(csr_rd_addr),
+      .o_csr_rd_data(csr_rd_data_mmrf),
+      .o_trace_mmrf (trace_mmrf),
+      .o_trace_csr  (trace_csr[TRACE_CSR_MCFG])
   );
 
   mvd_vmem #(
@@ -460,6 +495,8 @@ module mvd_top
       .i_vec            (vec),
       .i_st_data        (st_data),
       .i_st_mask        (st_mask),
+      .i_mmrf_st_data   (mmrf_st_data),
+      .o_ld_mmrf        (ld_mmrf),
       .o_ld_valid       (ld_valid),
       .o_ld_vd          (ld_vd),
       .o_ld_mask        (ld_mask),
@@ -623,12 +660,9 @@ module mvd_top
   assign dma_apb_req     = '0;
   assign tiu_apb_req     = '0;
 
-  // MMRF: absent, order 16x16, no BEXP or MCFG events
-  assign mcfg                          = MCFG_16X16;
-  assign csr_rd_data_mmrf              = '0;
-  assign trace_mmrf                    = '0;
-  assign trace_csr[TRACE_CSR_BEXP]     = '0;
-  assign trace_csr[TRACE_CSR_MCFG]     = '0;
+  // Shuffle unit: absent, no results, and dispatch traps its operations
+  assign shuf_res_valid  = '{default: 1'b0};
+  assign shuf_res_data   = '{default: '0};
 
   // Sequencer and coupling: tight mode only, no kernel issue, BCQ absent
   assign core_mode       = 1'b0;

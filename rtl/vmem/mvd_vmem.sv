@@ -18,6 +18,9 @@ module mvd_vmem
     input  vec_issue_t                    i_vec,
     input  logic         [    VLEN_W-1:0] i_st_data        [2],
     input  logic         [   COLUMNS-1:0] i_st_mask        [2],
+    // MMRF: vst.m data at age 2, vld.m data at age 6 in o_ld_data
+    input  logic         [    VLEN_W-1:0] i_mmrf_st_data   [2],
+    output logic                          o_ld_mmrf        [2],
     output logic                          o_ld_valid       [2],
     output logic         [VREG_IDX_W-1:0] o_ld_vd          [2],
     output logic         [   COLUMNS-1:0] o_ld_mask        [2],
@@ -60,6 +63,7 @@ module mvd_vmem
   typedef struct packed {
     logic                   valid;
     logic                   load;
+    logic                   mmrf;
     logic [VREG_IDX_W-1:0]  vd;
     logic [VMEM_ADDR_W-1:0] ea;
     cmask_t                 size_mask;
@@ -164,6 +168,7 @@ module mvd_vmem
     always_comb begin
       op_age1[s].valid     = i_vec.valid && (op inside {VL_LD, VL_ST, VL_LD_M, VL_ST_M});
       op_age1[s].load      = op inside {VL_LD, VL_LD_M};
+      op_age1[s].mmrf      = mmrf;
       op_age1[s].vd        = mmrf ? '0 : word[22:18];
       op_age1[s].ea        = ea[s];
       op_age1[s].size_mask = size_mask(mmrf ? VSIZE_64 : word[13:12]);
@@ -242,28 +247,34 @@ module mvd_vmem
     // Payload
     always_ff @(posedge i_clk) begin
       op2_r[s].load      <= op_age1[s].load;
+      op2_r[s].mmrf      <= op_age1[s].mmrf;
       op2_r[s].vd        <= op_age1[s].vd;
       op2_r[s].ea        <= op_age1[s].ea;
       op2_r[s].size_mask <= op_age1[s].size_mask;
       op3_r[s].load      <= op2_r[s].load;
+      op3_r[s].mmrf      <= op2_r[s].mmrf;
       op3_r[s].vd        <= op2_r[s].vd;
       op3_r[s].ea        <= op2_r[s].ea;
       op3_r[s].size_mask <= op2_r[s].size_mask;
       op4_r[s].load      <= op3_r[s].load;
+      op4_r[s].mmrf      <= op3_r[s].mmrf;
       op4_r[s].vd        <= op3_r[s].vd;
       op4_r[s].ea        <= op3_r[s].ea;
       op4_r[s].size_mask <= op3_r[s].size_mask;
       op5_r[s].load      <= op4_r[s].load;
+      op5_r[s].mmrf      <= op4_r[s].mmrf;
       op5_r[s].vd        <= op4_r[s].vd;
       op5_r[s].ea        <= op4_r[s].ea;
       op5_r[s].size_mask <= op4_r[s].size_mask;
       op6_r[s].load      <= op5_r[s].load;
+      op6_r[s].mmrf      <= op5_r[s].mmrf;
       op6_r[s].vd        <= op5_r[s].vd;
       op6_r[s].ea        <= op5_r[s].ea;
       op6_r[s].size_mask <= op5_r[s].size_mask;
+      // vst.m moves the whole MMRF read with no predicate
       if (store2[s]) begin
-        st_data3_r[s] <= i_st_data[s];
-        st_mask3_r[s] <= i_st_mask[s] & op2_r[s].size_mask;
+        st_data3_r[s] <= op2_r[s].mmrf ? i_mmrf_st_data[s] : i_st_data[s];
+        st_mask3_r[s] <= (op2_r[s].mmrf ? '1 : i_st_mask[s]) & op2_r[s].size_mask;
       end
       if (op3_r[s].valid) begin
         data4_r[s]       <= op3_r[s].load ? load_data3[s] : st_data_turned[s];
@@ -275,8 +286,9 @@ module mvd_vmem
       if (op5_r[s].valid) data6_r[s] <= load_data_turned[s] & byte_mask(op5_r[s].size_mask);
     end
 
-    // Age 6: load data to the lanes
-    assign o_ld_valid[s] = op6_r[s].valid;
+    // Age 6: load data to the lanes, or to the MMRF for vld.m
+    assign o_ld_valid[s] = op6_r[s].valid && !op6_r[s].mmrf;
+    assign o_ld_mmrf[s]  = op6_r[s].valid && op6_r[s].mmrf;
     assign o_ld_vd[s]    = op6_r[s].vd;
     assign o_ld_mask[s]  = op6_r[s].size_mask;
     assign o_ld_data[s]  = data6_r[s];

@@ -43,6 +43,7 @@ module tb_lane_array;
     bit          is_bfly;
     bit          is_v2s;
     bit          is_bfp;
+    int          ext_unit;
     int          vd;
     int          pred_dst;
     int          acc_idx;
@@ -97,6 +98,12 @@ module tb_lane_array;
   trace_vpred_t                    trace_vpred [              2];
   trace_acc_t                      trace_acc   [              2];
   trace_csr_t                      trace_csr3;
+  trace_csr_t                      trace_bexp;
+  logic         [LANES*WORD_W-1:0] src         [              2];
+  logic                            mmrf_valid  [              2];
+  logic         [LANES*WORD_W-1:0] mmrf_data   [              2];
+  logic                            shuf_valid  [              2];
+  logic         [LANES*WORD_W-1:0] shuf_data   [              2];
 
   mvd_vissue u_vissue (
       .i_clk      (clk),
@@ -125,10 +132,16 @@ module tb_lane_array;
       .i_ld_vd      (ld_vd),
       .i_ld_mask    (ld_mask),
       .i_ld_data    (ld_data),
+      .o_src        (src),
+      .i_mmrf_valid (mmrf_valid),
+      .i_mmrf_data  (mmrf_data),
+      .i_shuf_valid (shuf_valid),
+      .i_shuf_data  (shuf_data),
       .o_trace_vrf  (trace_vrf),
       .o_trace_vpred(trace_vpred),
       .o_trace_acc  (trace_acc),
-      .o_trace_csr3 (trace_csr3)
+      .o_trace_csr3 (trace_csr3),
+      .o_trace_bexp (trace_bexp)
   );
 
   initial clk = 1'b0;
@@ -142,6 +155,8 @@ module tb_lane_array;
   effect_t          pending        [RING]   [2];
   load_t            loads          [RING]   [2];
   store_t           stores         [RING]   [2];
+  store_t           exports        [RING]   [2];
+  bit               kill_next;
   int               cycle;
   int               cycles;
   int               seed;
@@ -323,7 +338,16 @@ module tb_lane_array;
         v.fn = pick(0, 3);
         v.b  = pick(0, 63);
       end
-      21:      v.op = pick(21, 25);
+      // Shuffle, template and MMRF operations, with the lanes' share only
+      21: begin
+        v.op = pick(21, 25);
+        if (v.op inside {24, 25}) begin
+          v.vp    = 0;
+          v.grain = 0;
+          v.fn    = pick(0, 1);
+        end
+        if (v.op == 23) v.fn = pick(0, 2);
+      end
       default: v.op = 0;
     endcase
     return v;
@@ -357,16 +381,19 @@ module tb_lane_array;
       17: ok &= acc_busy[v.va] < cycle && pred_busy[v.vp] < cycle;
       18: if (v.fn != 2) ok &= sc_busy[v.fn] < cycle && bexp_busy < cycle;
       19, 20: ok &= reg_free(v.va);
+      21, 22, 25: ok &= reg_free(v.va) && pred_busy[v.vp] < cycle;
       default: ;
     endcase
     if (v.op inside {9, 16} && v.fn[2]) ok &= sc_busy[v.fn[1]] < cycle;
-    if (v.op inside {1, 2, 3, 7, 8, 13, 14, 15, 17, 26, 27}) ok &= reg_free(v.vd);
+    if (v.op inside {1, 2, 3, 7, 8, 13, 14, 15, 17, 21, 24, 26, 27}) ok &= reg_free(v.vd);
     if (v.op inside {9, 16}) ok &= reg_free(v.vd) && reg_free(v.vd + 1);
     if (v.op inside {4, 5, 6}) ok &= pred_busy[v.vd] < cycle;
     if (v.op == 8) ok &= pred_busy[v.fn] < cycle;
     if (!ok || !commit_book) return ok;
 
-    if (v.op inside {1, 2, 3, 7, 8, 9, 13, 14, 15, 16, 17, 26, 27}) vreg_busy[v.vd] = cycle + 3;
+    if (v.op inside {1, 2, 3, 7, 8, 9, 13, 14, 15, 16, 17, 21, 24, 26, 27}) begin
+      vreg_busy[v.vd] = cycle + 3;
+    end
     if (v.op inside {9, 16}) vreg_busy[v.vd+1] = cycle + 3;
     if (v.op inside {4, 5, 6} && v.vd != 0) pred_busy[v.vd] = cycle + 3;
     if (v.op == 8 && v.fn != 0) pred_busy[v.fn] = cycle + 3;
@@ -463,6 +490,7 @@ module tb_lane_array;
         16:         model.vcbfly(v.fn, a, c, model.vrf[v.b%32][l], e.res0[l], e.res1[l]);
         17:         e.res0[l] = model.vacc_rd(v.va % 4, l, v.fn);
         26, 27:     e.res0[l] = model.vmulq(a, b);
+        21, 24:     e.res0[l] = corner_word();
         default:    ;
       endcase
     end
@@ -541,8 +569,21 @@ module tb_lane_array;
         e.wr_vrf = 1'b1;
         e.bin    = $sformatf("vmulq.%s", form);
       end
+      21: begin
+        e.wr_vrf   = 1'b1;
+        e.ext_unit = 2;
+        e.bin      = "vshuf";
+      end
+      22:      e.bin = "vtm.wr";
+      23:      e.bin = "mcfg";
+      24: begin
+        e.wr_vrf   = 1'b1;
+        e.ext_unit = 1;
+        e.bin      = "mrd";
+      end
+      25:      e.bin = "mwr";
       0:       e.bin = "nop";
-      default: e.bin = "unbuilt";
+      default: e.bin = "unknown";
     endcase
     return e;
   endfunction
@@ -592,6 +633,7 @@ module tb_lane_array;
     trace_vpred_t       want_pred [    2];
     trace_acc_t         want_acc  [    2];
     trace_csr_t         want_csr;
+    trace_csr_t         want_bexp;
     bit                 v2s_want  [    2];
     word_t              v2s_value [    2];
     int                 slot_base;
@@ -630,6 +672,23 @@ module tb_lane_array;
       end
     end
 
+    // va exports of age 2
+    for (int s = 0; s < 2; s++) begin
+      store_t ex;
+      ex                     = exports[cycle%RING][s];
+      exports[cycle%RING][s] = null;
+      if (ex != null) begin
+        coverage["export"]++;
+        for (int l = 0; l < LANES; l++) begin
+          checks++;
+          if (src[s][32*l+:32] !== ex.data[l]) begin
+            report($sformatf("src %0d lane %0d", s, l), $sformatf(
+                   "got %h want %h", src[s][32*l+:32], ex.data[l]));
+          end
+        end
+      end
+    end
+
     // CSR read sees the state before this cycle's commits
     if (csr_read_check) begin
       word_t want;
@@ -658,7 +717,8 @@ module tb_lane_array;
       end
     end
 
-    want_csr = '0;
+    want_csr  = '0;
+    want_bexp = '0;
     for (int s = 0; s < 2; s++) begin
       if (e[s] != null && e[s].is_bfp) begin
         if (e[s].bfp_fn < 2) begin
@@ -667,6 +727,9 @@ module tb_lane_array;
           coverage[$sformatf("vbfp.scale%0d", scale)]++;
           model.sc[e[s].bfp_fn] = 2'(scale);
           model.bexp += 32'(scale);
+          want_bexp.valid = 1'b1;
+          want_bexp.addr  = CSR_BEXP;
+          want_bexp.data  = model.bexp;
           if (!want_csr.valid) begin
             want_csr.valid = 1'b1;
             want_csr.addr  = e[s].bfp_fn == 0 ? CSR_SC0 : CSR_SC1;
@@ -681,6 +744,9 @@ module tb_lane_array;
     checks++;
     if (trace_csr3 !== want_csr)
       report("trace_csr3", $sformatf("got %p want %p", trace_csr3, want_csr));
+    checks++;
+    if (trace_bexp !== want_bexp)
+      report("trace_bexp", $sformatf("got %p want %p", trace_bexp, want_bexp));
 
     // VRF, predicate and accumulator writes
     for (int s = 0; s < 2; s++) begin
@@ -805,6 +871,14 @@ module tb_lane_array;
     end
     for (int s = 0; s < 2; s++) pending[(cycle+4)%RING][s] = compute(issue_op[s]);
     for (int s = 0; s < 2; s++) begin
+      if (issue_op[s].op inside {21, 22, 25}) begin
+        store_t ex;
+        ex = new();
+        for (int l = 0; l < LANES; l++) ex.data[l] = model.vrf[issue_op[s].va][l];
+        exports[(cycle+2)%RING][s] = ex;
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
       bit [3:0] pmask[LANES];
       for (int l = 0; l < LANES; l++) begin
         pmask[l] = element_enables(model.pred(issue_vl_vp[s], l), issue_vl_grain[s]);
@@ -855,6 +929,7 @@ module tb_lane_array;
     end
     issue_valid = 1'b0;
     for (int s = 0; s < 2; s++) stores[(cycle+2)%RING][s] = null;
+    for (int s = 0; s < 2; s++) exports[(cycle+2)%RING][s] = null;
   endtask
 
   // ===========================================================================
@@ -866,6 +941,7 @@ module tb_lane_array;
     vl_fmt_t    vl     [2];
     packet      = '0;
     issue_valid = 1'b0;
+    kill_next   = 1'b0;
     kill   <= 1'b0;
     csr_wr <= '0;
     for (int s = 0; s < 2; s++) begin
@@ -943,6 +1019,7 @@ module tb_lane_array;
         // No kill reaches the accumulator clears of the initial phase
         if (cycle >= INIT_END + 4 && chance(3)) begin
           kill <= 1'b1;
+          kill_next = 1'b1;
         end else if (chance(5)) begin
           int which;
           bit reduce_now;
@@ -1028,6 +1105,19 @@ module tb_lane_array;
         vl[s].grain = 2'(issue_vl_grain[s]);
       end
     end
+    // Results of the MMRF and the shuffle unit that commit in this cycle,
+    // dropped by a kill as the units drop them
+    for (int s = 0; s < 2; s++) begin
+      effect_t e;
+      e = pending[cycle%RING][s];
+      mmrf_valid[s] <= (e != null) && e.ext_unit == 1 && !kill_next;
+      shuf_valid[s] <= (e != null) && e.ext_unit == 2 && !kill_next;
+      for (int l = 0; l < LANES; l++) begin
+        mmrf_data[s][32*l+:32] <= (e != null && e.ext_unit == 1) ? e.res0[l] : 32'($urandom);
+        shuf_data[s][32*l+:32] <= (e != null && e.ext_unit == 2) ? e.res0[l] : 32'($urandom);
+      end
+    end
+
     packet.valid     = issue_valid;
     packet.pc        = 11'(cycle);
     packet.v0        = issue_op[0].word();
@@ -1101,7 +1191,12 @@ module tb_lane_array;
           "vred.1",
           "vred.2",
           "vred.3",
-          "unbuilt",
+          "vshuf",
+          "vtm.wr",
+          "mcfg",
+          "mrd",
+          "mwr",
+          "export",
           "vld",
           "vst.g0",
           "vst.g1",
@@ -1147,10 +1242,14 @@ module tb_lane_array;
     csr_wr         = '0;
     csr_rd_addr    = '0;
     for (int s = 0; s < 2; s++) begin
-      ld_valid[s] = 1'b0;
-      ld_vd[s]    = '0;
-      ld_mask[s]  = '0;
-      ld_data[s]  = '0;
+      ld_valid[s]   = 1'b0;
+      ld_vd[s]      = '0;
+      ld_mask[s]    = '0;
+      ld_data[s]    = '0;
+      mmrf_valid[s] = 1'b0;
+      mmrf_data[s]  = '0;
+      shuf_valid[s] = 1'b0;
+      shuf_data[s]  = '0;
     end
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;

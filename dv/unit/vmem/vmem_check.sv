@@ -33,6 +33,8 @@ module vmem_check
   logic         [ VLEN_W-1:0] st_data       [2];
   logic         [COLUMNS-1:0] st_mask       [2];
   logic                       ld_valid      [2];
+  logic                       ld_mmrf       [2];
+  logic         [ VLEN_W-1:0] mmrf_st_data  [2];
   logic         [        4:0] ld_vd         [2];
   logic         [COLUMNS-1:0] ld_mask       [2];
   logic         [ VLEN_W-1:0] ld_data       [2];
@@ -65,6 +67,8 @@ module vmem_check
       .i_vec            (vec),
       .i_st_data        (st_data),
       .i_st_mask        (st_mask),
+      .i_mmrf_st_data   (mmrf_st_data),
+      .o_ld_mmrf        (ld_mmrf),
       .o_ld_valid       (ld_valid),
       .o_ld_vd          (ld_vd),
       .o_ld_mask        (ld_mask),
@@ -363,11 +367,17 @@ module vmem_check
     // Store data of age 2
     for (int s = 0; s < 2; s++) begin
       op_t o = ring[(cycle-1+RING)%RING][s];
-      st_data[s] = '0;
-      st_mask[s] = '0;
-      if (o.valid && o.store) begin
+      st_data[s]      = '0;
+      st_mask[s]      = '0;
+      mmrf_st_data[s] = '0;
+      if (o.valid && o.store && o.vrf) begin
         for (int k = 0; k < COLUMNS; k++) st_data[s][k*8+:8] = o.data[k];
         st_mask[s] = o.pred;
+      end else if (o.valid && o.store) begin
+        // vst.m takes its data from the MMRF, and the lane inputs carry noise
+        for (int k = 0; k < COLUMNS; k++) mmrf_st_data[s][k*8+:8] = o.data[k];
+        for (int k = 0; k < COLUMNS; k++) st_data[s][k*8+:8] = 8'($urandom());
+        st_mask[s] = COLUMNS'($urandom());
       end
     end
 
@@ -559,7 +569,8 @@ module vmem_check
     for (int s = 0; s < 2; s++) begin
       o = ring[(cycle-5+RING)%RING][s];
       if (o.valid && o.load && !o.killed) begin
-        bit ok = ld_valid[s] && (!o.vrf || ld_vd[s] == o.vd);
+        bit ok = o.vrf ? ld_valid[s] && !ld_mmrf[s] && ld_vd[s] == o.vd
+                       : ld_mmrf[s] && !ld_valid[s];
         int first = -1;
         for (int k = 0; k < COLUMNS; k++) begin
           ok &= ld_mask[s][k] == (k < o.bytes);
@@ -578,7 +589,7 @@ module vmem_check
               (first < 0) ? 8'h0 : o.expected[first]
               ));
       end else begin
-        check(!ld_valid[s], $sformatf("unexpected load slot %0d", s));
+        check(!ld_valid[s] && !ld_mmrf[s], $sformatf("unexpected load slot %0d", s));
       end
     end
 
@@ -760,8 +771,9 @@ module vmem_check
     axi_req       = '0;
     parity_inject = '0;
     for (int s = 0; s < 2; s++) begin
-      st_data[s] = '0;
-      st_mask[s] = '0;
+      st_data[s]      = '0;
+      st_mask[s]      = '0;
+      mmrf_st_data[s] = '0;
     end
     for (int index = 0; index < RING; index++) begin
       ring[index][0]       = '{default: '0};
