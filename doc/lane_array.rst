@@ -18,8 +18,10 @@ Each lane holds a 32-bit slice of every vector register, its predicate bits, its
 accumulator parts and its sticky magnitude, and runs both slots through its own
 ``mvd_vslot`` pipelines. The cross-lane work is done in the array by
 ``mvd_vred`` (one per slot, for ``vred`` and ``vmov.s``) and ``mvd_bfp`` (scale
-registers, block exponent and the CSR port). ``LANES`` is 16 in the product and 4
-in the proofs and the reduced layout.
+registers, block exponent and the CSR port). The MMRF and the shuffle unit sit
+beside the array: the lanes send them the va operand of V0 and V1 at age 2 and
+write their ``mrd`` and ``vshuf`` results to vd at age 4. ``LANES`` is 16 in the
+product and 4 in the proofs and the reduced layout.
 
 Every V-slot result is written at age 4, which is the commit point of the
 programming model. No result is forwarded, because a consumer that follows the
@@ -57,7 +59,7 @@ Port                  Dir    Type                                 Description
 ``o_v2s_idx[2]``      out    logic [5:0]                          SRF register of the write
 ``o_v2s_data[2]``     out    logic [31:0]                         SRF data, driven from a register
 ``i_csr_rd_addr``     in     ``csr_addr_t``                       CSR number of a ``csrr`` at age 0
-``o_csr_rd_data``     out    logic [31:0]                         BEXP, SC0, SC1 or MCFG, else zero
+``o_csr_rd_data``     out    logic [31:0]                         BEXP, SC0 or SC1, else zero
 ``i_csr_wr``          in     ``csr_wr_t``                         committed ``csrw``
 ``o_st_data[2]``      out    logic [LANES*32-1:0]                 store source of VL0 and VL1 at age 2
 ``o_st_mask[2]``      out    logic [LANES*4-1:0]                  predicate byte mask at the store's grain
@@ -65,10 +67,16 @@ Port                  Dir    Type                                 Description
 ``i_ld_vd[2]``        in     logic [4:0]                          destination register
 ``i_ld_mask[2]``      in     logic [LANES*4-1:0]                  size mask in register order
 ``i_ld_data[2]``      in     logic [LANES*32-1:0]                 load data in register order
+``o_src[2]``          out    logic [LANES*32-1:0]                 va of V0 and V1 at age 2, from a register
+``i_mmrf_valid[2]``   in     logic                                ``mrd`` result of V0 and V1 at age 4
+``i_mmrf_data[2]``    in     logic [LANES*32-1:0]                 the result in register order
+``i_shuf_valid[2]``   in     logic                                ``vshuf`` result of V0 and V1 at age 4
+``i_shuf_data[2]``    in     logic [LANES*32-1:0]                 the result in register order
 ``o_trace_vrf[6]``    out    ``trace_vrf_t``                      VRF writes: V0 pair, V1 pair, VL0, VL1
 ``o_trace_vpred[2]``  out    ``trace_vpred_t``                    vector predicate writes of V0 and V1
 ``o_trace_acc[2]``    out    ``trace_acc_t``                      accumulator writes of V0 and V1
 ``o_trace_csr3``      out    ``trace_csr_t``                      scale register write of a ``vbfp``
+``o_trace_bexp``      out    ``trace_csr_t``                      BEXP write of a ``vbfp`` reduce
 ====================  =====  ===================================  ==========================================
 
 3 Pipeline
@@ -94,6 +102,14 @@ Age  Work
 A ``vcmac`` reads its accumulator at age 4 and writes it at the end of the same
 cycle, so a ``vcmac`` of the next packet into the same accumulator adds to the
 updated value. Back-to-back ``vcmac`` chains therefore need no bypass.
+
+The operations of the MMRF and the shuffle unit pass the lanes as one class.
+``vshuf``, ``vtm.wr`` and ``mwr`` load the va word of each lane into a register of
+its own at age 1, which drives ``o_src`` across the array at age 2. ``vshuf`` and
+``mrd`` then write vd at age 4 with the word of ``i_shuf_data`` or
+``i_mmrf_data``, masked by vp and traced like any V-slot result, and an
+assertion checks that the unit's valid bit matches the lane's own control.
+``mcfg`` has no effect in the lanes.
 
 Vector loads write the VRF in the cycle in which ``i_ld_valid`` is asserted
 (age 6). The load's predicate mask is read at age 1 from the VL slot and carried
@@ -187,7 +203,6 @@ Number   Name    Reset  Written by
 0x008    BEXP    0      ``csrw``, ``vbfp.red0`` and ``vbfp.red1`` (BEXP + scale)
 0x009    SC0     0      ``csrw`` (bits [1:0]), ``vbfp.red0``
 0x00A    SC1     0      ``csrw`` (bits [1:0]), ``vbfp.red1``
-0x00B    MCFG    0      read as 0 until the MMRF exists
 =======  ======  =====  =========================================================
 
 6 Kill
@@ -205,15 +220,14 @@ kill, because the vector memory drops a killed store itself.
 The following cases are not fixed by the specification, and the lanes behave as
 listed.
 
-* ``vshuf``, ``vtm.wr``, ``mcfg``, ``mrd`` and ``mwr`` are decoded as NOP in the
-  lanes. Their units are not built, and dispatch traps them.
-* At 4 lanes ``vmov.s`` takes lane fn[1:0].
+* At 4 lanes ``vmov.s`` takes lane fn[1:0]. Decode makes a lane at or above
+  ``LANES`` illegal, so only a lane below 4 reaches the array.
 * A ``vbfp.red0`` and a ``vbfp.red1`` in one packet both write their scale
   register, BEXP adds both scales, and ``o_trace_csr3`` carries the V0 write.
 * A ``csrw`` of BEXP, SC0 or SC1 that commits in the same cycle as a ``vbfp``
   reduce loses to the ``vbfp``.
-* The BEXP update of a ``vbfp`` is not traced, because one trace port carries one
-  CSR write per cycle.
+* The BEXP update of a ``vbfp`` reduce is traced on ``o_trace_bexp`` with the new
+  value, and a packet with two reduces gives one BEXP event that holds both scales.
 * A predicate write of ``vcmp`` or ``vacs`` is traced even when vp masks every
   byte. A write to vp0 is discarded and not traced.
 
@@ -235,9 +249,10 @@ A run fails on any mismatch, and also when a coverage bin is empty. The bins are
 every ALU function at every legal grain, every compare condition at every grain,
 every ``vbfly``, ``vcbfly`` and ``vcmac`` function, both ``vcmul`` functions, the
 vector and scalar forms, ``vsel``, ``vacs``, ``vacc.rd``, ``vmulq``, each
-``vbfp`` function and scale result, ``vmov.s``, each ``vred`` function, the
-unbuilt operations, loads, stores at each grain, CSR writes, saturation,
-rounding, accumulator wrap and kill.
+``vbfp`` function and scale result, ``vmov.s``, each ``vred`` function, each
+operation of the MMRF and the shuffle unit (the bench plays both units and
+checks ``o_src``), loads, stores at each grain, CSR writes, saturation, rounding,
+accumulator wrap and kill.
 
 The tests are listed in the following table. Each is run by ``make test`` and
 alone by ``make sim TEST=<name>``. ``make lint-lane`` runs Verilator and slang

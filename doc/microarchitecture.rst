@@ -23,6 +23,8 @@ Scalar unit       ``mvd_scalar``, ``mvd_srf``,    SRF and predicates with bypass
 Vector issue      ``mvd_vissue``                  register stage from dispatch (or sequencer) to lanes
 Lane array        ``mvd_lane_array``,             ``LANES`` lanes, VRF, ALU, CMACs, accumulators,
                   ``mvd_lane`` and its parts      compare-select, BFP, reductions
+MMRF              ``mvd_mmrf``,                   ``LANES`` x ``LANES`` words with one row or column
+                  ``mvd_mmrf_array``              write port and two read ports, MCFG
 Vector memory     ``mvd_vagu``, ``mvd_vmem``      VAGU registers, two halves, rotators, parity,
                   and its parts                   store buffers, per-half arbitration
 AXI subordinate   ``mvd_axi_sub``                 64-bit AXI4 port to IMEM, DMEM, VMEM, templates
@@ -122,7 +124,9 @@ Net                     Type                   Content
 ``trace_vpred[2]``      ``trace_vpred_t``      vector predicate writes of V0 and V1
 ``trace_acc[2]``        ``trace_acc_t``        accumulator writes of V0 and V1
 ``trace_vmem[2]``       ``trace_vmem_t``       committed vector stores of VL0 and VL1
-``trace_csr[4]``        ``trace_csr_t``        ``csrw``, VAGU updates of VL0 and VL1, ``vbfp``
+``trace_csr[6]``        ``trace_csr_t``        ``csrw``, VAGU updates of VL0 and VL1, scale register
+                                               and BEXP of ``vbfp``, MCFG of ``mcfg``
+``trace_mmrf``          ``trace_mmrf_t``       MMRF write: column bit, matrix, index, data
 ``trace_trap``          ``trace_trap_t``       trap taken: cause, PC, TVAL
 ======================  =====================  ===================================================
 

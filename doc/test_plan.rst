@@ -7,8 +7,8 @@ Meilen-VDSP Test Plan
 
 Top-level tests are assembly programs run on the RTL and on the reference model,
 compared by commit log and memory image (Verification document, section 1). Unit
-testbenches cover the scalar unit, the lane array and the vector memory against
-references written from the specification, and SymbiYosys proves the properties
+testbenches cover the scalar unit, the lane array, the vector memory and the MMRF
+against references written from the specification, and SymbiYosys proves the properties
 of section 4. Every test runs with assertions on, in the simulator and, for line
 and branch coverage, in Verilator.
 
@@ -73,7 +73,8 @@ Property                                    Proof                           Stat
 ==========================================  ==============================  ===========
 Unaligned loads and stores match a          ``formal/vmem_unaligned.sby``   built
 byte-array model at every offset
-MMRF row writes read back by column         planned                         planned
+MMRF row writes read back by column,        ``formal/mmrf_readback.sby``    built
+and column writes by row, in every order
 Decompressed template equals its pattern    planned                         planned
 No packet lost or duplicated across         planned                         planned
 ``start_l``, ``wait`` and interrupts

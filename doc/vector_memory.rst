@@ -36,7 +36,9 @@ i_clk, i_rst_n           in      1                    clock, synchronous active-
 i_vec                    in      vec_issue_t          VL0 and VL1 words at age 1
 i_st_data[2]             in      LANES x 32           store data in register order, age 2
 i_st_mask[2]             in      LANES x 4            predicate byte mask, age 2
-o_ld_valid[2]            out     1                    load result at age 6
+i_mmrf_st_data[2]        in      LANES x 32           vst.m data from the MMRF, age 2
+o_ld_valid[2]            out     1                    vld result at age 6
+o_ld_mmrf[2]             out     1                    vld.m result at age 6, to the MMRF
 o_ld_vd[2]               out     5                    destination register (0 for vld.m)
 o_ld_mask[2]             out     LANES x 4            size mask in register order
 o_ld_data[2]             out     LANES x 32           register order, bytes outside the
@@ -116,6 +118,11 @@ Age  Work
 5    load data turned right by the offset and masked to the access size
 6    load data to the lanes
 ===  =============================================================================
+
+The MMRF forms use the same pipeline with a size of 64 bytes and no predicate.
+A ``vst.m`` takes its data from ``i_mmrf_st_data`` in place of ``i_st_data``, and
+a ``vld.m`` returns its data with ``o_ld_mmrf`` in place of ``o_ld_valid``, so
+that the lanes leave the VRF untouched.
 
 For an access at address A with offset o = A mod (LANES x 4) and line
 L = (A[16:0] div (LANES x 4)) mod LINES, byte column c uses line L when c >= o

@@ -338,6 +338,10 @@ module mvd_mmrf
   // Assertions
   // ===========================================================================
 
+`ifndef FORMAL
+  // The proof harness states its own properties, and the solver reads only
+  // single-expression assertions
+
   default disable iff (!i_rst_n);
 
   default clocking @(posedge i_clk);
@@ -380,5 +384,6 @@ module mvd_mmrf
     a_load_aligned :
     assert property (i_ld_valid[slot] == (wr_valid_r[6] && wr_r[6].src == mmrf_src_e'(2 + slot)));
   end
+`endif
 
 endmodule

@@ -11,7 +11,7 @@ MMRF_CYCLES    ?= 20000
 MMRF_SIM_TESTS := $(foreach lanes,$(MMRF_COUNTS),unit_mmrf$(lanes)_sim)
 MMRF_VL_TESTS  := $(foreach lanes,$(MMRF_COUNTS),unit_mmrf$(lanes)_vl)
 
-TESTS += $(MMRF_SIM_TESTS) $(MMRF_VL_TESTS)
+TESTS += $(MMRF_SIM_TESTS) $(MMRF_VL_TESTS) unit_mmrf_formal_sim unit_mmrf_formal_vl
 
 MMRF_WAIVERS := lint/verilator.vlt $(MMRF_TB_DIR)/mmrf_waivers.vlt
 
@@ -19,6 +19,10 @@ MMRF_RTL = $(RTL_DIR)/pkg/mvd_pkg.sv $(RTL_DIR)/mmrf/mvd_mmrf_pkg.sv \
   $(RTL_DIR)/mmrf/mvd_mmrf_array.sv $(RTL_DIR)/mmrf/mvd_mmrf.sv
 
 mmrf_tb = $(MMRF_TB_DIR)/tb_mmrf_unit.sv $(MMRF_TB_DIR)/tb_mmrf$(1).sv
+
+# The proof harness under random stimulus, with its properties as
+# concurrent assertions
+MMRF_FORMAL_TB = $(FORMAL_DIR)/mvd_mmrf_formal.sv $(MMRF_TB_DIR)/tb_mmrf_formal.sv
 
 # -----------------------------------------------------------------------------
 # Simulator
@@ -51,6 +55,28 @@ $(addprefix test-,$(MMRF_VL_TESTS)): test-unit_mmrf%_vl:
 	    +cycles=$(MMRF_CYCLES) > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,unit_mmrf$*_vl,$$log)
+
+test-unit_mmrf_formal_sim:
+	@dir=$(MMRF_BUILD_DIR)/formal_sim; mkdir -p $$dir; log=$$dir/run.log; \
+	built=0; status=0; \
+	$(call UNIT_ELAB_CMD,tb_mmrf_formal,$(MMRF_RTL) $(MMRF_FORMAL_TB)) \
+	  > $$dir/build.log 2>&1 || built=$$?; \
+	if [ $$built -eq 0 ]; then \
+	  $(call UNIT_SIM_CMD,tb_mmrf_formal,$(MMRF_RTL) $(MMRF_FORMAL_TB),$(SEED)) \
+	    > $$log 2>&1 || status=$$?; \
+	fi; \
+	$(call RECORD_RESULT,unit_mmrf_formal_sim,$$log)
+
+test-unit_mmrf_formal_vl:
+	@dir=$(MMRF_BUILD_DIR)/formal_vl; mkdir -p $$dir; log=$$dir/run.log; \
+	built=0; status=0; \
+	$(UNIT_VERILATOR) $(MMRF_WAIVERS) --Mdir $$dir/obj --top-module tb_mmrf_formal \
+	  $(MMRF_RTL) $(MMRF_FORMAL_TB) > $$dir/build.log 2>&1 || built=$$?; \
+	if [ $$built -eq 0 ]; then \
+	  $$dir/obj/Vtb_mmrf_formal +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	    > $$log 2>&1 || status=$$?; \
+	fi; \
+	$(call RECORD_RESULT,unit_mmrf_formal_vl,$$log)
 
 # -----------------------------------------------------------------------------
 # Line and branch coverage
