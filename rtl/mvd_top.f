@@ -35,6 +35,11 @@ vmem/mvd_vmem.sv
 vmem/mvd_vmem_half.sv
 vmem/mvd_vmem_rotate.sv
 vmem/mvd_vmem_stbuf.sv
+shuf/mvd_shuf_expand.sv
+shuf/mvd_shuf_onehot.sv
+shuf/mvd_shuf_xbar.sv
+shuf/mvd_shuf_tmem.sv
+shuf/mvd_shuf.sv
 sys/mvd_ctrl.sv
 sys/mvd_axi_sub.sv
 top/mvd_top.sv

@@ -1,0 +1,528 @@
+// -----------------------------------------------------------------------------
+// shuf_bench.sv
+// Random shuffle, template write and AXI traffic bench
+// -----------------------------------------------------------------------------
+
+// The bench stands in for dispatch, the lane array and the AXI subordinate.
+// Its reference applies the writes of a cycle before the reads of that cycle:
+// a vtm.wr writes at commit (age 4), a vshuf reads at age 1, and an AXI write
+// lands two cycles after its grant. A vshuf issued 1 to 3 cycles after a
+// vtm.wr of its template breaks the in-flight rule, so its result is counted
+// but not checked.
+module shuf_bench
+  import mvd_pkg::*;
+#(
+    parameter int LANES  = 16,
+    parameter int CYCLES = 20000
+) (
+    output logic o_done,
+    output int   o_errors,
+    output int   o_checks
+);
+
+  localparam int BYTES = LANES * 4;
+  localparam int VLEN_W = LANES * WORD_W;
+  localparam int INDEX_W = $clog2(BYTES);
+  localparam int TM_BYTES = TEMPLATE_W / 8;
+  localparam int TM_KEPT_B = (BYTES < TM_BYTES) ? BYTES : TM_BYTES;
+  localparam int AXI_WORDS = TEMPLATE_W / 64;
+  localparam int MAX_WAIT = 2000;
+
+  // ===========================================================================
+  // Design
+  // ===========================================================================
+
+  logic                         clk;
+  logic                         rst_n;
+  logic                         kill;
+  vec_issue_t                   vec;
+  logic        [    VLEN_W-1:0] src         [2];
+  logic                         res_valid   [2];
+  logic        [    VLEN_W-1:0] res_data    [2];
+  tmem_req_t                    tmem_req;
+  logic                         tmem_grant;
+  logic                         tmem_rvalid;
+  logic        [TEMPLATE_W-1:0] tmem_rdata;
+  trace_tmem_t                  trace;
+
+  mvd_shuf #(
+      .LANES(LANES)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_kill       (kill),
+      .i_vec        (vec),
+      .i_src        (src),
+      .o_res_valid  (res_valid),
+      .o_res_data   (res_data),
+      .i_tmem_req   (tmem_req),
+      .o_tmem_grant (tmem_grant),
+      .o_tmem_rvalid(tmem_rvalid),
+      .o_tmem_rdata (tmem_rdata),
+      .o_trace_tmem (trace)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ===========================================================================
+  // Reference
+  // ===========================================================================
+
+  typedef struct {
+    bit                live;
+    bit                shuf;
+    bit                tmwr;
+    bit                hazard;
+    bit                after_4;
+    int                tindex;
+    int                grain;
+    logic [VLEN_W-1:0] va;
+    logic [VLEN_W-1:0] result_ref;
+    logic [31:0]       word;
+  } op_t;
+
+  typedef struct {
+    bit                    valid;
+    bit                    write;
+    int                    index;
+    logic [TEMPLATE_W-1:0] wdata;
+    logic [TM_BYTES-1:0]   wbe;
+  } axi_t;
+
+  logic [TEMPLATE_W-1:0] ref_tmpl           [TEMPLATE_COUNT];
+  int                    last_commit        [TEMPLATE_COUNT];
+  op_t                   pipe               [             2] [0:4];
+  axi_t                  axi_pending;
+  axi_t                  axi_wback          [           0:2];
+  bit                    axi_read_due       [           0:2];
+  logic [TEMPLATE_W-1:0] axi_read_data      [           0:2];
+
+  int                    errors;
+  int                    checks;
+  int                    cycle;
+
+  // Coverage of the cases the bench must reach
+  int                    cov_shuf           [             2] [  3];
+  int                    cov_tmwr           [             2];
+  int                    cov_after_4;
+  int                    cov_kill_shuf      [           1:4];
+  int                    cov_kill_tmwr      [           1:4];
+  int                    cov_axi_read_busy;
+  int                    cov_axi_write_busy;
+  int                    cov_axi_narrow;
+  int                    cov_dual_write;
+  int                    hazard_count;
+  int                    hazard_same;
+
+  function automatic logic [VLEN_W-1:0] shuffle_ref(logic [TEMPLATE_W-1:0] tmpl, int grain,
+                                                    logic [VLEN_W-1:0] va);
+    logic [VLEN_W-1:0] result;
+    int                elem_b;
+    int                field_w;
+    result  = '0;
+    elem_b  = 1 << grain;
+    field_w = INDEX_W - grain;
+    for (int elem = 0; elem < BYTES / elem_b; elem++) begin
+      int field;
+      field = 0;
+      for (int bit_index = 0; bit_index < field_w; bit_index++) begin
+        field |= int'(tmpl[elem*field_w+bit_index]) << bit_index;
+      end
+      for (int part = 0; part < elem_b; part++) begin
+        result[8*(elem*elem_b+part)+:8] = va[8*(field*elem_b+part)+:8];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [TEMPLATE_W-1:0] template_of(logic [VLEN_W-1:0] va);
+    logic [TEMPLATE_W-1:0] tmpl;
+    tmpl = '0;
+    for (int byte_index = 0; byte_index < TM_KEPT_B; byte_index++) begin
+      tmpl[8*byte_index+:8] = va[8*byte_index+:8];
+    end
+    return tmpl;
+  endfunction
+
+  function automatic logic [VLEN_W-1:0] random_vector();
+    logic [VLEN_W-1:0] value;
+    for (int word = 0; word < LANES; word++) value[32*word+:32] = $urandom();
+    return value;
+  endfunction
+
+  function automatic logic [TEMPLATE_W-1:0] random_template();
+    logic [TEMPLATE_W-1:0] value;
+    for (int word = 0; word < TEMPLATE_W / 32; word++) value[32*word+:32] = $urandom();
+    return value;
+  endfunction
+
+  // Templates 0 to 7 take most traffic, so that hazards and conflicts occur
+  function automatic int pick_template();
+    return ($urandom_range(0, 9) < 8) ? $urandom_range(0, 7) : $urandom_range(0, 63);
+  endfunction
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  function automatic op_t new_op(bit core_on, int other_tmwr_index);
+    op_t op;
+    int  pick;
+    op        = '{default: '0};
+    op.va     = random_vector();
+    op.word   = '0;
+    op.tindex = pick_template();
+    op.grain  = $urandom_range(0, 2);
+    if (!core_on) return op;
+    pick = $urandom_range(0, 99);
+    if (pick < 35) begin
+      op.live = 1'b1;
+      op.shuf = 1'b1;
+      op.word = {
+        6'(V_SHUF),
+        3'($urandom()),
+        5'($urandom()),
+        5'($urandom()),
+        6'(op.tindex),
+        2'(op.grain),
+        5'($urandom())
+      };
+    end else if (pick < 50 && op.tindex != other_tmwr_index) begin
+      op.live = 1'b1;
+      op.tmwr = 1'b1;
+      op.word = {6'(V_TM_WR), 3'd0, 5'd0, 5'($urandom()), 6'(op.tindex), 2'd0, 5'd0};
+    end else if (pick < 60) begin
+      op.word = {
+        6'(V_ALU_VV),
+        3'($urandom()),
+        5'($urandom()),
+        5'($urandom()),
+        6'($urandom()),
+        2'($urandom_range(0, 2)),
+        5'($urandom_range(0, 18))
+      };
+    end
+    return op;
+  endfunction
+
+  function automatic axi_t new_axi();
+    axi_t req;
+    req       = '{default: '0};
+    req.valid = 1'b1;
+    req.write = $urandom_range(0, 1) == 1;
+    req.index = pick_template();
+    if (req.write) begin
+      int          word;
+      int          size;
+      int          first;
+      logic [63:0] beat;
+      word      = $urandom_range(0, AXI_WORDS - 1);
+      size      = 1 << $urandom_range(0, 3);
+      first     = $urandom_range(0, 8 / size - 1) * size;
+      beat      = {$urandom(), $urandom()};
+      req.wdata = {AXI_WORDS{beat}};
+      for (int lane = 0; lane < size; lane++) req.wbe[8*word+first+lane] = 1'b1;
+    end
+    return req;
+  endfunction
+
+  // ===========================================================================
+  // Cycle loop
+  // ===========================================================================
+
+  task automatic run_cycle(bit core_on, bit axi_on, bit kill_on);
+    op_t  issued     [2];
+    bit   kill_now;
+    axi_t granted;
+    bit   other_busy;
+
+    // Inputs of this cycle
+    kill_now = kill_on && ($urandom_range(0, 99) < 2);
+    issued[0] = new_op(core_on, -1);
+    issued[1] = new_op(core_on, issued[0].tmwr ? issued[0].tindex : -1);
+    kill = kill_now;
+    vec = '0;
+    vec.valid = pipe[0][1].live || pipe[1][1].live || (pipe[0][1].word != 0)
+        || (pipe[1][1].word != 0);
+    vec.v0 = pipe[0][1].word;
+    vec.v1 = pipe[1][1].word;
+    for (int slot = 0; slot < 2; slot++) begin
+      src[slot] = pipe[slot][2].va;
+    end
+
+    if (!axi_pending.valid && axi_on && $urandom_range(0, 2) == 0) axi_pending = new_axi();
+    tmem_req       = '0;
+    tmem_req.valid = axi_pending.valid;
+    tmem_req.write = axi_pending.write;
+    tmem_req.index = 6'(axi_pending.index);
+    tmem_req.wdata = axi_pending.wdata;
+    tmem_req.wbe   = axi_pending.wbe;
+
+    #1;
+
+    // Results of age 4
+    for (int slot = 0; slot < 2; slot++) begin
+      bit expect_valid;
+      expect_valid = pipe[slot][4].live && pipe[slot][4].shuf && !kill_now;
+      checks++;
+      if (res_valid[slot] !== expect_valid) begin
+        errors++;
+        $error("cycle %0d slot %0d: result valid %b, expected %b", cycle, slot, res_valid[slot],
+               expect_valid);
+      end else if (expect_valid && pipe[slot][4].hazard) begin
+        hazard_count++;
+        if (res_data[slot] === pipe[slot][4].result_ref) hazard_same++;
+      end else if (expect_valid) begin
+        checks++;
+        if (res_data[slot] !== pipe[slot][4].result_ref) begin
+          errors++;
+          $error("cycle %0d slot %0d: template %0d grain %0d result %h, expected %h", cycle, slot,
+                 pipe[slot][4].tindex, pipe[slot][4].grain, res_data[slot],
+                 pipe[slot][4].result_ref);
+        end
+        if (pipe[slot][4].after_4) cov_after_4++;
+        cov_shuf[slot][pipe[slot][4].grain]++;
+      end
+    end
+
+    // Template writes of this cycle, then the trace
+    begin
+      bit commit[2];
+      for (int slot = 0; slot < 2; slot++) begin
+        commit[slot] = pipe[slot][4].live && pipe[slot][4].tmwr && !kill_now;
+        if (commit[slot]) begin
+          ref_tmpl[pipe[slot][4].tindex]    = template_of(pipe[slot][4].va);
+          last_commit[pipe[slot][4].tindex] = cycle;
+          cov_tmwr[slot]++;
+        end
+      end
+      if (commit[0] && commit[1]) cov_dual_write++;
+      checks++;
+      if (trace.valid !== (commit[0] || commit[1])) begin
+        errors++;
+        $error("cycle %0d: trace valid %b", cycle, trace.valid);
+      end else if (commit[0] || commit[1]) begin
+        bit slot;
+        slot = commit[1];
+        checks++;
+        if (int'(trace.index) != pipe[slot][4].tindex || trace.data !== template_of(
+                pipe[slot][4].va
+            )) begin
+          errors++;
+          $error("cycle %0d: trace of template %0d wrong", cycle, pipe[slot][4].tindex);
+        end
+      end
+    end
+
+    if (axi_wback[2].valid) begin
+      for (int byte_index = 0; byte_index < TM_BYTES; byte_index++) begin
+        if (axi_wback[2].wbe[byte_index]) begin
+          ref_tmpl[axi_wback[2].index][8*byte_index+:8] = axi_wback[2].wdata[8*byte_index+:8];
+        end
+      end
+    end
+
+    // AXI read data of a grant two cycles ago
+    checks++;
+    if (tmem_rvalid !== axi_read_due[2]) begin
+      errors++;
+      $error("cycle %0d: AXI rvalid %b, expected %b", cycle, tmem_rvalid, axi_read_due[2]);
+    end else if (axi_read_due[2] && tmem_rdata !== axi_read_data[2]) begin
+      errors++;
+      $error("cycle %0d: AXI read data %h, expected %h", cycle, tmem_rdata, axi_read_data[2]);
+    end
+
+    // Reads of this cycle see its writes
+    other_busy = pipe[0][1].shuf && pipe[0][1].live || pipe[1][1].shuf && pipe[1][1].live;
+    granted    = '{default: '0};
+    if (tmem_grant) begin
+      if (!axi_pending.valid) begin
+        errors++;
+        $error("cycle %0d: grant without a request", cycle);
+      end
+      granted           = axi_pending;
+      axi_pending.valid = 1'b0;
+      if (other_busy && granted.write) cov_axi_write_busy++;
+      if (other_busy && !granted.write) cov_axi_read_busy++;
+      if (granted.write && $countones(granted.wbe) < 8) cov_axi_narrow++;
+    end
+
+    for (int slot = 0; slot < 2; slot++) begin
+      if (pipe[slot][1].live && pipe[slot][1].shuf && !kill_now) begin
+        pipe[slot][1].result_ref =
+            shuffle_ref(ref_tmpl[pipe[slot][1].tindex], pipe[slot][1].grain, pipe[slot][1].va);
+        pipe[slot][1].after_4 = last_commit[pipe[slot][1].tindex] == cycle - 1;
+        for (int age = 2; age <= 4; age++) begin
+          for (int other = 0; other < 2; other++) begin
+            if (pipe[other][age].live && pipe[other][age].tmwr
+                && pipe[other][age].tindex == pipe[slot][1].tindex) begin
+              pipe[slot][1].hazard = 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    // A kill drops ages 1 to 4, and the age-0 packet never reaches the unit
+    if (kill_now) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        for (int age = 1; age <= 4; age++) begin
+          if (pipe[slot][age].live && pipe[slot][age].shuf) cov_kill_shuf[age]++;
+          if (pipe[slot][age].live && pipe[slot][age].tmwr) cov_kill_tmwr[age]++;
+          pipe[slot][age].live = 1'b0;
+          pipe[slot][age].word = '0;
+        end
+        issued[slot].live = 1'b0;
+        issued[slot].word = '0;
+      end
+    end
+
+    axi_read_due[2]  = axi_read_due[1];
+    axi_read_data[2] = axi_read_data[1];
+    axi_read_due[1]  = tmem_grant && !granted.write;
+    axi_read_data[1] = ref_tmpl[granted.index];
+    axi_wback[2]     = axi_wback[1];
+    axi_wback[1]     = tmem_grant && granted.write ? granted : '{default: '0};
+
+    @(posedge clk);
+    #2;
+    for (int slot = 0; slot < 2; slot++) begin
+      for (int age = 4; age >= 1; age--) pipe[slot][age] = pipe[slot][age-1];
+      pipe[slot][0] = issued[slot];
+    end
+    cycle++;
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    int waited;
+    int run_cycles;
+
+    errors      = 0;
+    checks      = 0;
+    cycle       = 0;
+    o_done      = 1'b0;
+    axi_pending = '{default: '0};
+    for (int age = 0; age <= 2; age++) begin
+      axi_wback[age]     = '{default: '0};
+      axi_read_due[age]  = 1'b0;
+      axi_read_data[age] = '0;
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      for (int age = 0; age <= 4; age++) pipe[slot][age] = '{default: '0};
+    end
+    for (int index = 0; index < TEMPLATE_COUNT; index++) begin
+      ref_tmpl[index]    = 'x;
+      last_commit[index] = -100;
+    end
+
+    rst_n    = 1'b0;
+    kill     = 1'b0;
+    vec      = '0;
+    tmem_req = '0;
+    src[0]   = '0;
+    src[1]   = '0;
+    repeat (3) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+
+    // Every template written in full over the AXI port
+    for (int index = 0; index < TEMPLATE_COUNT; index++) begin
+      logic [TEMPLATE_W-1:0] value;
+      value = random_template();
+      for (int word = 0; word < AXI_WORDS; word++) begin
+        axi_pending                = '{default: '0};
+        axi_pending.valid          = 1'b1;
+        axi_pending.write          = 1'b1;
+        axi_pending.index          = index;
+        axi_pending.wdata          = {AXI_WORDS{value[64*word+:64]}};
+        axi_pending.wbe[8*word+:8] = '1;
+        waited                     = 0;
+        while (axi_pending.valid && waited < MAX_WAIT) begin
+          run_cycle(1'b0, 1'b0, 1'b0);
+          waited++;
+        end
+      end
+    end
+    repeat (4) run_cycle(1'b0, 1'b0, 1'b0);
+
+    // Core and AXI traffic with kills
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = CYCLES;
+    waited = 0;
+    for (int count = 0; count < run_cycles; count++) begin
+      bit was_pending;
+      was_pending = axi_pending.valid;
+      run_cycle(1'b1, 1'b1, 1'b1);
+      waited = (was_pending && axi_pending.valid) ? waited + 1 : 0;
+      if (waited > MAX_WAIT) begin
+        errors++;
+        $error("AXI request waited more than %0d cycles", MAX_WAIT);
+        break;
+      end
+    end
+
+    // Drain, then read every template back
+    waited = 0;
+    while (axi_pending.valid && waited < MAX_WAIT) begin
+      run_cycle(1'b0, 1'b0, 1'b0);
+      waited++;
+    end
+    repeat (6) run_cycle(1'b0, 1'b0, 1'b0);
+    for (int index = 0; index < TEMPLATE_COUNT; index++) begin
+      axi_pending       = '{default: '0};
+      axi_pending.valid = 1'b1;
+      axi_pending.index = index;
+      waited            = 0;
+      while (axi_pending.valid && waited < MAX_WAIT) begin
+        run_cycle(1'b0, 1'b0, 1'b0);
+        waited++;
+      end
+    end
+    repeat (4) run_cycle(1'b0, 1'b0, 1'b0);
+
+    // Coverage
+    for (int slot = 0; slot < 2; slot++) begin
+      for (int grain = 0; grain < 3; grain++) begin
+        if (cov_shuf[slot][grain] == 0) begin
+          errors++;
+          $error("no checked shuffle in slot %0d at grain %0d", slot, grain);
+        end
+      end
+      if (cov_tmwr[slot] == 0) begin
+        errors++;
+        $error("no template write in slot %0d", slot);
+      end
+    end
+    for (int age = 1; age <= 4; age++) begin
+      if (cov_kill_shuf[age] == 0 || cov_kill_tmwr[age] == 0) begin
+        errors++;
+        $error("kill at age %0d: %0d shuffles, %0d template writes dropped", age,
+               cov_kill_shuf[age], cov_kill_tmwr[age]);
+      end
+    end
+    if (cov_after_4 == 0 || cov_axi_read_busy == 0 || cov_axi_write_busy == 0
+        || cov_axi_narrow == 0 || cov_dual_write == 0 || hazard_count == 0) begin
+      errors++;
+      $error("coverage: %0d %0d %0d %0d %0d %0d", cov_after_4, cov_axi_read_busy,
+             cov_axi_write_busy, cov_axi_narrow, cov_dual_write, hazard_count);
+    end
+
+    $display("shuf_bench LANES=%0d: %0d shuffles 4 cycles after a write of their template", LANES,
+             cov_after_4);
+    $display("shuf_bench LANES=%0d: %0d shuffles 1 to 3 cycles after a write (not checked)", LANES,
+             hazard_count);
+    $display("shuf_bench LANES=%0d: of these %0d as if every write up to the read had landed",
+             LANES, hazard_same);
+
+    o_errors = errors;
+    o_checks = checks;
+    o_done   = 1'b1;
+  end
+
+endmodule
