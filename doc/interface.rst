@@ -292,7 +292,11 @@ grant is given, so single-beat writes to the IMEM run at a fraction of the rate
 of a burst that covers whole packets.
 
 Template bytes 48 to 63 have no storage. Beats there read zero and their writes
-are dropped without a request, and the response is OKAY.
+are dropped without a request, and the response is OKAY. The template macros
+have no write mask either, so the template memory reads the template in the
+grant cycle, merges the enabled bytes and writes it back two cycles after the
+grant. It takes at most one write every two cycles (Meilen-VDSP Shuffle Unit,
+section 5.3).
 
 3.3 Ordering and Throughput
 ---------------------------
@@ -336,6 +340,15 @@ core store, then AXI read of the same bytes      the AXI read returns the new by
 AXI write to the IMEM while the core runs        fetch sees the new packet only if it reads
                                                  it after the write is granted, and the
                                                  I-Buff is never updated
+AXI template write while the core shuffles       a ``vshuf`` issued one or more cycles after
+                                                 the grant sees the new bytes, an earlier one
+                                                 the old
+AXI template read and a ``vtm.wr`` of the        the read returns the ``vtm.wr`` data if the
+template                                         write committed in or before the grant cycle
+AXI template write and a ``vtm.wr`` of the       the write that lands later is kept, the AXI
+template                                         write landing two cycles after its grant and
+                                                 the grant waiting while a ``vtm.wr`` is at
+                                                 age 2 or 3
 IMEM read-merge-write and a DMA IMEM write       a DMA write to the packet between the read
                                                  and the write is lost
 APB write to START_PC and a halt in one cycle    the halt PC is kept, the APB write is lost
@@ -344,8 +357,9 @@ APB write of HALT while the core is halted       no effect
 ===============================================  ==============================================
 
 Because the core always has priority, a program that uses a memory port in
-every cycle stalls the AXI subordinate for as long as it runs. The testbench
-loads and reads the memories while the core is halted.
+every cycle stalls the AXI subordinate for as long as it runs. The template
+memory counts as busy in a cycle in which V0 and V1 both read a template. The
+testbench loads and reads the memories while the core is halted.
 
 4.2 Reset
 ---------

@@ -43,6 +43,10 @@ Vector memory             every offset 0 to 63, wrap at the end of each half, si
 Random vector             generated legal vector programs on fixed seeds                      built
 MMRF                      row write and column read in every configuration                    planned
 Shuffle                   every grain, template rewritten between two shuffles                planned
+Shuffle unit              unit bench at 16 and 4 lanes: random templates at every grain,      built
+                          both slots, ``vtm.wr`` then ``vshuf`` 4 cycles apart (checked)
+                          and 1 to 3 apart (logged only), two writes in a packet, kill at
+                          ages 1 to 4, AXI reads and writes beside core shuffles
 Coupling                  ``start_l`` latency (resident, partial, absent), ``wait``,          planned
                           deadlock traps, interrupt in the ``start_l`` cycle, prefetch
                           overlap, BCQ save in a handler, push held by an armed trigger
@@ -74,7 +78,8 @@ Property                                    Proof                           Stat
 Unaligned loads and stores match a          ``formal/vmem_unaligned.sby``   built
 byte-array model at every offset
 MMRF row writes read back by column         planned                         planned
-Decompressed template equals its pattern    planned                         planned
+Decompressed template equals its pattern    ``formal/shuf_pattern.sby``     built
+at every grain, for any template bits
 No packet lost or duplicated across         planned                         planned
 ``start_l``, ``wait`` and interrupts
 ==========================================  ==============================  ===========

@@ -59,3 +59,15 @@ $(foreach bench,$(SHUF_VL_BENCHES),test-unit_$(bench)_vl): test-unit_%_vl:
 	    +cycles=$(SHUF_CYCLES) > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,unit_$*_vl,$$log)
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+.PHONY: lint-shuf
+lint-shuf:
+	for lanes in 4 16; do \
+	  $(VERILATOR_LINT) $(SHUF_RTL) -y $(RTL_DIR)/macros --top-module mvd_shuf -GLANES=$$lanes \
+	    || exit 1; \
+	  $(SLANG_LINT) $(SHUF_RTL) -y $(RTL_DIR)/macros --top mvd_shuf -G LANES=$$lanes || exit 1; \
+	done

@@ -1,0 +1,264 @@
+=================================
+Meilen-VDSP Shuffle Unit
+=================================
+
+1 Design
+========
+
+The shuffle unit (``mvd_shuf``) executes ``vshuf`` and ``vtm.wr`` for the V0
+and V1 slots and holds the 64 shuffle templates of 384 bits. It follows the
+shuffle unit with matrix template memory of "FT-Matrix: A Coordination-Aware
+Architecture for Signal Processing" (section Matrix-style communication). A
+template stores the shuffle pattern in binary-coded, compressed form, one
+source index for every output element at the operation's grain. The
+decompression logic expands it into a one-hot select for each output byte,
+and the selects drive an AND-OR crossbar over the single source register va.
+
+The unit is built from the modules of the following table.
+
+===================  ================================================================
+Module               Contents
+===================  ================================================================
+``mvd_shuf``         slot decode, pipeline registers, commit, trace
+``mvd_shuf_expand``  template fields to one binary source byte per output byte
+``mvd_shuf_onehot``  binary source bytes to one-hot crossbar selects
+``mvd_shuf_xbar``    AND-OR byte crossbar of ``LANES`` x 4 outputs and inputs
+``mvd_shuf_tmem``    four template banks, live-value table, forwarding, AXI port
+===================  ================================================================
+
+The unit has one parameter, ``LANES`` (16 in the product, 4 in the proof and
+the reduced-size build). It must be a power of two of at least 2.
+
+2 Ports
+=======
+
+The ports of ``mvd_shuf`` are listed in the following table. Ages count from
+the issue cycle of the operation.
+
+=================  ====  ==================  ==================================================
+Port               Dir   Type or width       Timing and use
+=================  ====  ==================  ==================================================
+i_clk, i_rst_n     in    1                   clock, synchronous active-low reset
+i_kill             in    1                   drops every operation of age 0 to 4
+i_vec              in    vec_issue_t         V0 and V1 words at age 1 (``mvd_vissue`` output)
+i_src[2]           in    LANES x 32          va operand of V0 and V1 at age 2, registered
+o_res_valid[2]     out   1                   ``vshuf`` result of V0 and V1 at age 4
+o_res_data[2]      out   LANES x 32          result in register order, registered
+i_tmem_req         in    tmem_req_t          AXI subordinate template request
+o_tmem_grant       out   1                   request taken this cycle
+o_tmem_rvalid      out   1                   read data, TMEM_RD_LATENCY (2) after the grant
+o_tmem_rdata       out   384                 template read, registered
+o_trace_tmem       out   trace_tmem_t        ``vtm.wr`` write in its commit cycle (age 4)
+=================  ====  ==================  ==================================================
+
+The lane array applies the predicate vp to ``o_res_data`` when it writes vd,
+as for every V-slot result. ``o_res_valid`` is low in a kill cycle.
+
+3 Template Format
+=================
+
+3.1 Fields
+----------
+
+Output element i at the operation's grain takes source element T[i], where
+T[i] is field i of the template, counted from bit 0. The field widths are
+listed in the following table. A field at halfword or word grain names a
+source element, and output byte k of the element takes byte k of that source
+element.
+
+========  ===============  ===============  ============  ===============
+Grain     Fields (16)      Field bits (16)  Fields (4)    Field bits (4)
+========  ===============  ===============  ============  ===============
+byte      64               6                16            4
+halfword  32               5                8             3
+word      16               4                4             2
+========  ===============  ===============  ============  ===============
+
+At 16 lanes a byte-grain template uses all 384 bits, a halfword template the
+low 160 bits and a word template the low 64 bits. The bits above the fields
+of the grain are ignored.
+
+3.2 Template write
+------------------
+
+``vtm.wr`` writes template b[5:0] with bytes 0 to 47 of va, template byte n
+taking register byte n. At 4 lanes a register holds 16 bytes, so template
+bytes 0 to 15 take register bytes 0 to 15 and bytes 16 to 47 are written as
+zero. The template memory keeps 384 bits per template at every lane count, so
+the AXI map and the trace do not change with ``LANES``.
+
+4 Pipeline
+==========
+
+A ``vshuf`` or ``vtm.wr`` passes the stages of the following table.
+
+===  ================================================================================
+Age  Work
+===  ================================================================================
+1    slot decode, template read address to the banks
+2    template out of the banks, forwarding and live-value select, field expansion
+     to a 6-bit source byte per output byte, va from the lanes
+3    one-hot decode of the source bytes, AND-OR crossbar over va, template write
+     data taken from va
+4    result register to the lanes (``vshuf``), template write and trace
+     (``vtm.wr``)
+===  ================================================================================
+
+Each stage holds a few levels of logic next to a 32-bit add. The age-2 stage
+holds the macro access, a 2-to-1 forwarding mux, the live-value mux and a
+3-to-1 grain mux. The age-3 stage holds a 6-to-64 decode and a 64-input AND-OR
+per result bit. Between the stages the unit registers the byte-grain source
+indices (384 bits per slot) rather than the one-hot selects (4,096 bits per
+slot).
+
+A kill clears the valid bits of ages 1 to 4 and gates the age-4 result and the
+template write in the kill cycle. Slot words of age 0 never reach the unit in
+a kill cycle, because ``mvd_vissue`` drops them.
+
+5 Template Memory
+=================
+
+5.1 Banks
+---------
+
+V0 and V1 can each shuffle and each write a template in one packet, so the
+memory offers two reads and two writes per cycle. It is built from four 1R1W
+banks of 64 x 384 bits (``mvd_ram_1r1w``, six ``fakeregfile_64x64`` macros
+each). Bank (s, p) is written by slot s and read by port p. A live-value table
+of 64 flip-flops names, for each template, the slot whose banks hold the newest
+copy, and a read of port p selects between banks (0, p) and (1, p) by it. When
+both slots write one template in one packet, which breaks the in-flight rule,
+V1's data is kept.
+
+The macros have no write mask, while the AXI port writes single bytes. An AXI
+write is therefore read, merged and written back into all four banks, so both
+copies agree after it and the live-value table is left unchanged.
+
+A macro read of a word written on the same edge is undefined. Every bank write
+is therefore also held in a forwarding register for one cycle, and a read of
+the template written in its own cycle takes the forwarded value. A read in
+cycle c thus sees every write of cycles up to and including c.
+
+5.2 Ordering
+------------
+
+The unit writes and reads templates in the cycles of the following table.
+
+==========================  ====================================================
+Access                      Cycle
+==========================  ====================================================
+``vshuf`` issued at t       reads at t + 1, sees the writes of cycles up to t + 1
+``vtm.wr`` issued at t      writes at t + 4 (its commit)
+AXI read granted at g       reads at g, sees the writes of cycles up to g, data
+                            at g + 2
+AXI write granted at g      reads at g, writes the merged template at g + 2
+==========================  ====================================================
+
+A ``vshuf`` issued 4 or more cycles after a ``vtm.wr`` of its template
+therefore sees the new template, as the specification requires. A ``vshuf``
+in the same packet as the ``vtm.wr`` sees the old template, because a packet
+reads before it writes. A ``vshuf`` issued 1 to 3 cycles after the ``vtm.wr``
+breaks the in-flight rule. The hardware then returns the old template at 1 or
+2 cycles and the new one at 3 cycles, and the model reports the breach.
+
+An AXI write granted at g is seen by a ``vshuf`` issued at g + 1 or later.
+
+5.3 AXI arbitration
+-------------------
+
+The core has priority. The AXI subordinate presents one request at a time and
+holds it until it is granted. An AXI access uses read port 0 when V0 has no
+``vshuf`` at age 1, and otherwise port 1. A request is granted when the rules
+of the following table allow it.
+
+==============  ==========================================================================
+Request         Waits while
+==============  ==========================================================================
+read or write   V0 and V1 both have a ``vshuf`` at age 1
+read            an AXI write of the same template was granted in the previous cycle
+write           an AXI write was granted in the previous cycle, or a ``vtm.wr`` of either
+                slot is at age 2 or 3
+==============  ==========================================================================
+
+The write rule keeps every core write out of the two cycles between an AXI
+write's read and its write-back, so the merge never loses a ``vtm.wr``, and it
+keeps the write-back off the write ports that a commit needs. AXI template
+writes therefore run at most one every two cycles, and a program that
+shuffles in both slots in every cycle stalls the AXI port for as long as it
+runs.
+
+6 Verification
+==============
+
+6.1 Unit testbench
+------------------
+
+The unit testbench (``dv/unit/shuf``) stands in for dispatch, the lane array
+and the AXI subordinate and checks every result against a reference written
+from this document and the ISA. The tests of the following table run with
+``make test``.
+
+=======================  ==========  ====================================================
+Test                     Simulator   Content
+=======================  ==========  ====================================================
+unit_shuf16_sim          simulator   16 lanes, 20,000 random cycles after an AXI load of
+                                     every template, and an AXI read of every template
+                                     at the end
+unit_shuf4_sim           simulator   the same at 4 lanes
+unit_shuf4_vl            Verilator   the same at 4 lanes
+unit_shuf_formal_sim     simulator   the proof's harness at 4 and 16 lanes under random
+                                     templates, grains and sources
+unit_shuf_formal_vl      Verilator   the same
+=======================  ==========  ====================================================
+
+The random phase issues ``vshuf`` at every grain, ``vtm.wr`` in either or
+both slots, other vector operations and NOPs, together with AXI reads and
+writes of full and narrow beats and a kill in about 2 % of the cycles. Most
+accesses go to templates 0 to 7, so that a ``vshuf`` follows a ``vtm.wr`` of
+its template at every distance and AXI accesses meet core accesses. The bench
+fails unless it has checked a ``vshuf`` of each slot at each grain, a
+``vshuf`` 4 cycles after a ``vtm.wr`` of its template, a kill of a ``vshuf``
+and of a ``vtm.wr`` at each age from 1 to 4, two template writes in one
+packet, AXI reads and writes granted beside a core shuffle, and a narrow AXI
+write. A ``vshuf`` issued 1 to 3 cycles after a ``vtm.wr`` of its template is
+counted and its result is logged, but not checked. The 16-lane bench runs in
+the simulator only, because its Verilator build takes several minutes.
+
+6.2 Proof
+---------
+
+``formal/shuf_pattern.sby`` proves at 4 lanes that the decompression and the
+crossbar match the field rule of section 3.1 for every template, every grain
+and every source register. The harness (``formal/mvd_shuf_formal.sv``)
+computes the expected selects and result element by element and compares the
+whole select matrix and the result. The logic is combinational, so the proof
+by induction at depth 2 covers every input and is not bounded. It runs with
+``make prove``.
+
+7 Results
+=========
+
+The synthesis figures of the unit at 16 lanes, from
+``make synth-unit UNIT=mvd_shuf``, are listed in the following table. Area is
+in square micrometres, and slack is the estimate after layout repair at
+425 MHz in the slow corner.
+
+=========  ==========  =======  =========  ===========  ==========  ===========
+Cells      Registers   Macros   Area       Macro area   Slack (ps)  Ideal (ps)
+=========  ==========  =======  =========  ===========  ==========  ===========
+61412      5692        24       14083.9    5503.8       89          241
+=========  ==========  =======  =========  ===========  ==========  ===========
+
+The worst path runs from ``i_kill`` to ``o_trace_tmem`` through the template
+write gate and carries both 30 % port budgets. The trace is removed in the
+core. The worst internal path ends at the live-value select of port 0.
+
+8 Known Limitations
+===================
+
+- ``trace_tmem_t`` has one port. When V0 and V1 both write a template in one
+  packet, both templates are written but the trace shows V1's write only.
+- The four banks take twice the macro area of two copies. They are needed
+  only for two ``vtm.wr`` in one packet, which the ISA allows.
+- Templates read as unknown in simulation until they are written, as the
+  macro models have no initial value.
