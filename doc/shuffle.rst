@@ -222,7 +222,7 @@ and of a ``vtm.wr`` at each age from 1 to 4, two template writes in one
 packet, AXI reads and writes granted beside a core shuffle, and a narrow AXI
 write. A ``vshuf`` issued 1 to 3 cycles after a ``vtm.wr`` of its template is
 counted and its result is logged, but not checked. The 16-lane bench runs in
-the simulator only, because its Verilator build takes several minutes.
+the simulator only, because its Verilator build takes about three minutes.
 
 6.2 Proof
 ---------

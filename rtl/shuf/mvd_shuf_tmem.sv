@@ -3,11 +3,6 @@
 // Template memory with two read and two write ports
 // -----------------------------------------------------------------------------
 
-// Four 1R1W banks give two core reads and two core writes a cycle. Bank
-// [set][port] is written by slot set and read by port. A live-value table
-// names the set that holds the newest copy of each template. AXI writes carry
-// byte enables, which the macros lack, so they are read, merged and written
-// back into all four banks two cycles after their grant.
 module mvd_shuf_tmem
   import mvd_pkg::*;
 #(
@@ -112,7 +107,8 @@ module mvd_shuf_tmem
 
   logic [TEMPLATE_COUNT-1:0] live_r;
 
-  // When both slots write one template in a packet, V1's copy is kept
+  // Each bit names the write set that holds the newest copy of a template.
+  // When both slots write one template in a packet, V1's copy is kept.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r <= '0;
@@ -196,6 +192,9 @@ module mvd_shuf_tmem
   // ===========================================================================
   // AXI write merge
   // ===========================================================================
+
+  // The macros have no byte mask, so an AXI write reads its template at the
+  // grant, merges its bytes and writes all four banks two cycles later
 
   logic [TEMPLATE_W-1:0] merge_base;
   logic [TEMPLATE_W-1:0] merged;

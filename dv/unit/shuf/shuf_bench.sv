@@ -3,12 +3,6 @@
 // Random shuffle, template write and AXI traffic bench
 // -----------------------------------------------------------------------------
 
-// The bench stands in for dispatch, the lane array and the AXI subordinate.
-// Its reference applies the writes of a cycle before the reads of that cycle:
-// a vtm.wr writes at commit (age 4), a vshuf reads at age 1, and an AXI write
-// lands two cycles after its grant. A vshuf issued 1 to 3 cycles after a
-// vtm.wr of its template breaks the in-flight rule, so its result is counted
-// but not checked.
 module shuf_bench
   import mvd_pkg::*;
 #(
@@ -335,7 +329,8 @@ module shuf_bench
       $error("cycle %0d: AXI read data %h, expected %h", cycle, tmem_rdata, axi_read_data[2]);
     end
 
-    // Reads of this cycle see its writes
+    // Reads of this cycle see its writes. A vshuf 1 to 3 cycles after a vtm.wr
+    // of its template breaks the in-flight rule, so its result is only counted.
     other_busy = pipe[0][1].shuf && pipe[0][1].live || pipe[1][1].shuf && pipe[1][1].live;
     granted    = '{default: '0};
     if (tmem_grant) begin

@@ -21,7 +21,7 @@ SHUF_RTL = $(RTL_DIR)/pkg/mvd_pkg.sv $(RTL_DIR)/common/mvd_ram_pkg.sv \
   $(sort $(wildcard $(RTL_DIR)/shuf/mvd_*.sv))
 
 # The 16-lane bench runs in the simulator only, because its Verilator build
-# takes several minutes
+# takes about three minutes
 SHUF_VL_BENCHES := shuf4 shuf_formal
 
 TESTS += $(foreach bench,$(SHUF_BENCHES),unit_$(bench)_sim) \
