@@ -71,3 +71,21 @@ lint-shuf:
 	    || exit 1; \
 	  $(SLANG_LINT) $(SHUF_RTL) -y $(RTL_DIR)/macros --top mvd_shuf -G LANES=$$lanes || exit 1; \
 	done
+
+# -----------------------------------------------------------------------------
+# Line and branch coverage
+# -----------------------------------------------------------------------------
+
+# Runs the 4-lane bench with Verilator's line coverage and writes an annotated
+# copy of the RTL
+.PHONY: coverage-shuf
+coverage-shuf:
+	@dir=$(SHUF_BUILD_DIR)/coverage; rm -rf $$dir; mkdir -p $$dir; \
+	$(UNIT_VERILATOR) --coverage-line --Mdir $$dir/obj --top-module tb_shuf4 \
+	  $(SHUF_RTL) -y $(RTL_DIR)/macros $(shuf_files_shuf4) > $$dir/build.log 2>&1 || exit 1; \
+	(cd $$dir && obj/Vtb_shuf4 +verilator+seed+$(SEED) +cycles=$(SHUF_CYCLES) > run.log 2>&1) \
+	  || exit 1; \
+	grep -q '^TEST PASSED' $$dir/run.log || exit 1; \
+	verilator_coverage --annotate $$dir/annotated --annotate-min 1 \
+	  $$dir/coverage.dat > $$dir/summary.log 2>&1 || exit 1; \
+	cat $$dir/summary.log
