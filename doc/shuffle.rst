@@ -52,7 +52,8 @@ o_trace_tmem       out   trace_tmem_t        ``vtm.wr`` write in its commit cycl
 =================  ====  ==================  ==================================================
 
 The lane array applies the predicate vp to ``o_res_data`` when it writes vd,
-as for every V-slot result. ``o_res_valid`` is low in a kill cycle.
+as for every V-slot result. The fn field of ``vshuf`` is not used.
+``o_res_valid`` is low in a kill cycle.
 
 3 Template Format
 =================
@@ -82,7 +83,8 @@ of the grain are ignored.
 ------------------
 
 ``vtm.wr`` writes template b[5:0] with bytes 0 to 47 of va, template byte n
-taking register byte n. At 4 lanes a register holds 16 bytes, so template
+taking register byte n. Its vd, fn and grain fields are not used, and neither
+is the predicate vp, so it always writes the whole template (section 8). At 4 lanes a register holds 16 bytes, so template
 bytes 0 to 15 take register bytes 0 to 15 and bytes 16 to 47 are written as
 zero. The template memory keeps 384 bits per template at every lane count, so
 the AXI map and the trace do not change with ``LANES``.
@@ -255,6 +257,12 @@ core. The worst internal path ends at the live-value select of port 0.
 
 8 Known Limitations
 ===================
+
+- ``vtm.wr`` ignores its predicate. The ISA's general rule that vp masks the
+  bytes an operation writes would make it a partial template write. The unit
+  receives no predicate, and a partial write would need byte masks on the
+  banks and a live-value bit per template byte. Programs must use vp0 with
+  ``vtm.wr`` until the specification settles the case.
 
 - ``trace_tmem_t`` has one port. When V0 and V1 both write a template in one
   packet, both templates are written but the trace shows V1's write only.
