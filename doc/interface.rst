@@ -294,9 +294,8 @@ of a burst that covers whole packets.
 Template bytes 48 to 63 have no storage. Beats there read zero and their writes
 are dropped without a request, and the response is OKAY. The template macros
 have no write mask either, so the template memory reads the template in the
-grant cycle, merges the enabled bytes and writes it back two cycles after the
-grant. It takes at most one write every two cycles (Meilen-VDSP Shuffle Unit,
-section 5.3).
+grant cycle, merges the enabled bytes and writes it back in the next cycle
+(Meilen-VDSP Shuffle Unit, section 5.3).
 
 3.3 Ordering and Throughput
 ---------------------------
@@ -340,15 +339,15 @@ core store, then AXI read of the same bytes      the AXI read returns the new by
 AXI write to the IMEM while the core runs        fetch sees the new packet only if it reads
                                                  it after the write is granted, and the
                                                  I-Buff is never updated
-AXI template write while the core shuffles       a ``vshuf`` issued one or more cycles after
-                                                 the grant sees the new bytes, an earlier one
-                                                 the old
+AXI template write while the core shuffles       a ``vshuf`` issued in or after the grant
+                                                 cycle sees the new bytes, an earlier one the
+                                                 old
 AXI template read and a ``vtm.wr`` of the        the read returns the ``vtm.wr`` data if the
 template                                         write committed in or before the grant cycle
 AXI template write and a ``vtm.wr`` of the       the write that lands later is kept, the AXI
-template                                         write landing two cycles after its grant and
+template                                         write landing one cycle after its grant and
                                                  the grant waiting while a ``vtm.wr`` is at
-                                                 age 2 or 3
+                                                 age 3
 IMEM read-merge-write and a DMA IMEM write       a DMA write to the packet between the read
                                                  and the write is lost
 APB write to START_PC and a halt in one cycle    the halt PC is kept, the APB write is lost

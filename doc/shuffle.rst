@@ -133,8 +133,11 @@ both slots write one template in one packet, which breaks the in-flight rule,
 V1's data is kept.
 
 The macros have no write mask, while the AXI port writes single bytes. An AXI
-write is therefore read, merged and written back into all four banks, so both
-copies agree after it and the live-value table is left unchanged.
+write therefore reads its template in the grant cycle and writes the merged
+template into all four banks in the next cycle, so both copies agree after it.
+
+The live-value table belongs to the stored templates, which a reset keeps, so
+it has no reset. Every write defines the bit of its template.
 
 A macro read of a word written on the same edge is undefined. Every bank write
 is therefore also held in a forwarding register for one cycle, and a read of
@@ -153,7 +156,7 @@ Access                      Cycle
 ``vtm.wr`` issued at t      writes at t + 4 (its commit)
 AXI read granted at g       reads at g, sees the writes of cycles up to g, data
                             at g + 2
-AXI write granted at g      reads at g, writes the merged template at g + 2
+AXI write granted at g      reads at g, writes the merged template at g + 1
 ==========================  ====================================================
 
 A ``vshuf`` issued 4 or more cycles after a ``vtm.wr`` of its template
@@ -163,7 +166,8 @@ reads before it writes. A ``vshuf`` issued 1 to 3 cycles after the ``vtm.wr``
 breaks the in-flight rule. The hardware then returns the old template at 1 or
 2 cycles and the new one at 3 cycles, and the model reports the breach.
 
-An AXI write granted at g is seen by a ``vshuf`` issued at g + 1 or later.
+An AXI write granted at g is seen by a ``vshuf`` issued at g or later, and by
+an AXI read granted at g + 1 or later.
 
 5.3 AXI arbitration
 -------------------
@@ -176,18 +180,20 @@ of the following table allow it.
 ==============  ==========================================================================
 Request         Waits while
 ==============  ==========================================================================
-read or write   V0 and V1 both have a ``vshuf`` at age 1
-read            an AXI write of the same template was granted in the previous cycle
-write           an AXI write was granted in the previous cycle, or a ``vtm.wr`` of either
-                slot is at age 2 or 3
+read or write   V0 and V1 both have a ``vshuf`` at age 1, or ``i_rst_n`` is low
+write           a ``vtm.wr`` of either slot is at age 3
 ==============  ==========================================================================
 
-The write rule keeps every core write out of the two cycles between an AXI
-write's read and its write-back, so the merge never loses a ``vtm.wr``, and it
-keeps the write-back off the write ports that a commit needs. AXI template
-writes therefore run at most one every two cycles, and a program that
-shuffles in both slots in every cycle stalls the AXI port for as long as it
-runs.
+The write rule keeps the write-back off the write ports that a commit needs
+in the next cycle. A ``vtm.wr`` that commits in the grant cycle is forwarded
+into the merge, so the merge never loses it. Back-to-back AXI writes of one
+template merge onto the forwarded write-back of the previous beat, so a burst
+moves one beat per cycle. A program that shuffles in both slots in every cycle
+stalls the AXI port for as long as it runs.
+
+A reset drops every operation in flight and any AXI read whose data has not
+returned. An AXI write that was granted before the reset is still written,
+because its write-back needs no further grant.
 
 6 Verification
 ==============
@@ -221,8 +227,9 @@ its template at every distance and AXI accesses meet core accesses. The bench
 fails unless it has checked a ``vshuf`` of each slot at each grain, a
 ``vshuf`` 4 cycles after a ``vtm.wr`` of its template, a kill of a ``vshuf``
 and of a ``vtm.wr`` at each age from 1 to 4, two template writes in one
-packet, AXI reads and writes granted beside a core shuffle, and a narrow AXI
-write. A ``vshuf`` issued 1 to 3 cycles after a ``vtm.wr`` of its template is
+packet, AXI reads and writes granted beside a core shuffle, a narrow AXI
+write, two AXI writes of one template in consecutive cycles, and a reset of
+two cycles in the middle of the traffic. A ``vshuf`` issued 1 to 3 cycles after a ``vtm.wr`` of its template is
 counted and its result is logged, but not checked. The 16-lane bench runs in
 the simulator only, because its Verilator build takes about three minutes.
 
@@ -268,5 +275,6 @@ core. The worst internal path ends at the live-value select of port 0.
   packet, both templates are written but the trace shows V1's write only.
 - The four banks take twice the macro area of two copies. They are needed
   only for two ``vtm.wr`` in one packet, which the ISA allows.
+- A ``vshuf`` or ``vtm.wr`` that commits in a reset cycle is dropped.
 - Templates read as unknown in simulation until they are written, as the
   macro models have no initial value.

@@ -169,9 +169,9 @@ module mvd_shuf
   logic tm_write[2];
 
   for (genvar slot = 0; slot < 2; slot++) begin : g_commit
-    assign o_res_valid[slot] = shuf_a4_r[slot] && !i_kill;
+    assign o_res_valid[slot] = shuf_a4_r[slot] && !i_kill && i_rst_n;
     assign o_res_data[slot]  = result_a4_r[slot];
-    assign tm_write[slot]    = tmwr_a4_r[slot] && !i_kill;
+    assign tm_write[slot]    = tmwr_a4_r[slot] && !i_kill && i_rst_n;
   end
 
   // The trace has one port, so of two writes in one packet it shows V1's
@@ -192,9 +192,9 @@ module mvd_shuf
   // Template memory
   // ===========================================================================
 
-  logic write_soon;
+  logic write_next;
 
-  assign write_soon = tmwr_a2_r[0] || tmwr_a2_r[1] || tmwr_a3_r[0] || tmwr_a3_r[1];
+  assign write_next = tmwr_a3_r[0] || tmwr_a3_r[1];
 
   mvd_shuf_tmem u_tmem (
       .i_clk        (i_clk),
@@ -205,7 +205,7 @@ module mvd_shuf
       .i_write      (tm_write),
       .i_write_index(tindex_a4_r),
       .i_write_data (tdata_a4_r),
-      .i_write_soon (write_soon),
+      .i_write_next (write_next),
       .i_tmem_req   (i_tmem_req),
       .o_tmem_grant (o_tmem_grant),
       .o_tmem_rvalid(o_tmem_rvalid),

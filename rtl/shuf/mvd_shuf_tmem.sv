@@ -19,8 +19,8 @@ module mvd_shuf_tmem
     input  logic                       i_write      [2],
     input  logic      [   INDEX_W-1:0] i_write_index[2],
     input  logic      [TEMPLATE_W-1:0] i_write_data [2],
-    // A template write at age 2 or 3
-    input  logic                       i_write_soon,
+    // A template write at age 3, which commits in the next cycle
+    input  logic                       i_write_next,
     // AXI subordinate port
     input  tmem_req_t                  i_tmem_req,
     output logic                       o_tmem_grant,
@@ -35,45 +35,38 @@ module mvd_shuf_tmem
     logic [BYTES_T-1:0]    wbe;
   } merge_t;
 
-  typedef struct packed {
-    logic [INDEX_W-1:0]    index;
-    logic [TEMPLATE_W-1:0] data;
-  } writeback_t;
-
   // ===========================================================================
   // Port arbitration
   // ===========================================================================
 
-  logic                     axi_port;
-  logic                     axi_port_ok;
-  logic                     axi_read_ok;
-  logic                     axi_write_ok;
-  logic                     axi_go;
-  logic                     axi_read_go;
-  logic                     axi_write_go;
-  logic                     merge_valid_r;
-  merge_t                   merge_r;
-  logic                     wback_valid_r;
-  writeback_t               wback_r;
-  logic                     port_read     [  2];
-  logic       [INDEX_W-1:0] port_index    [  2];
-  logic                     rd_pipe_r     [1:2];
-  logic                     rd_port_r;
+  logic                    axi_port;
+  logic                    axi_port_ok;
+  logic                    axi_read_ok;
+  logic                    axi_write_ok;
+  logic                    axi_go;
+  logic                    axi_read_go;
+  logic                    axi_write_go;
+  logic                    merge_valid_r;
+  merge_t                  merge_r;
+  logic   [TEMPLATE_W-1:0] merged;
+  logic                    port_read     [  2];
+  logic   [   INDEX_W-1:0] port_index    [  2];
+  logic                    rd_pipe_r     [1:2];
+  logic                    rd_port_r;
 
   // The core owns each port first. An AXI request takes port 0 when V0 does
   // not shuffle, else port 1.
-  assign axi_port     = i_read[0];
-  assign axi_port_ok  = !i_read[0] || !i_read[1];
+  assign axi_port = i_read[0];
+  assign axi_port_ok = !i_read[0] || !i_read[1];
 
-  // A read waits for a pending merge of its template, so that it returns the
-  // written bytes. A write needs the write ports free two cycles on, which a
-  // template write at age 2 would take, and a base that no write of the next
-  // cycle (a merge or a core write at age 3) can change.
-  assign axi_read_ok  = axi_port_ok && !(merge_valid_r && merge_r.index == i_tmem_req.index);
-  assign axi_write_ok = axi_port_ok && !merge_valid_r && !i_write_soon;
+  // A write is merged and written back in the next cycle, so it waits while a
+  // template write commits in that cycle. Nothing is granted in reset, so a
+  // granted write always lands.
+  assign axi_read_ok = axi_port_ok;
+  assign axi_write_ok = axi_port_ok && !i_write_next;
 
-  assign axi_go       = i_tmem_req.valid && (i_tmem_req.write ? axi_write_ok : axi_read_ok);
-  assign axi_read_go  = axi_go && !i_tmem_req.write;
+  assign axi_go = i_rst_n && i_tmem_req.valid && (i_tmem_req.write ? axi_write_ok : axi_read_ok);
+  assign axi_read_go = axi_go && !i_tmem_req.write;
   assign axi_write_go = axi_go && i_tmem_req.write;
   assign o_tmem_grant = axi_go;
 
@@ -96,9 +89,9 @@ module mvd_shuf_tmem
   // A merged AXI write goes to both sets. The grant rule keeps it apart from
   // core writes.
   for (genvar set = 0; set < 2; set++) begin : g_set
-    assign set_we[set]    = i_write[set] || wback_valid_r;
-    assign set_waddr[set] = i_write[set] ? i_write_index[set] : wback_r.index;
-    assign set_wdata[set] = i_write[set] ? i_write_data[set] : wback_r.data;
+    assign set_we[set]    = i_write[set] || merge_valid_r;
+    assign set_waddr[set] = i_write[set] ? i_write_index[set] : merge_r.index;
+    assign set_wdata[set] = i_write[set] ? i_write_data[set] : merged;
   end
 
   // ===========================================================================
@@ -108,10 +101,13 @@ module mvd_shuf_tmem
   logic [TEMPLATE_COUNT-1:0] live_r;
 
   // Each bit names the write set that holds the newest copy of a template.
-  // When both slots write one template in a packet, V1's copy is kept.
+  // The table belongs to the stored templates, which a reset keeps, so it has
+  // no reset. Every write defines its bit, and a merged AXI write leaves both
+  // sets equal. When both slots write one template in a packet, V1's copy is
+  // kept.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      live_r <= '0;
+    if (merge_valid_r) begin
+      live_r[merge_r.index] <= 1'b0;
     end else if (i_write[1]) begin
       live_r[i_write_index[1]] <= 1'b1;
       if (i_write[0] && i_write_index[0] != i_write_index[1]) live_r[i_write_index[0]] <= 1'b0;
@@ -194,10 +190,9 @@ module mvd_shuf_tmem
   // ===========================================================================
 
   // The macros have no byte mask, so an AXI write reads its template at the
-  // grant, merges its bytes and writes all four banks two cycles later
+  // grant, merges its bytes and writes all four banks in the next cycle
 
   logic [TEMPLATE_W-1:0] merge_base;
-  logic [TEMPLATE_W-1:0] merged;
 
   assign merge_base = port_data[merge_r.port];
 
@@ -209,13 +204,8 @@ module mvd_shuf_tmem
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      merge_valid_r <= 1'b0;
-      wback_valid_r <= 1'b0;
-    end else begin
-      merge_valid_r <= axi_write_go;
-      wback_valid_r <= merge_valid_r;
-    end
+    if (!i_rst_n) merge_valid_r <= 1'b0;
+    else merge_valid_r <= axi_write_go;
   end
 
   always_ff @(posedge i_clk) begin
@@ -224,10 +214,6 @@ module mvd_shuf_tmem
       merge_r.index <= i_tmem_req.index;
       merge_r.wdata <= i_tmem_req.wdata;
       merge_r.wbe   <= i_tmem_req.wbe;
-    end
-    if (merge_valid_r) begin
-      wback_r.index <= merge_r.index;
-      wback_r.data  <= merged;
     end
   end
 
@@ -252,7 +238,7 @@ module mvd_shuf_tmem
     if (rd_pipe_r[1]) rdata_r <= port_data[rd_port_r];
   end
 
-  assign o_tmem_rvalid = rd_pipe_r[2];
+  assign o_tmem_rvalid = rd_pipe_r[2] && i_rst_n;
   assign o_tmem_rdata  = rdata_r;
 
   // ===========================================================================
@@ -264,14 +250,11 @@ module mvd_shuf_tmem
   default clocking @(posedge i_clk);
   endclocking
 
-  a_writeback_alone :
-  assert property (wback_valid_r |-> !i_write[0] && !i_write[1]);
+  a_merge_alone :
+  assert property (merge_valid_r |-> !i_write[0] && !i_write[1]);
 
   a_grant_needs_request :
   assert property (o_tmem_grant |-> i_tmem_req.valid);
-
-  a_one_merge :
-  assert property (merge_valid_r |-> !axi_write_go);
 
   a_port_free :
   assert property (axi_go |-> !i_read[axi_port]);

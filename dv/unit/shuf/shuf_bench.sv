@@ -90,7 +90,7 @@ module shuf_bench
   int                    last_commit        [TEMPLATE_COUNT];
   op_t                   pipe               [             2] [0:4];
   axi_t                  axi_pending;
-  axi_t                  axi_wback          [           0:2];
+  axi_t                  axi_wback;
   bit                    axi_read_due       [           0:2];
   logic [TEMPLATE_W-1:0] axi_read_data      [           0:2];
 
@@ -108,6 +108,8 @@ module shuf_bench
   int                    cov_axi_write_busy;
   int                    cov_axi_narrow;
   int                    cov_dual_write;
+  int                    cov_axi_chain;
+  int                    cov_reset;
   int                    hazard_count;
   int                    hazard_same;
 
@@ -227,17 +229,18 @@ module shuf_bench
   // Cycle loop
   // ===========================================================================
 
-  task automatic run_cycle(bit core_on, bit axi_on, bit kill_on);
+  task automatic run_cycle(bit core_on, bit axi_on, bit kill_on, bit reset_now = 1'b0);
     op_t  issued     [2];
     bit   kill_now;
     axi_t granted;
     bit   other_busy;
 
     // Inputs of this cycle
-    kill_now = kill_on && ($urandom_range(0, 99) < 2);
+    kill_now = kill_on && !reset_now && ($urandom_range(0, 99) < 2);
     issued[0] = new_op(core_on, -1);
     issued[1] = new_op(core_on, issued[0].tmwr ? issued[0].tindex : -1);
     kill = kill_now;
+    rst_n = !reset_now;
     vec = '0;
     vec.valid = pipe[0][1].live || pipe[1][1].live || (pipe[0][1].word != 0)
         || (pipe[1][1].word != 0);
@@ -260,7 +263,7 @@ module shuf_bench
     // Results of age 4
     for (int slot = 0; slot < 2; slot++) begin
       bit expect_valid;
-      expect_valid = pipe[slot][4].live && pipe[slot][4].shuf && !kill_now;
+      expect_valid = pipe[slot][4].live && pipe[slot][4].shuf && !kill_now && !reset_now;
       checks++;
       if (res_valid[slot] !== expect_valid) begin
         errors++;
@@ -286,7 +289,7 @@ module shuf_bench
     begin
       bit commit[2];
       for (int slot = 0; slot < 2; slot++) begin
-        commit[slot] = pipe[slot][4].live && pipe[slot][4].tmwr && !kill_now;
+        commit[slot] = pipe[slot][4].live && pipe[slot][4].tmwr && !kill_now && !reset_now;
         if (commit[slot]) begin
           ref_tmpl[pipe[slot][4].tindex]    = template_of(pipe[slot][4].va);
           last_commit[pipe[slot][4].tindex] = cycle;
@@ -311,15 +314,16 @@ module shuf_bench
       end
     end
 
-    if (axi_wback[2].valid) begin
+    if (axi_wback.valid) begin
       for (int byte_index = 0; byte_index < TM_BYTES; byte_index++) begin
-        if (axi_wback[2].wbe[byte_index]) begin
-          ref_tmpl[axi_wback[2].index][8*byte_index+:8] = axi_wback[2].wdata[8*byte_index+:8];
+        if (axi_wback.wbe[byte_index]) begin
+          ref_tmpl[axi_wback.index][8*byte_index+:8] = axi_wback.wdata[8*byte_index+:8];
         end
       end
     end
 
     // AXI read data of a grant two cycles ago
+    if (reset_now) axi_read_due[2] = 1'b0;
     checks++;
     if (tmem_rvalid !== axi_read_due[2]) begin
       errors++;
@@ -343,6 +347,7 @@ module shuf_bench
       if (other_busy && granted.write) cov_axi_write_busy++;
       if (other_busy && !granted.write) cov_axi_read_busy++;
       if (granted.write && $countones(granted.wbe) < 8) cov_axi_narrow++;
+      if (granted.write && axi_wback.valid && axi_wback.index == granted.index) cov_axi_chain++;
     end
 
     for (int slot = 0; slot < 2; slot++) begin
@@ -359,6 +364,23 @@ module shuf_bench
           end
         end
       end
+    end
+
+    // A reset drops every operation in flight and the AXI request, but an AXI
+    // write granted before it still lands
+    if (reset_now) begin
+      checks++;
+      if (tmem_grant !== 1'b0) begin
+        errors++;
+        $error("cycle %0d: grant in reset", cycle);
+      end
+      for (int slot = 0; slot < 2; slot++) begin
+        for (int age = 1; age <= 4; age++) pipe[slot][age] = '{default: '0};
+        issued[slot] = '{default: '0};
+      end
+      axi_pending.valid = 1'b0;
+      axi_read_due[1]   = 1'b0;
+      cov_reset++;
     end
 
     // A kill drops ages 1 to 4, and the age-0 packet never reaches the unit
@@ -379,8 +401,7 @@ module shuf_bench
     axi_read_data[2] = axi_read_data[1];
     axi_read_due[1]  = tmem_grant && !granted.write;
     axi_read_data[1] = ref_tmpl[granted.index];
-    axi_wback[2]     = axi_wback[1];
-    axi_wback[1]     = tmem_grant && granted.write ? granted : '{default: '0};
+    axi_wback        = tmem_grant && granted.write ? granted : '{default: '0};
 
     @(posedge clk);
     #2;
@@ -404,8 +425,8 @@ module shuf_bench
     cycle       = 0;
     o_done      = 1'b0;
     axi_pending = '{default: '0};
+    axi_wback   = '{default: '0};
     for (int age = 0; age <= 2; age++) begin
-      axi_wback[age]     = '{default: '0};
       axi_read_due[age]  = 1'b0;
       axi_read_data[age] = '0;
     end
@@ -453,7 +474,7 @@ module shuf_bench
     for (int count = 0; count < run_cycles; count++) begin
       bit was_pending;
       was_pending = axi_pending.valid;
-      run_cycle(1'b1, 1'b1, 1'b1);
+      run_cycle(1'b1, 1'b1, 1'b1, count == run_cycles / 2 || count == run_cycles / 2 + 1);
       waited = (was_pending && axi_pending.valid) ? waited + 1 : 0;
       if (waited > MAX_WAIT) begin
         errors++;
@@ -502,10 +523,12 @@ module shuf_bench
       end
     end
     if (cov_after_4 == 0 || cov_axi_read_busy == 0 || cov_axi_write_busy == 0
-        || cov_axi_narrow == 0 || cov_dual_write == 0 || hazard_count == 0) begin
+        || cov_axi_narrow == 0 || cov_dual_write == 0 || hazard_count == 0
+        || cov_axi_chain == 0 || cov_reset != 2) begin
       errors++;
-      $error("coverage: %0d %0d %0d %0d %0d %0d", cov_after_4, cov_axi_read_busy,
-             cov_axi_write_busy, cov_axi_narrow, cov_dual_write, hazard_count);
+      $error("coverage: %0d %0d %0d %0d %0d %0d %0d %0d", cov_after_4, cov_axi_read_busy,
+             cov_axi_write_busy, cov_axi_narrow, cov_dual_write, hazard_count, cov_axi_chain,
+             cov_reset);
     end
 
     $display("shuf_bench LANES=%0d: %0d shuffles 4 cycles after a write of their template", LANES,
