@@ -347,7 +347,7 @@ template                                         write committed in or before th
 AXI template write and a ``vtm.wr`` of the       the write that lands later is kept, the AXI
 template                                         write landing one cycle after its grant and
                                                  the grant waiting while a ``vtm.wr`` is at
-                                                 age 3
+                                                 age 1, 2 or 3
 IMEM read-merge-write and a DMA IMEM write       a DMA write to the packet between the read
                                                  and the write is lost
 APB write to START_PC and a halt in one cycle    the halt PC is kept, the APB write is lost

@@ -42,13 +42,16 @@ i_clk, i_rst_n     in    1                   clock, synchronous active-low reset
 i_kill             in    1                   drops every operation of age 0 to 4
 i_vec              in    vec_issue_t         V0 and V1 words at age 1 (``mvd_vissue`` output)
 i_src[2]           in    LANES x 32          va operand of V0 and V1 at age 2, registered
+i_src_mask[2]      in    LANES x 4           byte mask of the predicate vp of V0 and V1 at
+                                             age 2, registered
 o_res_valid[2]     out   1                   ``vshuf`` result of V0 and V1 at age 4
 o_res_data[2]      out   LANES x 32          result in register order, registered
 i_tmem_req         in    tmem_req_t          AXI subordinate template request
 o_tmem_grant       out   1                   request taken this cycle
 o_tmem_rvalid      out   1                   read data, TMEM_RD_LATENCY (2) after the grant
 o_tmem_rdata       out   384                 template read, registered
-o_trace_tmem       out   trace_tmem_t        ``vtm.wr`` write in its commit cycle (age 4)
+o_trace_tmem[2]    out   trace_tmem_t        ``vtm.wr`` write of V0 and V1 in its commit
+                                             cycle (age 4), with the whole new template
 =================  ====  ==================  ==================================================
 
 The lane array applies the predicate vp to ``o_res_data`` when it writes vd,
@@ -83,10 +86,11 @@ of the grain are ignored.
 ------------------
 
 ``vtm.wr`` writes template b[5:0] with bytes 0 to 47 of va, template byte n
-taking register byte n. Its vd, fn and grain fields are not used, and neither
-is the predicate vp, so it always writes the whole template (section 8). At 4 lanes a register holds 16 bytes, so template
-bytes 0 to 15 take register bytes 0 to 15 and bytes 16 to 47 are written as
-zero. The template memory keeps 384 bits per template at every lane count, so
+taking register byte n. The predicate vp masks the template bytes written, as
+it masks the bytes of any V-slot result, so a byte whose predicate bit is
+clear keeps its value. The vd, fn and grain fields are not used. At 4 lanes a register holds 16 bytes, so template
+bytes 0 to 15 take register bytes 0 to 15 under the predicate and bytes 16 to
+47 are written as zero. The template memory keeps 384 bits per template at every lane count, so
 the AXI map and the trace do not change with ``LANES``.
 
 4 Pipeline
@@ -97,12 +101,13 @@ A ``vshuf`` or ``vtm.wr`` passes the stages of the following table.
 ===  ================================================================================
 Age  Work
 ===  ================================================================================
-1    slot decode, template read address to the banks
-2    template out of the banks, forwarding and live-value select, field expansion
-     to a 6-bit source byte per output byte, va from the lanes
-3    one-hot decode of the source bytes, AND-OR crossbar over va, template write
-     data taken from va
-4    result register to the lanes (``vshuf``), template write and trace
+1    slot decode, template read address to the banks (``vshuf`` and ``vtm.wr``)
+2    template out of the banks, forwarding and live-value select, va and its
+     predicate mask from the lanes, field expansion to a 6-bit source byte per
+     output byte (``vshuf``), predicated merge of va into the template
+     (``vtm.wr``)
+3    one-hot decode of the source bytes, AND-OR crossbar over va
+4    result register to the lanes (``vshuf``), whole-template write and trace
      (``vtm.wr``)
 ===  ================================================================================
 
@@ -124,7 +129,10 @@ a kill cycle, because ``mvd_vissue`` drops them.
 ---------
 
 V0 and V1 can each shuffle and each write a template in one packet, so the
-memory offers two reads and two writes per cycle. It is built from four 1R1W
+memory offers two reads and two writes per cycle. A slot holds either a
+``vshuf`` or a ``vtm.wr``, so one read port per slot serves both. A ``vtm.wr``
+reads its template at age 1 and writes the predicated merge as a whole
+template, so every core write is a whole-template write. It is built from four 1R1W
 banks of 64 x 384 bits (``mvd_ram_1r1w``, six ``fakeregfile_64x64`` macros
 each). Bank (s, p) is written by slot s and read by port p. A live-value table
 of 64 flip-flops names, for each template, the slot whose banks hold the newest
@@ -153,7 +161,7 @@ The unit writes and reads templates in the cycles of the following table.
 Access                      Cycle
 ==========================  ====================================================
 ``vshuf`` issued at t       reads at t + 1, sees the writes of cycles up to t + 1
-``vtm.wr`` issued at t      writes at t + 4 (its commit)
+``vtm.wr`` issued at t      reads at t + 1, writes at t + 4 (its commit)
 AXI read granted at g       reads at g, sees the writes of cycles up to g, data
                             at g + 2
 AXI write granted at g      reads at g, writes the merged template at g + 1
@@ -164,7 +172,10 @@ therefore sees the new template, as the specification requires. A ``vshuf``
 in the same packet as the ``vtm.wr`` sees the old template, because a packet
 reads before it writes. A ``vshuf`` issued 1 to 3 cycles after the ``vtm.wr``
 breaks the in-flight rule. The hardware then returns the old template at 1 or
-2 cycles and the new one at 3 cycles, and the model reports the breach.
+2 cycles and the new one at 3 cycles, and the model reports the breach. A
+second ``vtm.wr`` of a template while a first is in flight breaks the rule as
+well, and the bytes that the second one's predicate keeps then hold the
+template as it was at its read.
 
 An AXI write granted at g is seen by a ``vshuf`` issued at g or later, and by
 an AXI read granted at g + 1 or later.
@@ -174,19 +185,21 @@ an AXI read granted at g + 1 or later.
 
 The core has priority. The AXI subordinate presents one request at a time and
 holds it until it is granted. An AXI access uses read port 0 when V0 has no
-``vshuf`` at age 1, and otherwise port 1. A request is granted when the rules
-of the following table allow it.
+``vshuf`` or ``vtm.wr`` at age 1, and otherwise port 1. A request is granted
+when the rules of the following table allow it.
 
 ==============  ==========================================================================
 Request         Waits while
 ==============  ==========================================================================
-read or write   V0 and V1 both have a ``vshuf`` at age 1, or ``i_rst_n`` is low
-write           a ``vtm.wr`` of either slot is at age 3
+read or write   V0 and V1 both read a template at age 1, or ``i_rst_n`` is low
+write           a ``vtm.wr`` of either slot is at age 1, 2 or 3
 ==============  ==========================================================================
 
 The write rule keeps the write-back off the write ports that a commit needs
-in the next cycle. A ``vtm.wr`` that commits in the grant cycle is forwarded
-into the merge, so the merge never loses it. Back-to-back AXI writes of one
+in the next cycle, and keeps it out of the cycles between a ``vtm.wr``'s read
+and its commit, in which it would be lost under the ``vtm.wr``'s merge. A
+``vtm.wr`` that commits in the grant cycle is forwarded into the AXI merge, so
+the merge never loses it. Back-to-back AXI writes of one
 template merge onto the forwarded write-back of the previous beat, so a burst
 moves one beat per cycle. A program that shuffles in both slots in every cycle
 stalls the AXI port for as long as it runs.
@@ -220,14 +233,15 @@ unit_shuf_formal_vl      Verilator   the same
 =======================  ==========  ====================================================
 
 The random phase issues ``vshuf`` at every grain, ``vtm.wr`` in either or
-both slots, other vector operations and NOPs, together with AXI reads and
+both slots with random predicates, other vector operations and NOPs, together with AXI reads and
 writes of full and narrow beats and a kill in about 2 % of the cycles. Most
 accesses go to templates 0 to 7, so that a ``vshuf`` follows a ``vtm.wr`` of
 its template at every distance and AXI accesses meet core accesses. The bench
 fails unless it has checked a ``vshuf`` of each slot at each grain, a
 ``vshuf`` 4 cycles after a ``vtm.wr`` of its template, a kill of a ``vshuf``
 and of a ``vtm.wr`` at each age from 1 to 4, two template writes in one
-packet, AXI reads and writes granted beside a core shuffle, a narrow AXI
+packet, a predicated ``vtm.wr`` in each slot, AXI reads and writes granted
+beside a core shuffle, a narrow AXI
 write, two AXI writes of one template in consecutive cycles, and a reset of
 two cycles in the middle of the traffic. A ``vshuf`` issued 1 to 3 cycles after a ``vtm.wr`` of its template is
 counted and its result is logged, but not checked. The 16-lane bench runs in
@@ -255,24 +269,17 @@ in square micrometres, and slack is the estimate after layout repair at
 =========  ==========  =======  =========  ===========  ==========  ===========
 Cells      Registers   Macros   Area       Macro area   Slack (ps)  Ideal (ps)
 =========  ==========  =======  =========  ===========  ==========  ===========
-61412      5692        24       14083.9    5503.8       89          241
+60721      5301        24       13959.3    5503.8       123         216
 =========  ==========  =======  =========  ===========  ==========  ===========
 
-The worst path runs from ``i_kill`` to ``o_trace_tmem`` through the template
+The worst path runs from ``i_rst_n`` to ``o_trace_tmem`` through the template
 write gate and carries both 30 % port budgets. The trace is removed in the
-core. The worst internal path ends at the live-value select of port 0.
+core. The worst path between registers, from the age-2 valid bit through the
+field expansion into the source index register, has a slack of 794 ps.
 
 8 Known Limitations
 ===================
 
-- ``vtm.wr`` ignores its predicate. The ISA's general rule that vp masks the
-  bytes an operation writes would make it a partial template write. The unit
-  receives no predicate, and a partial write would need byte masks on the
-  banks and a live-value bit per template byte. Programs must use vp0 with
-  ``vtm.wr`` until the specification settles the case.
-
-- ``trace_tmem_t`` has one port. When V0 and V1 both write a template in one
-  packet, both templates are written but the trace shows V1's write only.
 - The four banks take twice the macro area of two copies. They are needed
   only for two ``vtm.wr`` in one packet, which the ISA allows.
 - A ``vshuf`` or ``vtm.wr`` that commits in a reset cycle is dropped.

@@ -13,13 +13,14 @@ module mvd_shuf
     input  logic                           i_kill,
     input  vec_issue_t                     i_vec,
     input  logic        [LANES*WORD_W-1:0] i_src        [2],
+    input  logic        [     LANES*4-1:0] i_src_mask   [2],
     output logic                           o_res_valid  [2],
     output logic        [LANES*WORD_W-1:0] o_res_data   [2],
     input  tmem_req_t                      i_tmem_req,
     output logic                           o_tmem_grant,
     output logic                           o_tmem_rvalid,
     output logic        [  TEMPLATE_W-1:0] o_tmem_rdata,
-    output trace_tmem_t                    o_trace_tmem
+    output trace_tmem_t                    o_trace_tmem [2]
 );
 
   localparam int BYTES = LANES * 4;
@@ -35,6 +36,7 @@ module mvd_shuf
 
   logic                    shuf_a1    [2];
   logic                    tmwr_a1    [2];
+  logic                    read_a1    [2];
   logic   [TM_INDEX_W-1:0] tindex_a1  [2];
   grain_e                  grain_a1   [2];
   logic   [TEMPLATE_W-1:0] template_a2[2];
@@ -46,6 +48,7 @@ module mvd_shuf
     assign fmt             = v_fmt_t'((slot == 0) ? i_vec.v0 : i_vec.v1);
     assign shuf_a1[slot]   = i_vec.valid && fmt.op == 6'(V_SHUF);
     assign tmwr_a1[slot]   = i_vec.valid && fmt.op == 6'(V_TM_WR);
+    assign read_a1[slot]   = shuf_a1[slot] || tmwr_a1[slot];
     assign tindex_a1[slot] = fmt.b;
     assign grain_a1[slot]  = grain_e'(fmt.grain);
     assign unused_fields   = ^{fmt.vp, fmt.vd, fmt.va, fmt.fn};
@@ -116,11 +119,28 @@ module mvd_shuf
     );
   end
 
+  // ===========================================================================
+  // Age 2: template write merge
+  // ===========================================================================
+
+  // vtm.wr read its template at age 1, and the predicate keeps the bytes whose
+  // bit is clear. The in-flight rule and the AXI grant rule keep every other
+  // write of the template out of the cycles between that read and the commit.
+  logic [8*TM_KEPT_B-1:0] tnew_a2[2];
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_merge
+    for (genvar byte_index = 0; byte_index < TM_KEPT_B; byte_index++) begin : g_byte
+      assign tnew_a2[slot][8*byte_index+:8] = i_src_mask[slot][byte_index] ?
+          i_src[slot][8*byte_index+:8] : template_a2[slot][8*byte_index+:8];
+    end
+  end
+
   // The source register serves the shuffle and the template write of a slot
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < 2; slot++) begin
       if (shuf_a2_r[slot]) index_a3_r[slot] <= index_a2[slot];
-      if (shuf_a2_r[slot] || tmwr_a2_r[slot]) src_a3_r[slot] <= i_src[slot];
+      if (shuf_a2_r[slot]) src_a3_r[slot] <= i_src[slot];
+      else if (tmwr_a2_r[slot]) src_a3_r[slot][8*TM_KEPT_B-1:0] <= tnew_a2[slot];
     end
   end
 
@@ -174,17 +194,14 @@ module mvd_shuf
     assign tm_write[slot]    = tmwr_a4_r[slot] && !i_kill && i_rst_n;
   end
 
-  // The trace has one port, so of two writes in one packet it shows V1's
-  always_comb begin
-    o_trace_tmem = '0;
-    if (tm_write[1]) begin
-      o_trace_tmem.valid = 1'b1;
-      o_trace_tmem.index = tindex_a4_r[1];
-      o_trace_tmem.data  = tdata_a4_r[1];
-    end else if (tm_write[0]) begin
-      o_trace_tmem.valid = 1'b1;
-      o_trace_tmem.index = tindex_a4_r[0];
-      o_trace_tmem.data  = tdata_a4_r[0];
+  for (genvar slot = 0; slot < 2; slot++) begin : g_trace
+    always_comb begin
+      o_trace_tmem[slot] = '0;
+      if (tm_write[slot]) begin
+        o_trace_tmem[slot].valid = 1'b1;
+        o_trace_tmem[slot].index = tindex_a4_r[slot];
+        o_trace_tmem[slot].data  = tdata_a4_r[slot];
+      end
     end
   end
 
@@ -192,20 +209,21 @@ module mvd_shuf
   // Template memory
   // ===========================================================================
 
-  logic write_next;
+  logic write_block;
 
-  assign write_next = tmwr_a3_r[0] || tmwr_a3_r[1];
+  assign write_block = tmwr_a1[0] || tmwr_a1[1] || tmwr_a2_r[0] || tmwr_a2_r[1] || tmwr_a3_r[0]
+      || tmwr_a3_r[1];
 
   mvd_shuf_tmem u_tmem (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_read       (shuf_a1),
+      .i_read       (read_a1),
       .i_read_index (tindex_a1),
       .o_read_data  (template_a2),
       .i_write      (tm_write),
       .i_write_index(tindex_a4_r),
       .i_write_data (tdata_a4_r),
-      .i_write_next (write_next),
+      .i_write_block(write_block),
       .i_tmem_req   (i_tmem_req),
       .o_tmem_grant (o_tmem_grant),
       .o_tmem_rvalid(o_tmem_rvalid),
@@ -244,6 +262,6 @@ module mvd_shuf
   end
 
   a_trace_with_write :
-  assert property (o_trace_tmem.valid == (tm_write[0] || tm_write[1]));
+  assert property (o_trace_tmem[0].valid == tm_write[0] && o_trace_tmem[1].valid == tm_write[1]);
 
 endmodule

@@ -19,8 +19,8 @@ module mvd_shuf_tmem
     input  logic                       i_write      [2],
     input  logic      [   INDEX_W-1:0] i_write_index[2],
     input  logic      [TEMPLATE_W-1:0] i_write_data [2],
-    // A template write at age 3, which commits in the next cycle
-    input  logic                       i_write_next,
+    // A template write at age 1 to 3
+    input  logic                       i_write_block,
     // AXI subordinate port
     input  tmem_req_t                  i_tmem_req,
     output logic                       o_tmem_grant,
@@ -59,11 +59,12 @@ module mvd_shuf_tmem
   assign axi_port = i_read[0];
   assign axi_port_ok = !i_read[0] || !i_read[1];
 
-  // A write is merged and written back in the next cycle, so it waits while a
-  // template write commits in that cycle. Nothing is granted in reset, so a
-  // granted write always lands.
+  // A write is merged and written back in the next cycle. It waits while a
+  // template write is at age 1 to 3, because that write commits in the
+  // write-back cycle or has read the template it merges into. Nothing is
+  // granted in reset, so a granted write always lands.
   assign axi_read_ok = axi_port_ok;
-  assign axi_write_ok = axi_port_ok && !i_write_next;
+  assign axi_write_ok = axi_port_ok && !i_write_block;
 
   assign axi_go = i_rst_n && i_tmem_req.valid && (i_tmem_req.write ? axi_write_ok : axi_read_ok);
   assign axi_read_go = axi_go && !i_tmem_req.write;
@@ -120,6 +121,8 @@ module mvd_shuf_tmem
   // Banks
   // ===========================================================================
 
+  // Bank [set][port] is written by slot set and read by port, which gives two
+  // core writes and two core reads a cycle
   logic [TEMPLATE_W-1:0] bank_rdata[2] [2];
   logic [TEMPLATE_W-1:0] fwd_data_r[2];
   logic                  fwd_hit_r [2] [2];
@@ -167,7 +170,11 @@ module mvd_shuf_tmem
     end
 
     always_ff @(posedge i_clk) begin
-      if (port_read[port]) begin
+      if (!i_rst_n) begin
+        fwd_hit_r[0][port] <= 1'b0;
+        fwd_hit_r[1][port] <= 1'b0;
+        live_sel_r[port]   <= 1'b0;
+      end else if (port_read[port]) begin
         fwd_hit_r[0][port] <= hit[0];
         fwd_hit_r[1][port] <= hit[1];
         live_sel_r[port]   <= live;

@@ -110,7 +110,7 @@ module mvd_top
   trace_csr_t                      trace_csr         [TRACE_CSR_PORTS];
   trace_trap_t                     trace_trap;
   trace_mmrf_t                     trace_mmrf;
-  trace_tmem_t                     trace_tmem;
+  trace_tmem_t                     trace_tmem        [              2];
 
   // ===========================================================================
   // Nets between units
@@ -674,7 +674,7 @@ module mvd_top
   assign tmem_axi_grant  = 1'b0;
   assign tmem_axi_rvalid = 1'b0;
   assign tmem_axi_rdata  = '0;
-  assign trace_tmem      = '0;
+  assign trace_tmem      = '{default: '0};
 
   // Outputs and inputs with no reader until the units above exist
   logic unused_tieoff;

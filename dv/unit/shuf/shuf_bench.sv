@@ -37,7 +37,8 @@ module shuf_bench
   logic                         tmem_grant;
   logic                         tmem_rvalid;
   logic        [TEMPLATE_W-1:0] tmem_rdata;
-  trace_tmem_t                  trace;
+  trace_tmem_t                  trace       [2];
+  logic        [     BYTES-1:0] src_mask    [2];
 
   mvd_shuf #(
       .LANES(LANES)
@@ -47,6 +48,7 @@ module shuf_bench
       .i_kill       (kill),
       .i_vec        (vec),
       .i_src        (src),
+      .i_src_mask   (src_mask),
       .o_res_valid  (res_valid),
       .o_res_data   (res_data),
       .i_tmem_req   (tmem_req),
@@ -74,6 +76,7 @@ module shuf_bench
     int                tindex;
     int                grain;
     logic [VLEN_W-1:0] va;
+    logic [BYTES-1:0]  mask;
     logic [VLEN_W-1:0] result_ref;
     logic [31:0]       word;
   } op_t;
@@ -101,6 +104,7 @@ module shuf_bench
   // Coverage of the cases the bench must reach
   int                    cov_shuf           [             2] [  3];
   int                    cov_tmwr           [             2];
+  int                    cov_tmwr_masked    [             2];
   int                    cov_after_4;
   int                    cov_kill_shuf      [           1:4];
   int                    cov_kill_tmwr      [           1:4];
@@ -134,13 +138,28 @@ module shuf_bench
     return result;
   endfunction
 
-  function automatic logic [TEMPLATE_W-1:0] template_of(logic [VLEN_W-1:0] va);
+  // vtm.wr: template byte n from register byte n where the predicate is set,
+  // and zero above the register at 4 lanes
+  function automatic logic [TEMPLATE_W-1:0] template_of(
+      logic [TEMPLATE_W-1:0] old, logic [VLEN_W-1:0] va, logic [BYTES-1:0] mask);
     logic [TEMPLATE_W-1:0] tmpl;
     tmpl = '0;
     for (int byte_index = 0; byte_index < TM_KEPT_B; byte_index++) begin
-      tmpl[8*byte_index+:8] = va[8*byte_index+:8];
+      tmpl[8*byte_index+:8] = mask[byte_index] ? va[8*byte_index+:8] : old[8*byte_index+:8];
     end
     return tmpl;
+  endfunction
+
+  // A second write of a template while one is in flight breaks the in-flight rule
+  function automatic bit write_in_flight(int tindex);
+    for (int slot = 0; slot < 2; slot++) begin
+      for (int age = 0; age <= 4; age++) begin
+        if (pipe[slot][age].live && pipe[slot][age].tmwr && pipe[slot][age].tindex == tindex) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic logic [VLEN_W-1:0] random_vector();
@@ -172,6 +191,7 @@ module shuf_bench
     op.word   = '0;
     op.tindex = pick_template();
     op.grain  = $urandom_range(0, 2);
+    op.mask   = ($urandom_range(0, 1) == 1) ? '1 : BYTES'({$urandom(), $urandom()});
     if (!core_on) return op;
     pick = $urandom_range(0, 99);
     if (pick < 35) begin
@@ -186,7 +206,7 @@ module shuf_bench
         2'(op.grain),
         5'($urandom())
       };
-    end else if (pick < 50 && op.tindex != other_tmwr_index) begin
+    end else if (pick < 50 && op.tindex != other_tmwr_index && !write_in_flight(op.tindex)) begin
       op.live = 1'b1;
       op.tmwr = 1'b1;
       op.word = {6'(V_TM_WR), 3'd0, 5'd0, 5'($urandom()), 6'(op.tindex), 2'd0, 5'd0};
@@ -247,7 +267,8 @@ module shuf_bench
     vec.v0 = pipe[0][1].word;
     vec.v1 = pipe[1][1].word;
     for (int slot = 0; slot < 2; slot++) begin
-      src[slot] = pipe[slot][2].va;
+      src[slot]      = pipe[slot][2].va;
+      src_mask[slot] = pipe[slot][2].mask;
     end
 
     if (!axi_pending.valid && axi_on && $urandom_range(0, 2) == 0) axi_pending = new_axi();
@@ -285,33 +306,34 @@ module shuf_bench
       end
     end
 
-    // Template writes of this cycle, then the trace
+    // Template writes of this cycle and their trace
     begin
       bit commit[2];
       for (int slot = 0; slot < 2; slot++) begin
+        logic [TEMPLATE_W-1:0] written;
         commit[slot] = pipe[slot][4].live && pipe[slot][4].tmwr && !kill_now && !reset_now;
+        written = commit[slot] ?
+            template_of(ref_tmpl[pipe[slot][4].tindex], pipe[slot][4].va, pipe[slot][4].mask) : '0;
         if (commit[slot]) begin
-          ref_tmpl[pipe[slot][4].tindex]    = template_of(pipe[slot][4].va);
+          ref_tmpl[pipe[slot][4].tindex]    = written;
           last_commit[pipe[slot][4].tindex] = cycle;
           cov_tmwr[slot]++;
+          if (pipe[slot][4].mask != '1) cov_tmwr_masked[slot]++;
+        end
+        checks++;
+        if (trace[slot].valid !== commit[slot]) begin
+          errors++;
+          $error("cycle %0d slot %0d: trace valid %b", cycle, slot, trace[slot].valid);
+        end else if (commit[slot]) begin
+          checks++;
+          if (int'(trace[slot].index) != pipe[slot][4].tindex || trace[slot].data !== written) begin
+            errors++;
+            $error("cycle %0d slot %0d: trace of template %0d: %h, expected %h", cycle, slot,
+                   pipe[slot][4].tindex, trace[slot].data, written);
+          end
         end
       end
       if (commit[0] && commit[1]) cov_dual_write++;
-      checks++;
-      if (trace.valid !== (commit[0] || commit[1])) begin
-        errors++;
-        $error("cycle %0d: trace valid %b", cycle, trace.valid);
-      end else if (commit[0] || commit[1]) begin
-        bit slot;
-        slot = commit[1];
-        checks++;
-        if (int'(trace.index) != pipe[slot][4].tindex || trace.data !== template_of(
-                pipe[slot][4].va
-            )) begin
-          errors++;
-          $error("cycle %0d: trace of template %0d wrong", cycle, pipe[slot][4].tindex);
-        end
-      end
     end
 
     if (axi_wback.valid) begin
@@ -375,7 +397,7 @@ module shuf_bench
         $error("cycle %0d: grant in reset", cycle);
       end
       for (int slot = 0; slot < 2; slot++) begin
-        for (int age = 1; age <= 4; age++) pipe[slot][age] = '{default: '0};
+        for (int age = 0; age <= 4; age++) pipe[slot][age] = '{default: '0};
         issued[slot] = '{default: '0};
       end
       axi_pending.valid = 1'b0;
@@ -383,9 +405,10 @@ module shuf_bench
       cov_reset++;
     end
 
-    // A kill drops ages 1 to 4, and the age-0 packet never reaches the unit
+    // A kill drops ages 0 to 4, and no packet issues in the next cycle
     if (kill_now) begin
       for (int slot = 0; slot < 2; slot++) begin
+        pipe[slot][0] = '{default: '0};
         for (int age = 1; age <= 4; age++) begin
           if (pipe[slot][age].live && pipe[slot][age].shuf) cov_kill_shuf[age]++;
           if (pipe[slot][age].live && pipe[slot][age].tmwr) cov_kill_tmwr[age]++;
@@ -438,12 +461,14 @@ module shuf_bench
       last_commit[index] = -100;
     end
 
-    rst_n    = 1'b0;
-    kill     = 1'b0;
-    vec      = '0;
-    tmem_req = '0;
-    src[0]   = '0;
-    src[1]   = '0;
+    rst_n       = 1'b0;
+    kill        = 1'b0;
+    vec         = '0;
+    tmem_req    = '0;
+    src[0]      = '0;
+    src[1]      = '0;
+    src_mask[0] = '0;
+    src_mask[1] = '0;
     repeat (3) @(posedge clk);
     #2;
     rst_n = 1'b1;
@@ -510,9 +535,10 @@ module shuf_bench
           $error("no checked shuffle in slot %0d at grain %0d", slot, grain);
         end
       end
-      if (cov_tmwr[slot] == 0) begin
+      if (cov_tmwr[slot] == 0 || cov_tmwr_masked[slot] == 0) begin
         errors++;
-        $error("no template write in slot %0d", slot);
+        $error("slot %0d: %0d template writes, %0d of them predicated", slot, cov_tmwr[slot],
+               cov_tmwr_masked[slot]);
       end
     end
     for (int age = 1; age <= 4; age++) begin
