@@ -165,20 +165,13 @@ module mvd_decode
   // Units not built
   // ===========================================================================
 
-  // Operations of the coupling control, trigger unit and shuffle unit raise
-  // ILLEGAL until their unit exists. Removing an entry here is the only
+  // Operations of the coupling control and the trigger unit raise ILLEGAL
+  // until their unit exists. Removing an entry here is the only
   // change dispatch needs when the unit lands.
   function automatic logic ctl_not_built(slot_word_t word);
     case (ctl_op_e'(word[31:26]))
       CTL_START_L, CTL_VREL, CTL_IBPF, CTL_TRIG_ARM, CTL_TRIG_DIS, CTL_BPOP: return 1'b1;
       default:                                                               return 1'b0;
-    endcase
-  endfunction
-
-  function automatic logic v_not_built(slot_word_t word);
-    case (v_op_e'(word[31:26]))
-      V_SHUF, V_TM_WR: return 1'b1;
-      default:         return 1'b0;
     endcase
   endfunction
 
@@ -214,8 +207,8 @@ module mvd_decode
   assign not_built[SLOT_S1]  = 1'b0;
   assign not_built[SLOT_SLS] = 1'b0;
   assign not_built[SLOT_CTL] = ctl_not_built(slot[SLOT_CTL]);
-  assign not_built[SLOT_V0]  = v_not_built(slot[SLOT_V0]);
-  assign not_built[SLOT_V1]  = v_not_built(slot[SLOT_V1]);
+  assign not_built[SLOT_V0]  = 1'b0;
+  assign not_built[SLOT_V1]  = 1'b0;
   assign not_built[SLOT_VL0] = 1'b0;
   assign not_built[SLOT_VL1] = 1'b0;
 

@@ -11,9 +11,9 @@ module mvd_bfp
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
-    input  vctl_t                     i_ctl_a4     [    2],
-    input  logic       [STICKY_W-1:0] i_sticky     [LANES],
-    input  logic       [STICKY_W-1:0] i_mag        [    2][LANES],
+    input  vctl_t                     i_ctl_a4      [    2],
+    input  logic       [STICKY_W-1:0] i_sticky      [LANES],
+    input  logic       [STICKY_W-1:0] i_mag         [    2][LANES],
     input  csr_addr_t                 i_csr_rd_addr,
     output logic       [  WORD_W-1:0] o_csr_rd_data,
     input  csr_wr_t                   i_csr_wr,
@@ -21,6 +21,7 @@ module mvd_bfp
     output logic       [ SCALE_W-1:0] o_sc1,
     output logic                      o_sticky_clr,
     output trace_csr_t                o_trace_csr,
+    output trace_csr_t                o_trace_csr_v1,
     output trace_csr_t                o_trace_bexp
 );
 
@@ -120,8 +121,8 @@ module mvd_bfp
     endcase
   end
 
-  // One trace port carries the scale register write, V0 first, and another
-  // the BEXP update
+  // One trace port carries the scale register write, V0 first, a second the
+  // write of V1 when both slots reduce, and a third the BEXP update
   always_comb begin
     o_trace_bexp = '0;
     if (|{red0, red1}) begin
@@ -144,6 +145,15 @@ module mvd_bfp
     end
   end
 
+  always_comb begin
+    o_trace_csr_v1 = '0;
+    if ((red0[0] || red1[0]) && (red0[1] || red1[1])) begin
+      o_trace_csr_v1.valid = 1'b1;
+      o_trace_csr_v1.addr  = red0[1] ? CSR_SC0 : CSR_SC1;
+      o_trace_csr_v1.data  = WORD_W'(scale);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -152,9 +162,6 @@ module mvd_bfp
 
   default clocking @(posedge i_clk);
   endclocking
-
-  a_one_reduce_per_packet :
-  assert property ((red0 | red1) != 2'b11);
 
   a_no_csr_write_with_reduce :
   assert property (|{red0, red1} |-> !(i_csr_wr.valid

@@ -27,6 +27,7 @@ module mvd_lane
     output logic   [    LANE_B-1:0] o_st_mask   [           2],
     // va to the MMRF and shuffle unit (age 2), their result (age 4)
     output logic   [    WORD_W-1:0] o_src       [           2],
+    output logic   [    LANE_B-1:0] o_src_mask  [           2],
     input  logic   [    WORD_W-1:0] i_ext_res   [           2],
     // Cross-lane operands
     output logic   [    WORD_W-1:0] o_red_word  [           2],
@@ -181,11 +182,14 @@ module mvd_lane
   // Operand export
   // ---------------------------------------------------------------------------
 
-  // The va word leaves from a register of its own, because the bus crosses
-  // the array to the MMRF and the shuffle unit
+  // The va word and its predicate bits leave from registers of their own,
+  // because the bus crosses the array to the MMRF and the shuffle unit
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < 2; slot++) begin
-      if (i_ctl_a1[slot].valid && i_ctl_a1[slot].export_va) o_src[slot] <= rd_data[3*slot];
+      if (i_ctl_a1[slot].valid && i_ctl_a1[slot].export_va) begin
+        o_src[slot]      <= rd_data[3*slot];
+        o_src_mask[slot] <= pred_view[i_ctl_a1[slot].vp];
+      end
     end
   end
 

@@ -14,31 +14,33 @@ module mvd_lane_array
     input  vec_issue_t                      i_vec,
     input  logic                            i_kill,
     // SRF write (age 4)
-    output logic                            o_v2s_valid  [              2],
-    output logic         [  SREG_IDX_W-1:0] o_v2s_idx    [              2],
-    output logic         [      WORD_W-1:0] o_v2s_data   [              2],
+    output logic                            o_v2s_valid    [              2],
+    output logic         [  SREG_IDX_W-1:0] o_v2s_idx      [              2],
+    output logic         [      WORD_W-1:0] o_v2s_data     [              2],
     // CSR
     input  csr_addr_t                       i_csr_rd_addr,
     output logic         [      WORD_W-1:0] o_csr_rd_data,
     input  csr_wr_t                         i_csr_wr,
     // Vector memory
-    output logic         [LANES*WORD_W-1:0] o_st_data    [              2],
-    output logic         [LANES*LANE_B-1:0] o_st_mask    [              2],
-    input  logic                            i_ld_valid   [              2],
-    input  logic         [  VREG_IDX_W-1:0] i_ld_vd      [              2],
-    input  logic         [LANES*LANE_B-1:0] i_ld_mask    [              2],
-    input  logic         [LANES*WORD_W-1:0] i_ld_data    [              2],
+    output logic         [LANES*WORD_W-1:0] o_st_data      [              2],
+    output logic         [LANES*LANE_B-1:0] o_st_mask      [              2],
+    input  logic                            i_ld_valid     [              2],
+    input  logic         [  VREG_IDX_W-1:0] i_ld_vd        [              2],
+    input  logic         [LANES*LANE_B-1:0] i_ld_mask      [              2],
+    input  logic         [LANES*WORD_W-1:0] i_ld_data      [              2],
     // MMRF and shuffle unit: va at age 2, vd result at age 4
-    output logic         [LANES*WORD_W-1:0] o_src        [              2],
-    input  logic                            i_mmrf_valid [              2],
-    input  logic         [LANES*WORD_W-1:0] i_mmrf_data  [              2],
-    input  logic                            i_shuf_valid [              2],
-    input  logic         [LANES*WORD_W-1:0] i_shuf_data  [              2],
+    output logic         [LANES*WORD_W-1:0] o_src          [              2],
+    output logic         [LANES*LANE_B-1:0] o_src_mask     [              2],
+    input  logic                            i_mmrf_valid   [              2],
+    input  logic         [LANES*WORD_W-1:0] i_mmrf_data    [              2],
+    input  logic                            i_shuf_valid   [              2],
+    input  logic         [LANES*WORD_W-1:0] i_shuf_data    [              2],
     // Trace
-    output trace_vrf_t                      o_trace_vrf  [TRACE_VRF_PORTS],
-    output trace_vpred_t                    o_trace_vpred[              2],
-    output trace_acc_t                      o_trace_acc  [              2],
+    output trace_vrf_t                      o_trace_vrf    [TRACE_VRF_PORTS],
+    output trace_vpred_t                    o_trace_vpred  [              2],
+    output trace_acc_t                      o_trace_acc    [              2],
     output trace_csr_t                      o_trace_csr3,
+    output trace_csr_t                      o_trace_csr3_v1,
     output trace_csr_t                      o_trace_bexp
 );
 
@@ -175,17 +177,19 @@ module mvd_lane_array
     logic [  WORD_W-1:0] lane_red[2];
     logic [STICKY_W-1:0] lane_mag[2];
     logic [  WORD_W-1:0] src     [2];
+    logic [  LANE_B-1:0] src_mask[2];
     logic [  WORD_W-1:0] ext_res [2];
 
     for (genvar slot = 0; slot < 2; slot++) begin : g_port
-      assign ld_valid[slot]                       = i_ld_valid[slot];
-      assign ld_mask[slot]                        = i_ld_mask[slot][LANE_B*lane+:LANE_B];
-      assign ld_data[slot]                        = i_ld_data[slot][WORD_W*lane+:WORD_W];
-      assign o_st_data[slot][WORD_W*lane+:WORD_W] = st_data[slot];
-      assign o_st_mask[slot][LANE_B*lane+:LANE_B] = st_mask[slot];
-      assign red_word[slot][lane]                 = lane_red[slot];
-      assign mag[slot][lane]                      = lane_mag[slot];
-      assign o_src[slot][WORD_W*lane+:WORD_W]     = src[slot];
+      assign ld_valid[slot]                        = i_ld_valid[slot];
+      assign ld_mask[slot]                         = i_ld_mask[slot][LANE_B*lane+:LANE_B];
+      assign ld_data[slot]                         = i_ld_data[slot][WORD_W*lane+:WORD_W];
+      assign o_st_data[slot][WORD_W*lane+:WORD_W]  = st_data[slot];
+      assign o_st_mask[slot][LANE_B*lane+:LANE_B]  = st_mask[slot];
+      assign red_word[slot][lane]                  = lane_red[slot];
+      assign mag[slot][lane]                       = lane_mag[slot];
+      assign o_src[slot][WORD_W*lane+:WORD_W]      = src[slot];
+      assign o_src_mask[slot][LANE_B*lane+:LANE_B] = src_mask[slot];
     end
 
     for (genvar slot = 0; slot < 2; slot++) begin : g_ext
@@ -215,6 +219,7 @@ module mvd_lane_array
         .o_st_data   (st_data),
         .o_st_mask   (st_mask),
         .o_src       (src),
+        .o_src_mask  (src_mask),
         .i_ext_res   (ext_res),
         .o_red_word  (lane_red),
         .o_mag       (lane_mag),
@@ -254,19 +259,20 @@ module mvd_lane_array
   mvd_bfp #(
       .LANES(LANES)
   ) u_bfp (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_ctl_a4     (ctl_a4),
-      .i_sticky     (sticky),
-      .i_mag        (mag),
-      .i_csr_rd_addr(i_csr_rd_addr),
-      .o_csr_rd_data(o_csr_rd_data),
-      .i_csr_wr     (i_csr_wr),
-      .o_sc0        (sc0),
-      .o_sc1        (sc1),
-      .o_sticky_clr (sticky_clr),
-      .o_trace_csr  (o_trace_csr3),
-      .o_trace_bexp (o_trace_bexp)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ctl_a4      (ctl_a4),
+      .i_sticky      (sticky),
+      .i_mag         (mag),
+      .i_csr_rd_addr (i_csr_rd_addr),
+      .o_csr_rd_data (o_csr_rd_data),
+      .i_csr_wr      (i_csr_wr),
+      .o_sc0         (sc0),
+      .o_sc1         (sc1),
+      .o_sticky_clr  (sticky_clr),
+      .o_trace_csr   (o_trace_csr3),
+      .o_trace_csr_v1(o_trace_csr3_v1),
+      .o_trace_bexp  (o_trace_bexp)
   );
 
   // ---------------------------------------------------------------------------

@@ -110,6 +110,7 @@ module mvd_top
   trace_csr_t                      trace_csr         [TRACE_CSR_PORTS];
   trace_trap_t                     trace_trap;
   trace_mmrf_t                     trace_mmrf;
+  trace_csr_t                      trace_csr_sc_v1;
   trace_tmem_t                     trace_tmem        [              2];
 
   // ===========================================================================
@@ -175,6 +176,7 @@ module mvd_top
   logic         [      VLEN_W-1:0] ld_data           [              2];
   logic                            ld_mmrf           [              2];
   logic         [      VLEN_W-1:0] lane_src          [              2];
+  logic         [  LANE_BYTES-1:0] lane_src_mask     [              2];
 
   // MMRF and shuffle unit
   mcfg_e                           mcfg;
@@ -439,32 +441,34 @@ module mvd_top
   mvd_lane_array #(
       .LANES(LANES)
   ) u_lane_array (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_vec        (vec),
-      .i_kill       (kill),
-      .o_v2s_valid  (v2s_valid),
-      .o_v2s_idx    (v2s_idx),
-      .o_v2s_data   (v2s_data),
-      .i_csr_rd_addr(csr_rd_addr),
-      .o_csr_rd_data(csr_rd_data_lane),
-      .i_csr_wr     (csr_wr),
-      .o_st_data    (st_data),
-      .o_st_mask    (st_mask),
-      .i_ld_valid   (ld_valid),
-      .i_ld_vd      (ld_vd),
-      .i_ld_mask    (ld_mask),
-      .i_ld_data    (ld_data),
-      .o_src        (lane_src),
-      .i_mmrf_valid (mmrf_res_valid),
-      .i_mmrf_data  (mmrf_res_data),
-      .i_shuf_valid (shuf_res_valid),
-      .i_shuf_data  (shuf_res_data),
-      .o_trace_vrf  (trace_vrf),
-      .o_trace_vpred(trace_vpred),
-      .o_trace_acc  (trace_acc),
-      .o_trace_csr3 (trace_csr[TRACE_CSR_SC]),
-      .o_trace_bexp (trace_csr[TRACE_CSR_BEXP])
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_vec          (vec),
+      .i_kill         (kill),
+      .o_v2s_valid    (v2s_valid),
+      .o_v2s_idx      (v2s_idx),
+      .o_v2s_data     (v2s_data),
+      .i_csr_rd_addr  (csr_rd_addr),
+      .o_csr_rd_data  (csr_rd_data_lane),
+      .i_csr_wr       (csr_wr),
+      .o_st_data      (st_data),
+      .o_st_mask      (st_mask),
+      .i_ld_valid     (ld_valid),
+      .i_ld_vd        (ld_vd),
+      .i_ld_mask      (ld_mask),
+      .i_ld_data      (ld_data),
+      .o_src          (lane_src),
+      .o_src_mask     (lane_src_mask),
+      .i_mmrf_valid   (mmrf_res_valid),
+      .i_mmrf_data    (mmrf_res_data),
+      .i_shuf_valid   (shuf_res_valid),
+      .i_shuf_data    (shuf_res_data),
+      .o_trace_vrf    (trace_vrf),
+      .o_trace_vpred  (trace_vpred),
+      .o_trace_acc    (trace_acc),
+      .o_trace_csr3   (trace_csr[TRACE_CSR_SC]),
+      .o_trace_csr3_v1(trace_csr_sc_v1),
+      .o_trace_bexp   (trace_csr[TRACE_CSR_BEXP])
   );
 
   mvd_mmrf #(
@@ -485,6 +489,24 @@ module mvd_top
       .o_csr_rd_data(csr_rd_data_mmrf),
       .o_trace_mmrf (trace_mmrf),
       .o_trace_csr  (trace_csr[TRACE_CSR_MCFG])
+  );
+
+  mvd_shuf #(
+      .LANES(LANES)
+  ) u_shuf (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_kill       (kill),
+      .i_vec        (vec),
+      .i_src        (lane_src),
+      .i_src_mask   (lane_src_mask),
+      .o_res_valid  (shuf_res_valid),
+      .o_res_data   (shuf_res_data),
+      .i_tmem_req   (tmem_axi_req),
+      .o_tmem_grant (tmem_axi_grant),
+      .o_tmem_rvalid(tmem_axi_rvalid),
+      .o_tmem_rdata (tmem_axi_rdata),
+      .o_trace_tmem (trace_tmem)
   );
 
   mvd_vmem #(
@@ -660,21 +682,13 @@ module mvd_top
   assign dma_apb_req     = '0;
   assign tiu_apb_req     = '0;
 
-  // Shuffle unit: absent, no results, and dispatch traps its operations
-  assign shuf_res_valid  = '{default: 1'b0};
-  assign shuf_res_data   = '{default: '0};
-
   // Sequencer and coupling: tight mode only, no kernel issue, BCQ absent
   assign core_mode       = 1'b0;
   assign seq_busy        = 1'b0;
   assign trace_issue[1]  = '0;
 
-  // Template memory: absent, so the AXI subordinate answers SLVERR there
-  assign tmem_present    = 1'b0;
-  assign tmem_axi_grant  = 1'b0;
-  assign tmem_axi_rvalid = 1'b0;
-  assign tmem_axi_rdata  = '0;
-  assign trace_tmem      = '{default: '0};
+  // Template memory: present in the shuffle unit
+  assign tmem_present    = 1'b1;
 
   // Outputs and inputs with no reader until the units above exist
   logic unused_tieoff;
@@ -699,7 +713,6 @@ module mvd_top
       dmem_dma_rvalid,
       vmem_dma_grant,
       vmem_dma_rvalid,
-      tmem_axi_req,
       trig_cmd,
       trig_req,
       trig_rsp,

@@ -123,7 +123,8 @@ def v_ok(w, lanes, order):
     if op in (0x18, 0x19):
         index = (va if op == 0x18 else vd) & 0xF
         return fn < 2 and g == 0 and vp == 0 and mmrf_ok(lanes, order, b & 0xF, index)
-    # vshuf, vtm.wr: unit not built
+    if op in (0x15, 0x16):
+        return True
     return False
 
 

@@ -99,7 +99,9 @@ module tb_lane_array;
   trace_acc_t                      trace_acc   [              2];
   trace_csr_t                      trace_csr3;
   trace_csr_t                      trace_bexp;
+  trace_csr_t                      trace_csr3_v1;
   logic         [LANES*WORD_W-1:0] src         [              2];
+  logic         [     LANES*4-1:0] src_mask    [              2];
   logic                            mmrf_valid  [              2];
   logic         [LANES*WORD_W-1:0] mmrf_data   [              2];
   logic                            shuf_valid  [              2];
@@ -133,6 +135,7 @@ module tb_lane_array;
       .i_ld_mask    (ld_mask),
       .i_ld_data    (ld_data),
       .o_src        (src),
+      .o_src_mask   (src_mask),
       .i_mmrf_valid (mmrf_valid),
       .i_mmrf_data  (mmrf_data),
       .i_shuf_valid (shuf_valid),
@@ -141,6 +144,7 @@ module tb_lane_array;
       .o_trace_vpred(trace_vpred),
       .o_trace_acc  (trace_acc),
       .o_trace_csr3 (trace_csr3),
+      .o_trace_csr3_v1(trace_csr3_v1),
       .o_trace_bexp (trace_bexp)
   );
 
@@ -432,6 +436,13 @@ module tb_lane_array;
       if (other != null && other.op inside {10, 11, 12} && v.op inside {10, 11, 12}
           && other.vd == v.vd)
         continue;
+      // Both slots may reduce into different scale registers, and BEXP then
+      // adds both scales
+      if (other != null && other.op == 18 && other.fn < 2 && v.op == 18 && v.fn < 2) begin
+        if (v.fn == other.fn || sc_busy[v.fn] >= cycle) continue;
+        sc_busy[v.fn] = cycle + 3;
+        return v;
+      end
       if (try_book(v, 1'b1)) return v;
     end
     return nop_op();
@@ -634,6 +645,7 @@ module tb_lane_array;
     trace_acc_t         want_acc  [    2];
     trace_csr_t         want_csr;
     trace_csr_t         want_bexp;
+    trace_csr_t         want_csr_v1;
     bit                 v2s_want  [    2];
     word_t              v2s_value [    2];
     int                 slot_base;
@@ -681,9 +693,14 @@ module tb_lane_array;
         coverage["export"]++;
         for (int l = 0; l < LANES; l++) begin
           checks++;
-          if (src[s][32*l+:32] !== ex.data[l]) begin
+          if (src[s][32*l+:32] !== ex.data[l] || src_mask[s][4*l+:4] !== ex.mask[l]) begin
             report($sformatf("src %0d lane %0d", s, l), $sformatf(
-                   "got %h want %h", src[s][32*l+:32], ex.data[l]));
+                   "got %h/%h want %h/%h",
+                   src[s][32*l+:32],
+                   src_mask[s][4*l+:4],
+                   ex.data[l],
+                   ex.mask[l]
+                   ));
           end
         end
       end
@@ -719,6 +736,7 @@ module tb_lane_array;
 
     want_csr  = '0;
     want_bexp = '0;
+    want_csr_v1 = '0;
     for (int s = 0; s < 2; s++) begin
       if (e[s] != null && e[s].is_bfp) begin
         if (e[s].bfp_fn < 2) begin
@@ -734,6 +752,11 @@ module tb_lane_array;
             want_csr.valid = 1'b1;
             want_csr.addr  = e[s].bfp_fn == 0 ? CSR_SC0 : CSR_SC1;
             want_csr.data  = 32'(scale);
+          end else begin
+            want_csr_v1.valid = 1'b1;
+            want_csr_v1.addr  = e[s].bfp_fn == 0 ? CSR_SC0 : CSR_SC1;
+            want_csr_v1.data  = 32'(scale);
+            coverage["vbfp.both"]++;
           end
         end
       end
@@ -744,6 +767,9 @@ module tb_lane_array;
     checks++;
     if (trace_csr3 !== want_csr)
       report("trace_csr3", $sformatf("got %p want %p", trace_csr3, want_csr));
+    checks++;
+    if (trace_csr3_v1 !== want_csr_v1)
+      report("trace_csr3_v1", $sformatf("got %p want %p", trace_csr3_v1, want_csr_v1));
     checks++;
     if (trace_bexp !== want_bexp)
       report("trace_bexp", $sformatf("got %p want %p", trace_bexp, want_bexp));
@@ -874,7 +900,10 @@ module tb_lane_array;
       if (issue_op[s].op inside {21, 22, 25}) begin
         store_t ex;
         ex = new();
-        for (int l = 0; l < LANES; l++) ex.data[l] = model.vrf[issue_op[s].va][l];
+        for (int l = 0; l < LANES; l++) begin
+          ex.data[l] = model.vrf[issue_op[s].va][l];
+          ex.mask[l] = model.pred(issue_op[s].vp, l);
+        end
         exports[(cycle+2)%RING][s] = ex;
       end
     end
@@ -1186,6 +1215,7 @@ module tb_lane_array;
           "vbfp.scale0",
           "vbfp.scale1",
           "vbfp.scale2",
+          "vbfp.both",
           "vmov.s",
           "vred.0",
           "vred.1",
