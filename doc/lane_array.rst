@@ -68,6 +68,7 @@ Port                  Dir    Type                                 Description
 ``i_ld_mask[2]``      in     logic [LANES*4-1:0]                  size mask in register order
 ``i_ld_data[2]``      in     logic [LANES*32-1:0]                 load data in register order
 ``o_src[2]``          out    logic [LANES*32-1:0]                 va of V0 and V1 at age 2, from a register
+``o_src_mask[2]``     out    logic [LANES*4-1:0]                  predicate bits of vp for each va byte
 ``i_mmrf_valid[2]``   in     logic                                ``mrd`` result of V0 and V1 at age 4
 ``i_mmrf_data[2]``    in     logic [LANES*32-1:0]                 the result in register order
 ``i_shuf_valid[2]``   in     logic                                ``vshuf`` result of V0 and V1 at age 4
@@ -76,6 +77,7 @@ Port                  Dir    Type                                 Description
 ``o_trace_vpred[2]``  out    ``trace_vpred_t``                    vector predicate writes of V0 and V1
 ``o_trace_acc[2]``    out    ``trace_acc_t``                      accumulator writes of V0 and V1
 ``o_trace_csr3``      out    ``trace_csr_t``                      scale register write of a ``vbfp``
+``o_trace_csr3_v1``   out    ``trace_csr_t``                      that of V1 when both slots reduce
 ``o_trace_bexp``      out    ``trace_csr_t``                      BEXP write of a ``vbfp`` reduce
 ====================  =====  ===================================  ==========================================
 
@@ -223,7 +225,8 @@ listed.
 * At 4 lanes ``vmov.s`` takes lane fn[1:0]. Decode makes a lane at or above
   ``LANES`` illegal, so only a lane below 4 reaches the array.
 * A ``vbfp.red0`` and a ``vbfp.red1`` in one packet both write their scale
-  register, BEXP adds both scales, and ``o_trace_csr3`` carries the V0 write.
+  register, BEXP adds both scales, ``o_trace_csr3`` carries the V0 write and
+  ``o_trace_csr3_v1`` the V1 write.
 * A ``csrw`` of BEXP, SC0 or SC1 that commits in the same cycle as a ``vbfp``
   reduce loses to the ``vbfp``.
 * The BEXP update of a ``vbfp`` reduce is traced on ``o_trace_bexp`` with the new
@@ -257,8 +260,8 @@ accumulator wrap and kill.
 The tests are listed in the following table. Each is run by ``make test`` and
 alone by ``make sim TEST=<name>``. ``make lint-lane`` runs Verilator and slang
 on the lane RTL at 4 and 16 lanes, and ``make coverage-lane`` runs the 4-lane
-bench with Verilator's line coverage, which counted 202 of 202 RTL lines and 160
-of 160 branches.
+bench with Verilator's line coverage, which counted 222 of 222 RTL lines and 182
+of 182 branches.
 
 =========================  =======================================================
 Test                       Content

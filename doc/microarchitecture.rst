@@ -126,6 +126,7 @@ Net                     Type                   Content
 ``trace_vmem[2]``       ``trace_vmem_t``       committed vector stores of VL0 and VL1
 ``trace_csr[6]``        ``trace_csr_t``        ``csrw``, VAGU updates of VL0 and VL1, scale register
                                                and BEXP of ``vbfp``, MCFG of ``mcfg``
+``trace_csr_sc_v1``     ``trace_csr_t``        scale register write of V1 when V0 and V1 both reduce
 ``trace_mmrf``          ``trace_mmrf_t``       MMRF write: column bit, matrix, index, data
 ``trace_trap``          ``trace_trap_t``       trap taken: cause, PC, TVAL
 ======================  =====================  ===================================================

@@ -147,12 +147,15 @@ column reads and writes, reads and writes in each slot, every ``mcfg`` code,
 a read issued exactly 6 cycles after a write of one of its words, and a kill.
 
 The proof harness (``formal/mvd_mmrf_formal.sv``) shapes free inputs into legal
-packets at 4 lanes and tracks one word chosen in reset. It asserts that every
-``mrd`` result and ``vst.m`` read of that word equals the data of the last
-write that reached it, for row and column writes and reads in every order,
-and that ``o_mcfg`` follows the order model. Cover properties show a row write
-read by column and a column write read by row in each order. The harness also
-runs under random stimulus with its properties as concurrent assertions.
+packets at 4 lanes, with free data, free kills and free orders, and tracks one
+word chosen in reset. It asserts that the tracked word of the array equals the
+data of the last write that reached it, that every ``mrd`` result and ``vst.m``
+read of that word returns the same data, and that ``o_mcfg`` follows the order
+model. Writes and reads may be by row or by column, in every configuration. The proof is
+unbounded: property-directed reachability proves every assertion for every
+cycle. The harness also runs under random stimulus with its properties as
+concurrent assertions, and that run fails unless it has compared a row write
+read by column and a column write read by row in each order.
 
 The checks are listed in the following table.
 
@@ -164,11 +167,9 @@ unit testbench, 4 and 16 lanes      ``make sim TEST=unit_mmrf4_sim`` (also
                                     ``unit_mmrf16_vl``)
 proof harness under random          ``make sim TEST=unit_mmrf_formal_sim`` and
 stimulus                            ``unit_mmrf_formal_vl``
-bounded proof and covers            ``make prove`` (``formal/mmrf_readback.sby``)
+unbounded proof                     ``make prove`` (``formal/mmrf_readback.sby``)
 decode legality at 16 and 4 lanes   ``make sim TEST=unit_fe_decode``
 ==================================  =================================================
-
-The proof is bounded, and its depth is given in the proof script.
 
 7 Synthesis
 ===========

@@ -1,17 +1,12 @@
 [tasks]
-bmc
-cover
+prove
 
 [options]
-bmc: mode bmc
-bmc: depth 20
-cover: mode cover
-cover: depth 20
+prove: mode prove
 multiclock off
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc boolector
+prove: abc pdr
 
 [script]
 read_slang -D FORMAL --top mvd_mmrf_formal mvd_pkg.sv mvd_mmrf_pkg.sv mvd_mmrf_array.sv mvd_mmrf.sv mvd_mmrf_formal.sv

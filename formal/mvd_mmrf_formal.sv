@@ -71,14 +71,14 @@ module mvd_mmrf_formal
   // Packet
   // ===========================================================================
 
-  logic [      1:0] kind    [4];
-  logic [      3:0] matrix  [4];
-  logic [      3:0] index   [4];
-  logic             hit     [4];
-  logic [IDX_W-1:0] hit_lane[4];
-  logic [IDX_W-1:0] track_row_r;
-  logic [IDX_W-1:0] track_col_r;
-  vec_issue_t       vec;
+  logic       [      1:0] kind        [4];
+  logic       [      3:0] matrix      [4];
+  logic       [      3:0] index       [4];
+  logic                   hit         [4];
+  logic       [IDX_W-1:0] hit_lane    [4];
+  logic       [IDX_W-1:0] track_row_r;
+  logic       [IDX_W-1:0] track_col_r;
+  vec_issue_t             vec;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -182,12 +182,12 @@ module mvd_mmrf_formal
 
   logic              wr_valid;
   logic [       1:0] wr_slot;
-  logic              wr_valid_r [2:6];
-  logic [       1:0] wr_slot_r  [2:6];
-  logic              wr_hit_r   [2:6];
-  logic [ IDX_W-1:0] wr_lane_r  [2:6];
-  logic              wr_col_r   [2:6];
-  logic [WORD_W-1:0] wr_word_r  [3:6];
+  logic              wr_valid_r[2:6];
+  logic [       1:0] wr_slot_r [2:6];
+  logic              wr_hit_r  [2:6];
+  logic [ IDX_W-1:0] wr_lane_r [2:6];
+  logic              wr_col_r  [2:6];
+  logic [WORD_W-1:0] wr_word_r [3:6];
   logic [WORD_W-1:0] wr_word;
   logic [WORD_W-1:0] shadow_r;
   logic              known_r;
@@ -252,6 +252,8 @@ module mvd_mmrf_formal
   logic              rd_valid_r [2][2:4];
   logic [ IDX_W-1:0] rd_lane_r  [4][2:4];
   logic [WORD_W-1:0] rd_expect_r[4][2:4];
+  // The access kind and the order are read by the random run, which counts
+  // the compared cases
   logic              rd_col_r   [4][2:4];
   logic              rd_by_row_r[4][2:4];
   logic [       1:0] rd_code_r  [4][2:4];
@@ -295,14 +297,14 @@ module mvd_mmrf_formal
 
   // Outputs outside the properties are left open
   /* verilator lint_off UNUSEDSIGNAL */
-  mcfg_e                   mcfg;
-  logic                    res_valid    [2];
-  logic       [VLEN_W-1:0] res_data     [2];
-  logic       [VLEN_W-1:0] st_data      [2];
-  logic                    ld_valid     [2];
-  logic       [WORD_W-1:0] csr_rd_data;
-  trace_mmrf_t             trace_mmrf;
-  trace_csr_t              trace_csr;
+  mcfg_e                    mcfg;
+  logic                     res_valid   [2];
+  logic        [VLEN_W-1:0] res_data    [2];
+  logic        [VLEN_W-1:0] st_data     [2];
+  logic                     ld_valid    [2];
+  logic        [WORD_W-1:0] csr_rd_data;
+  trace_mmrf_t              trace_mmrf;
+  trace_csr_t               trace_csr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -390,27 +392,5 @@ module mvd_mmrf_formal
 
   a_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) word_ok);
-
-  // A row write read back by column, and a column write read back by row, in
-  // every configuration
-  logic [2:0] row_then_column;
-  logic [2:0] column_then_row;
-
-  always_comb begin
-    for (int code = 0; code < 3; code++) begin
-      logic compared;
-      compared = rd_valid_r[0][4] && rd_check_r[0][4] && !i_kill && rd_code_r[0][4] == 2'(code);
-      row_then_column[code] = compared && rd_col_r[0][4] && rd_by_row_r[0][4];
-      column_then_row[code] = compared && !rd_col_r[0][4] && !rd_by_row_r[0][4];
-    end
-  end
-
-  for (genvar code = 0; code < 3; code++) begin : g_cover
-    c_row_then_column :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) row_then_column[code]);
-
-    c_column_then_row :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) column_then_row[code]);
-  end
 
 endmodule

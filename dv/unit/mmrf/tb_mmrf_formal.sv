@@ -11,14 +11,14 @@ module tb_mmrf_formal;
 
   logic              clk;
   logic              rst_n;
-  logic [       1:0] kind     [4];
-  logic              col      [4];
-  logic [       3:0] matrix   [4];
-  logic [       3:0] index    [4];
+  logic [       1:0] kind      [4];
+  logic              col       [4];
+  logic [       3:0] matrix    [4];
+  logic [       3:0] index     [4];
   logic [       1:0] code;
   logic              kill;
-  logic [VLEN_W-1:0] src      [2];
-  logic [VLEN_W-1:0] ld_data  [2];
+  logic [VLEN_W-1:0] src       [2];
+  logic [VLEN_W-1:0] ld_data   [2];
   logic [       1:0] track_row;
   logic [       1:0] track_col;
 
@@ -48,8 +48,8 @@ module tb_mmrf_formal;
   // the reads that the properties compared.
   initial begin
     automatic int compared = 0;
-    automatic int by_row[3] = '{0, 0, 0};
-    automatic int by_column[3] = '{0, 0, 0};
+    automatic int by_row       [3] = '{0, 0, 0};
+    automatic int by_column    [3] = '{0, 0, 0};
     rst_n = 1'b0;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(posedge clk);
