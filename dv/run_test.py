@@ -24,6 +24,10 @@ class TestFailure(Exception):
     pass
 
 
+class ModelOnly(Exception):
+    """A program whose expected model error was seen, with no simulation."""
+
+
 def run(command, log_path, what):
     with open(log_path, "w") as log:
         log.write("$ %s\n" % " ".join(shlex.quote(part) for part in command))
@@ -80,7 +84,7 @@ def assemble(source, prefix, work):
         raise TestFailure("assembler failed:\n" + tail(log))
 
 
-def run_model(model, prefix, work, max_cycles):
+def run_model(model, prefix, work, max_cycles, expected=None):
     if not os.path.exists(model):
         raise TestFailure("reference model %s not built" % model)
     log = os.path.join(work, "model.log")
@@ -89,9 +93,51 @@ def run_model(model, prefix, work, max_cycles):
                "--stim", prefix + ".stim", "--log", os.path.join(work, "model.commit"),
                "--image", os.path.join(work, "model.img"), "--max-cycles", str(max_cycles)]
     status = run(command, log, "model")
+    with open(os.path.join(work, "model.status"), "w") as out:
+        out.write("%d\n" % status)
+    if expected is not None:
+        return
     if status != 0:
         kind = {1: "program error", 2: "watchdog"}.get(status, "exit %d" % status)
         raise TestFailure("model reported %s:\n%s" % (kind, tail(log)))
+
+
+# A program that breaks a rule on purpose names the model's message in a
+# comment line such as "; expect error: in-flight read of template 5"
+EXPECT_ERROR = re.compile(r"^\s*[;#]\s*expect error:\s*(.+?)\s*$")
+
+
+def expected_error(source):
+    expected = []
+    with open(source) as text:
+        for line in text:
+            match = EXPECT_ERROR.match(line)
+            if match:
+                expected.append(match.group(1))
+    if len(expected) > 1:
+        raise TestFailure("more than one expected error in %s" % source)
+    return expected[0] if expected else None
+
+
+def check_model_error(expected, work):
+    """Passes only when the model stops on exactly the expected error."""
+    log = os.path.join(work, "model.log")
+    with open(log) as source:
+        lines = source.read().splitlines()
+    status = None
+    messages = []
+    for line in lines:
+        if line.startswith("$ "):
+            continue
+        if line.startswith("mvd_model: "):
+            messages.append(line[len("mvd_model: "):])
+    with open(os.path.join(work, "model.status")) as source:
+        status = int(source.read().strip())
+    if status != 1:
+        raise TestFailure("model exit %d, expected a program error: %s" % (status, expected))
+    if len(messages) != 1 or expected not in messages[0]:
+        raise TestFailure("model reported %d messages, expected exactly one holding '%s':\n%s"
+                          % (len(messages), expected, "\n".join(messages[:SHOWN_LINES])))
 
 
 def run_simulation(run_command, plusargs, work, name):
@@ -189,7 +235,11 @@ def main():
             source = source_of(args.test, work)
             prefix = os.path.join(work, args.test)
             assemble(source, prefix, work)
-            run_model(args.model, prefix, work, args.max_cycles)
+            expected = expected_error(source)
+            run_model(args.model, prefix, work, args.max_cycles, expected)
+            if expected is not None:
+                check_model_error(expected, work)
+                raise ModelOnly()
             plusargs = common + ["+load=" + prefix + ".load", "+check=" + prefix + ".check",
                                  "+apb=" + prefix + ".apb", "+stim=" + prefix + ".stim",
                                  "+log=" + os.path.join(work, sim_name + ".commit"),
@@ -208,6 +258,11 @@ def main():
             check_numeric(args.test, prefix, os.path.join(work, sim_name + ".img"), work)
         verdict = "PASS"
         detail = ""
+    except ModelOnly:
+        verdict = "PASS"
+        detail = ""
+        args.sim = "model, expected error"
+
     except TestFailure as failure:
         verdict = "FAIL"
         detail = str(failure)

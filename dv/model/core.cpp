@@ -57,6 +57,10 @@ std::string Model::key_name(int key) const {
     std::snprintf(text, sizeof text, "DMEM byte 0x%04x", key - K_DMEM);
   else if (key >= K_CSR)
     std::snprintf(text, sizeof text, "CSR 0x%03x", key - K_CSR);
+  else if (key >= K_TMEM && key < K_TMEM + TEMPLATES)
+    std::snprintf(text, sizeof text, "template %d", key - K_TMEM);
+  else if (key >= K_MMRF && key < K_MMRF + 256)
+    std::snprintf(text, sizeof text, "MMRF word %d,%d", (key - K_MMRF) / 16, (key - K_MMRF) % 16);
   else if (key == K_STICKY)
     std::snprintf(text, sizeof text, "sticky magnitude");
   else if (key >= K_LOOP)
@@ -359,6 +363,7 @@ int Model::run(int64_t max_cycles) {
     if (kill) kill_younger();
     process_writes();
     if (kill) take_trap();
+    exec_axi_events();
 
     if (cycle_ == halted_cycle_) {
       log(cycle_, "H");

@@ -207,6 +207,9 @@ uint32_t Model::decode_cause(const uint32_t *slots) {
                     mmrf_write(slots[6], true) + mmrf_write(slots[7], true);
   if (mmrf_writes > 1) keep(TRAP_MMRF_DOUBLE);
 
+  // MMRF fields against the order in force, and the read count
+  keep(mmrf_cause(slots));
+
   return cause;
 }
 

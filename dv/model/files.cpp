@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <fstream>
 #include <sstream>
 
@@ -90,6 +91,16 @@ bool Model::read_load(const std::string &path) {
         }
       } else if (where >= AXI_TMEM && where < AXI_TMEM_END && !TEMPLATES_BUILT) {
         return "template memory is not built";
+      } else if (where >= AXI_TMEM && where < AXI_TMEM_END) {
+        // Bytes 48 to 63 of a template have no storage and drop their writes
+        uint32_t index = (where - AXI_TMEM) / TEMPLATE_STRIDE;
+        uint32_t byte_index = (where - AXI_TMEM) % TEMPLATE_STRIDE;
+        if (byte_index < TEMPLATE_BYTES) {
+          for (Arch *state : {&vis_, &com_}) {
+            state->tmem[index][byte_index] = value;
+            state->tmem_defined[index][byte_index] = true;
+          }
+        }
       } else {
         return "address outside the map";
       }
@@ -159,6 +170,33 @@ bool Model::read_stim(const std::string &path) {
         messages.push_back(path + ":" + std::to_string(number) + ": bad time event");
         return false;
       }
+    } else if (event == "axiw" || event == "axir") {
+      // Template accesses of the AXI subordinate during the run
+      AxiEvent access;
+      access.cycle = cycle;
+      access.write = event == "axiw";
+      std::string address_text, item;
+      uint64_t address = 0;
+      bool good = bool(fields >> address_text) && parse_hex(address_text, address);
+      while (good && fields >> item) {
+        uint64_t value = 0;
+        if (access.write) {
+          good = parse_hex(item, value);
+          access.words.push_back(value);
+        } else {
+          access.beats = std::atoi(item.c_str());
+        }
+      }
+      if (access.write) access.beats = int(access.words.size());
+      access.address = uint32_t(address);
+      uint64_t last = address + 8 * uint64_t(access.beats) - 1;
+      if (!good || cycle < 0 || (address & 7) || access.beats < 1 || access.beats > 256 ||
+          address < AXI_TMEM || last >= AXI_TMEM_END) {
+        messages.push_back(path + ":" + std::to_string(number) +
+                           ": bad AXI event, or one outside the template region");
+        return false;
+      }
+      axi_events_.push_back(access);
     } else {
       messages.push_back(path + ":" + std::to_string(number) + ": unknown event " + event);
       return false;
@@ -200,6 +238,14 @@ bool Model::write_image(const std::string &path) {
         } else if (where >= AXI_VMEM && where < AXI_VMEM + VMEM_BYTES) {
           value = com_.vmem[where - AXI_VMEM];
           defined = com_.vmem_defined[where - AXI_VMEM];
+        } else if (where >= AXI_TMEM && where < AXI_TMEM_END) {
+          uint32_t index = (where - AXI_TMEM) / TEMPLATE_STRIDE;
+          uint32_t byte_index = (where - AXI_TMEM) % TEMPLATE_STRIDE;
+          defined = true;
+          if (byte_index < TEMPLATE_BYTES) {
+            value = com_.tmem[index][byte_index];
+            defined = com_.tmem_defined[index][byte_index];
+          }
         }
         if (!defined && complete) {
           char text[64];

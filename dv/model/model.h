@@ -27,6 +27,12 @@ constexpr uint32_t VMEM_BYTES = 0x40000;
 constexpr uint32_t IMEM_BYTES = 0x10000;
 constexpr uint32_t PC_MASK = 0x7FF;
 
+// MMRF and templates
+constexpr int TEMPLATES = 64;
+constexpr int TEMPLATE_BYTES = 48;
+constexpr uint32_t TEMPLATE_STRIDE = 0x40;
+constexpr int64_t AXI_STIM_WINDOW = 64;
+
 // Exit codes
 constexpr int EXIT_HALTED = 0;
 constexpr int EXIT_PROGRAM_ERROR = 1;
@@ -70,6 +76,13 @@ struct Arch {
   uint32_t ivec = 0;
   uint32_t tvec = 0;
 
+  // MMRF, its order code and the templates
+  uint32_t mmrf[LANES_MAX][LANES_MAX] = {};
+  bool mmrf_defined[LANES_MAX][LANES_MAX] = {};
+  uint32_t mcfg = 0;
+  uint8_t tmem[TEMPLATES][TEMPLATE_BYTES] = {};
+  bool tmem_defined[TEMPLATES][TEMPLATE_BYTES] = {};
+
   std::vector<uint8_t> dmem;
   std::vector<uint8_t> dmem_defined;
   std::vector<uint8_t> vmem;
@@ -93,6 +106,15 @@ struct Write {
 struct ModelError {
   int64_t issue;
   std::string text;
+};
+
+// A template access of the AXI subordinate from the stimulus file
+struct AxiEvent {
+  int64_t cycle = 0;
+  bool write = false;
+  uint32_t address = 0;
+  int beats = 0;
+  std::vector<uint64_t> words;
 };
 
 struct Trap {
@@ -143,6 +165,7 @@ class Model {
   void exec_vector(int slot, uint32_t word, const uint32_t *slots);
   void exec_vl(int slot, uint32_t word);
   void exec_vbfp(uint32_t word);
+  void exec_vl_mmrf(uint32_t word);
 
   // Reads with in-flight and definition checks
   bool pending_on(int key, bool skip_chain);
@@ -164,6 +187,15 @@ class Model {
   void write_csr(uint32_t number, uint32_t value);
   void write_va_addr(int index, uint32_t value);
   void queue_packet_writes();
+
+  // MMRF, shuffle and AXI template stimulus
+  int mmrf_order() const;
+  void mmrf_places(int matrix, int index, bool column, int *rows, int *columns) const;
+  const uint8_t *read_mmrf(int matrix, int index, bool column);
+  void write_mmrf(int matrix, int index, bool column, const uint8_t *bytes);
+  uint32_t mmrf_cause(const uint32_t *slots);
+  bool template_guarded(int index, bool write);
+  void exec_axi_events();
 
   void error(const std::string &text);
   void fatal(const std::string &text);
@@ -210,6 +242,9 @@ class Model {
   uint32_t precise_cause_ = 0;
   uint32_t precise_tval_ = 0;
   std::vector<Write> packet_writes_;
+
+  std::vector<AxiEvent> axi_events_;
+  uint8_t mmrf_bytes_[VLEN_MAX] = {};
 
   std::vector<Write> pending_;
   std::vector<ModelError> errors_;

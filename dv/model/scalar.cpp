@@ -183,6 +183,7 @@ uint32_t Model::read_csr(uint32_t number) {
     case 0x008: return s.bexp;
     case 0x009: return s.scale[0];
     case 0x00A: return s.scale[1];
+    case 0x00B: return s.mcfg;
     case 0x00E:
     case 0x00F:
       error("CYCLE_LO and CYCLE_HI count from reset, which the model cannot place");

@@ -31,9 +31,9 @@ enum SlotClass { SLOT_CLASS_SCALAR, SLOT_CLASS_SLS, SLOT_CLASS_CTL, SLOT_CLASS_V
 // =============================================================================
 
 // The core does not contain the coupling control, trigger unit, broadcast
-// queue, shuffle unit, MMRF or interrupt unit yet. Their operations decode to
-// the trap listed here, and each entry goes when its unit lands. The queue is
-// always empty, so every pop finds it empty in tight mode.
+// queue or interrupt unit yet. Their operations decode to the trap listed
+// here, and each entry goes when its unit lands. The queue is always empty, so
+// every pop finds it empty in tight mode.
 struct NotBuilt {
   int slot_class;
   uint32_t opcode;
@@ -51,19 +51,12 @@ constexpr NotBuilt NOT_BUILT[] = {
     {SLOT_CLASS_V, 0x06, TRAP_BCQ_EMPTY},   // vcmp.vq
     {SLOT_CLASS_V, 0x0C, TRAP_BCQ_EMPTY},   // vcmac.vq
     {SLOT_CLASS_V, 0x0F, TRAP_BCQ_EMPTY},   // vcmul.vq
-    {SLOT_CLASS_V, 0x15, TRAP_ILLEGAL},     // vshuf
-    {SLOT_CLASS_V, 0x16, TRAP_ILLEGAL},     // vtm.wr
-    {SLOT_CLASS_V, 0x17, TRAP_ILLEGAL},     // mcfg
-    {SLOT_CLASS_V, 0x18, TRAP_ILLEGAL},     // mrd
-    {SLOT_CLASS_V, 0x19, TRAP_ILLEGAL},     // mwr
-    {SLOT_CLASS_VL, 0x03, TRAP_ILLEGAL},    // vld.m
-    {SLOT_CLASS_VL, 0x04, TRAP_ILLEGAL},    // vst.m
 };
 
-// bpush is accepted and its word dropped, and BCQ_COUNT, BCQ_DATA, MCFG and
+// bpush is accepted and its word dropped, and BCQ_COUNT, BCQ_DATA and
 // the DMA and IRQ windows read as 0
 constexpr bool BCQ_BUILT = false;
 constexpr bool IRQ_BUILT = false;
-constexpr bool TEMPLATES_BUILT = false;
+constexpr bool TEMPLATES_BUILT = true;
 
 }  // namespace mvd

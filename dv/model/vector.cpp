@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstring>
+#include <string>
 
 #include "arith.h"
 #include "keys.h"
@@ -309,6 +310,97 @@ void Model::exec_vector(int slot, uint32_t word, const uint32_t *slots) {
       break;
     }
 
+    case 0x15: {
+      int index = b & 63;
+      int width = 0;
+      while ((1 << width) < elements) ++width;
+      check_read(K_TMEM + index);
+      template_guarded(index, false);
+      int used_bytes = (elements * width + 7) / 8;
+      for (int k = 0; k < used_bytes; ++k) {
+        if (!vis_.tmem_defined[index][k]) {
+          error("vshuf reads undefined bytes of template " + std::to_string(index));
+          break;
+        }
+      }
+      int sources[VLEN_MAX] = {};
+      bool source_needed[VLEN_MAX] = {};
+      for (int element = 0; element < elements; ++element) {
+        uint32_t field = 0;
+        for (int bit = 0; bit < width; ++bit) {
+          int position = element * width + bit;
+          field |= uint32_t((vis_.tmem[index][position / 8] >> (position % 8)) & 1) << bit;
+        }
+        sources[element] = int(field);
+        if (needed[element * size])
+          for (int k = 0; k < size; ++k) source_needed[int(field) * size + k] = true;
+      }
+      const uint8_t *a = read_vreg(va, source_needed);
+      for (int element = 0; element < elements; ++element)
+        put_element(result, element, size, get_element(a, sources[element], size));
+      write_vreg(vd, result, mask, 4);
+      break;
+    }
+
+    case 0x16: {
+      int index = b & 63;
+      int count = std::min(TEMPLATE_BYTES, vbytes_);
+      bool written[VLEN_MAX] = {};
+      for (int k = 0; k < count; ++k) written[k] = mask[k];
+      const uint8_t *a = read_vreg(va, written);
+      template_guarded(index, true);
+      std::vector<uint8_t> contents(vis_.tmem[index], vis_.tmem[index] + TEMPLATE_BYTES);
+      std::vector<uint8_t> defined(vis_.tmem_defined[index], vis_.tmem_defined[index] + TEMPLATE_BYTES);
+      for (int k = 0; k < count; ++k) {
+        if (!written[k]) continue;
+        contents[k] = a[k];
+        defined[k] = 1;
+      }
+      Write write;
+      write.vis = issue_ + 4;
+      write.commit = issue_ + 4;
+      write.keys = {K_TMEM + index};
+      write.apply = [index, contents, defined](Arch &s) {
+        for (int k = 0; k < TEMPLATE_BYTES; ++k) {
+          s.tmem[index][k] = contents[k];
+          s.tmem_defined[index][k] = defined[k];
+        }
+      };
+      char text[8 + 2 * TEMPLATE_BYTES];
+      int length = std::snprintf(text, sizeof text, "W %02x ", index);
+      for (int k = TEMPLATE_BYTES - 1; k >= 0; --k)
+        length += std::snprintf(text + length, sizeof text - length, "%02x", contents[k]);
+      write.event = text;
+      emit(std::move(write));
+      break;
+    }
+
+    case 0x17: {
+      uint32_t order = fn & 3;
+      Write write;
+      write.vis = issue_ + 6;
+      write.commit = issue_ + 6;
+      write.keys = {K_CSR + 0x00B};
+      write.apply = [order](Arch &s) { s.mcfg = order; };
+      char text[32];
+      std::snprintf(text, sizeof text, "C %03x %08x", 0x00B, order);
+      write.event = text;
+      emit(std::move(write));
+      break;
+    }
+
+    case 0x18: {
+      const uint8_t *words = read_mmrf(b & 15, va & 15, fn & 1);
+      write_vreg(vd, words, all, 4);
+      break;
+    }
+
+    case 0x19: {
+      const uint8_t *a = read_vreg(va, all);
+      write_mmrf(b & 15, vd & 15, fn & 1, a);
+      break;
+    }
+
     default: break;
   }
 
@@ -399,6 +491,10 @@ void Model::exec_vl(int slot, uint32_t word) {
     write_va_addr(va, (address & 0x20000) | (offset & 0x1FFFF));
     return;
   }
+  if (op == 0x03 || op == 0x04) {
+    exec_vl_mmrf(word);
+    return;
+  }
   if (op != 0x01 && op != 0x02) return;
 
   int vp = int(bits(word, 25, 23));
@@ -464,6 +560,81 @@ void Model::exec_vl(int slot, uint32_t word) {
     char pair[4];
     for (int k = VLEN_MAX - 1; k >= 0; --k) {
       std::snprintf(pair, sizeof pair, "%02x", enable[k] ? source[k] : 0);
+      hex += pair;
+    }
+    char head[48];
+    std::snprintf(head, sizeof head, "M %05x %016llx ", half | offset, (unsigned long long)mask);
+    write.event = head + hex;
+    emit(std::move(write));
+  }
+
+  if (post_modify) {
+    uint32_t mode = vis_.va[VA_MODE][va];
+    check_read(K_CSR + 0x060 + va);
+    if (mode != 0) check_read(K_CSR + 0x048 + va);
+    if (mode == 2) {
+      check_read(K_CSR + 0x050 + va);
+      check_read(K_CSR + 0x058 + va);
+    }
+    write_va_addr(va, vagu_next(address, vis_.va[VA_STEP][va], vis_.va[VA_BASE][va],
+                                vis_.va[VA_LEN][va], mode, uint32_t(count)));
+  }
+}
+
+// =============================================================================
+// MMRF load and store
+// =============================================================================
+
+void Model::exec_vl_mmrf(uint32_t word) {
+  uint32_t op = bits(word, 31, 26);
+  bool column = bits(word, 25, 25);
+  int matrix = int(bits(word, 24, 21));
+  int index = int(bits(word, 20, 17));
+  int va = int(bits(word, 16, 14));
+  bool post_modify = bits(word, 13, 13);
+  int64_t imm = sext(bits(word, 9, 0), 10);
+
+  check_read(K_CSR + 0x040 + va);
+  uint32_t address = vis_.va[VA_ADDR][va];
+  uint32_t half = address & 0x20000;
+  uint32_t offset = uint32_t(int64_t(address & 0x1FFFF) + imm) & 0x1FFFF;
+  int count = vbytes_;
+  auto byte_address = [half, offset](int k) { return half | ((offset + uint32_t(k)) & 0x1FFFF); };
+
+  if (op == 0x03) {
+    uint8_t data[VLEN_MAX] = {};
+    bool undefined = false;
+    for (int k = 0; k < count; ++k) {
+      uint32_t where = byte_address(k);
+      check_read(K_VMEM + int(where));
+      undefined |= !vis_.vmem_defined[where];
+      data[k] = vis_.vmem[where];
+    }
+    if (undefined) {
+      char text[64];
+      std::snprintf(text, sizeof text, "vld.m of undefined VMEM bytes at 0x%05x", half | offset);
+      error(text);
+    }
+    write_mmrf(matrix, index, column, data);
+  } else {
+    const uint8_t *source = read_mmrf(matrix, index, column);
+    std::vector<uint8_t> data(source, source + VLEN_MAX);
+    Write write;
+    write.vis = issue_ + 3;
+    write.commit = issue_ + 4;
+    for (int k = 0; k < count; ++k) write.keys.push_back(K_VMEM + int(byte_address(k)));
+    write.apply = [data, half, offset, count](Arch &s) {
+      for (int k = 0; k < count; ++k) {
+        uint32_t where = half | ((offset + uint32_t(k)) & 0x1FFFF);
+        s.vmem[where] = data[k];
+        s.vmem_defined[where] = 1;
+      }
+    };
+    uint64_t mask = count >= 64 ? ~0ULL : (1ULL << count) - 1;
+    std::string hex;
+    char pair[4];
+    for (int k = VLEN_MAX - 1; k >= 0; --k) {
+      std::snprintf(pair, sizeof pair, "%02x", k < count ? data[k] : 0);
       hex += pair;
     }
     char head[48];

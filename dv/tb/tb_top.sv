@@ -748,6 +748,115 @@ module tb_top;
   end
 
   // ===========================================================================
+  // MMRF and template writes
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (log_file != 0 && rst_n) begin
+      if (dut.trace_mmrf.valid) begin
+        trace_before_run("X");
+        $fwrite(log_file, "%08d X %01h %01h %01h %0128h\n", rel_cycle(), dut.trace_mmrf.col,
+                dut.trace_mmrf.matrix, dut.trace_mmrf.index, dut.trace_mmrf.data);
+      end
+      if (dut.trace_tmem.valid) begin
+        trace_before_run("W");
+        $fwrite(log_file, "%08d W %02h %096h\n", rel_cycle(), dut.trace_tmem.index,
+                dut.trace_tmem.data);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // AXI template accesses during the run
+  // ===========================================================================
+
+  // Every access must have its response within the window, which the model
+  // keeps free of core accesses to the same templates
+  localparam int AXI_STIM_WINDOW = 64;
+
+  typedef struct {
+    longint      cycle;
+    bit          write;
+    logic [31:0] address;
+    int          beats;
+    logic [63:0] words[$];
+  } axi_stim_t;
+
+  axi_stim_t axi_stim[$];
+  bit        axi_stim_busy = 1'b0;
+
+  function automatic bit axi_stim_parse(input string line);
+    string     tokens[$];
+    string     token;
+    axi_stim_t item;
+    logic [63:0] word;
+    token = "";
+    for (int position = 0; position <= line.len(); position++) begin
+      if (position == line.len() || line[position] inside {" ", "\t", "\n", "\r"}) begin
+        if (token.len() != 0) tokens.push_back(token);
+        token = "";
+      end else begin
+        token = {token, string'(line[position])};
+      end
+    end
+    if (tokens.size() < 4) return 1'b0;
+    item.cycle = tokens[0].atoi();
+    item.write = tokens[1] == "axiw";
+    if ($sscanf(tokens[2], "%h", item.address) != 1 || item.address[2:0] != 3'd0) return 1'b0;
+    if (item.write) begin
+      for (int index = 3; index < tokens.size(); index++) begin
+        if ($sscanf(tokens[index], "%h", word) != 1) return 1'b0;
+        item.words.push_back(word);
+      end
+      item.beats = tokens.size() - 3;
+    end else begin
+      if (tokens.size() != 4) return 1'b0;
+      item.beats = tokens[3].atoi();
+    end
+    if (item.beats < 1 || item.beats > 256 || item.cycle < 0) return 1'b0;
+    axi_stim.push_back(item);
+    return 1'b1;
+  endfunction
+
+  task automatic axi_stim_access(input axi_stim_t item);
+    logic [63:0] data[$];
+    logic [ 7:0] strb[$];
+    logic [ 1:0] resp;
+    if (item.write) begin
+      foreach (item.words[index]) strb.push_back(8'hFF);
+      axi_write(4'hE, item.address, item.words, strb, 1'b0, resp);
+    end else begin
+      axi_read(4'hD, item.address, item.beats, 1'b0, data, resp);
+      foreach (data[index])
+      $fwrite(log_file, "%08d Y %08h %016h\n", item.cycle, item.address + 32'(8 * index),
+              data[index]);
+    end
+    if (resp !== 2'b00) begin
+      $error("AXI stimulus at cycle %0d: response %b", item.cycle, resp);
+      error_count++;
+    end
+    if (rel_cycle() > item.cycle + AXI_STIM_WINDOW) begin
+      $error("AXI stimulus at cycle %0d: done at cycle %0d, after its window", item.cycle,
+             rel_cycle());
+      error_count++;
+    end
+  endtask
+
+  // Events are served in order, one at a time
+  initial begin
+    axi_stim_t access;
+    wait (run_known);
+    axi_stim.sort() with (item.cycle);
+    while (axi_stim.size() != 0) begin
+      while (rel_cycle() < axi_stim[0].cycle) @(posedge clk);
+      axi_stim_busy = 1'b1;
+      access = axi_stim.pop_front();
+      axi_stim_access(access);
+      axi_stim_busy = 1'b0;
+    end
+  end
+
+  // ===========================================================================
   // Cycle watchdog
   // ===========================================================================
 
@@ -879,6 +988,12 @@ module tb_top;
         item.is_time = 1;
         item.value   = value;
         item.step    = step;
+      end else if (kind == "axiw" || kind == "axir") begin
+        if (!axi_stim_parse(line)) begin
+          $error("stimulus %s: bad AXI event '%s'", path, line);
+          error_count++;
+        end
+        continue;
       end else begin
         $error("stimulus %s: unknown event '%s'", path, line);
         error_count++;
@@ -1056,6 +1171,7 @@ module tb_top;
     end
 
     wait (halted_seen);
+    wait (axi_stim.size() == 0 && !axi_stim_busy);
     repeat (DRAIN_CYCLES) @(posedge clk);
     log_apb_status();
     read_back(check_path, image_path);

@@ -1,0 +1,299 @@
+#!/usr/bin/env python3
+# =============================================================================
+# rand_mmrf.py : random legal MMRF and shuffle programs from a seed
+# =============================================================================
+
+import argparse
+import random
+import sys
+
+LANES = 16
+ORDERS = {"16x16": 16, "8x8": 8, "4x4": 4}
+GRAINS = ["b", "h", "w"]
+VREGS = list(range(1, 17))
+TEMPLATES = list(range(16))
+LOADED_TEMPLATES = 8
+
+SOURCE = 0x00000
+OUTPUT = 0x20000
+AXI_VMEM = 0x40000
+AXI_TMEM = 0x80000
+
+
+# =============================================================================
+# Generator
+# =============================================================================
+
+class Generator:
+    def __init__(self, seed, packets):
+        self.rng = random.Random(seed)
+        self.packets = packets
+        self.lines = []
+        self.cycle = 0
+        self.ready = {}
+        self.order = 16
+        self.mmrf_free_at = 0
+        self.loads = 0
+        self.stores = 0
+
+    def free(self, name):
+        return self.ready.get(name, 0) <= self.cycle
+
+    def busy(self, name, latency):
+        self.ready[name] = self.cycle + latency
+
+    def emit(self, ops):
+        self.lines.append("    " + (" || ".join(ops) if ops else "nop"))
+        self.cycle += 1
+
+    # -------------------------------------------------------------------------
+    # MMRF geometry
+    # -------------------------------------------------------------------------
+
+    def words(self, matrix, index, column):
+        blocks = LANES // self.order
+        block_row = matrix // blocks
+        if column:
+            return [(block_row * self.order + lane % self.order,
+                     (lane // self.order) * self.order + index) for lane in range(LANES)]
+        return [(block_row * self.order + index, lane) for lane in range(LANES)]
+
+    def words_free(self, words):
+        return all(self.free("w%d_%d" % word) for word in words)
+
+    def words_busy(self, words):
+        for word in words:
+            self.busy("w%d_%d" % word, 6)
+
+    def pick_access(self):
+        blocks = LANES // self.order
+        matrix = self.rng.randrange(blocks * blocks)
+        index = self.rng.randrange(self.order)
+        column = self.rng.random() < 0.5
+        return matrix, index, column, self.words(matrix, index, column)
+
+    @staticmethod
+    def name(matrix, index, column):
+        return "m%d.%s%d" % (matrix, "c" if column else "r", index)
+
+    # -------------------------------------------------------------------------
+    # Operations of one packet
+    # -------------------------------------------------------------------------
+
+    def pick_vreg(self, reserved):
+        choices = [v for v in VREGS if v not in reserved and self.free("v%d" % v)]
+        return self.rng.choice(choices) if choices else None
+
+    def vector_op(self, packet):
+        rng = self.rng
+        mmrf_open = self.cycle >= self.mmrf_free_at
+        kinds = ["vshuf", "vtm", "valu"]
+        if mmrf_open:
+            kinds += ["mrd", "mrd", "mwr", "mwr"]
+            if rng.random() < 0.3:
+                kinds.append("mcfg")
+        kind = rng.choice(kinds)
+        reserved = packet["vregs"]
+        sources = [v for v in VREGS if self.free("v%d" % v)]
+        if not sources:
+            return None
+
+        if kind == "vshuf":
+            templates = [t for t in TEMPLATES if self.free("tm%d" % t) and t in self.defined]
+            destination = self.pick_vreg(reserved)
+            if not templates or destination is None:
+                return None
+            reserved.add(destination)
+            self.busy("v%d" % destination, 4)
+            prefix = "(vp1) " if rng.random() < 0.25 else ""
+            return prefix + "vshuf.%s v%d, v%d, tm%d" % (
+                rng.choice(GRAINS), destination, rng.choice(sources), rng.choice(templates))
+
+        if kind == "vtm":
+            templates = [t for t in TEMPLATES if self.free("tm%d" % t)
+                         and t not in packet["templates"]]
+            if not templates:
+                return None
+            template = rng.choice(templates)
+            packet["templates"].add(template)
+            self.busy("tm%d" % template, 4)
+            self.defined.add(template)
+            return "vtm.wr tm%d, v%d" % (template, rng.choice(sources))
+
+        if kind == "valu":
+            destination = self.pick_vreg(reserved)
+            if destination is None:
+                return None
+            reserved.add(destination)
+            self.busy("v%d" % destination, 4)
+            return "valu.%s.w v%d, v%d, v%d" % (rng.choice(["add", "xor", "sub"]), destination,
+                                                rng.choice(sources), rng.choice(sources))
+
+        if kind == "mcfg":
+            if packet["mmrf"] or packet["mcfg"]:
+                return None
+            packet["mcfg"] = True
+            name = rng.choice(list(ORDERS))
+            self.pending_order = ORDERS[name]
+            return "mcfg " + name
+
+        matrix, index, column, words = self.pick_access()
+        if kind == "mrd":
+            destination = self.pick_vreg(reserved)
+            if destination is None or packet["reads"] >= 2 or not self.words_free(words):
+                return None
+            packet["reads"] += 1
+            packet["mmrf"] = True
+            reserved.add(destination)
+            self.busy("v%d" % destination, 4)
+            return "m%s.rd v%d, %s" % ("col" if column else "row", destination,
+                                       self.name(matrix, index, column))
+
+        if packet["write"] or not self.words_free(words):
+            return None
+        packet["write"] = True
+        packet["mmrf"] = True
+        self.words_busy(words)
+        return "m%s.wr %s, v%d" % ("col" if column else "row", self.name(matrix, index, column),
+                                   rng.choice(sources))
+
+    def memory_ops(self, packet):
+        rng = self.rng
+        ops = []
+        mmrf_open = self.cycle >= self.mmrf_free_at
+
+        # One load from half 0
+        kind = rng.choice(["vld", "vldm", None] if mmrf_open else ["vld", None])
+        if kind == "vld":
+            destination = self.pick_vreg(packet["vregs"])
+            if destination is not None:
+                packet["vregs"].add(destination)
+                self.busy("v%d" % destination, 6)
+                self.loads += 1
+                ops.append("vld.w v%d, [va0]+" % destination)
+        elif kind == "vldm" and not packet["write"]:
+            matrix, index, column, words = self.pick_access()
+            if self.words_free(words):
+                packet["write"] = True
+                packet["mmrf"] = True
+                self.words_busy(words)
+                self.loads += 1
+                ops.append("vld.m %s, [va0]+" % self.name(matrix, index, column))
+
+        # One store to half 1
+        kind = rng.choice(["vst", "vstm", None] if mmrf_open else ["vst", None])
+        if kind == "vst":
+            sources = [v for v in VREGS if self.free("v%d" % v)]
+            if sources:
+                self.stores += 1
+                ops.append("vst.w [va1]+, v%d" % rng.choice(sources))
+        elif kind == "vstm" and packet["reads"] < 2:
+            matrix, index, column, words = self.pick_access()
+            if self.words_free(words):
+                packet["reads"] += 1
+                packet["mmrf"] = True
+                self.stores += 1
+                ops.append("vst.m [va1]+, %s" % self.name(matrix, index, column))
+        return ops
+
+    # -------------------------------------------------------------------------
+    # Program
+    # -------------------------------------------------------------------------
+
+    def prologue(self):
+        self.defined = set(range(LOADED_TEMPLATES))
+        self.emit(["movi r1, 0x%x" % (SOURCE & 0xFFFF), "movi r2, 0x%x" % (OUTPUT & 0xFFFF)])
+        self.emit(["movhi r1, 0x%x" % (SOURCE >> 16), "movhi r2, 0x%x" % (OUTPUT >> 16)])
+        self.emit(["csrw VA_ADDR0, r1", "movi r3, 0x55"])
+        self.emit(["csrw VA_ADDR1, r2"])
+        for row in range(LANES):
+            self.loads += 1
+            self.emit(["vld.m m0.r%d, [va0]+" % row])
+        for register in VREGS:
+            self.loads += 1
+            self.emit(["vld.w v%d, [va0]+" % register])
+        self.emit([])
+        self.emit(["vcmp.ltu.b vp1, v1, r3"])
+        for _ in range(5):
+            self.emit([])
+
+    def body(self):
+        self.pending_order = None
+        order_at = None
+        for _ in range(self.packets):
+            if order_at is not None and self.cycle >= order_at:
+                self.order = self.pending_order
+                order_at = None
+            packet = {"vregs": set(), "templates": set(), "reads": 0, "write": False,
+                      "mmrf": False, "mcfg": False}
+            ops = []
+            for _slot in range(2):
+                op = self.vector_op(packet)
+                if op is not None:
+                    ops.append(op)
+            if packet["mcfg"] and packet["mmrf"]:
+                # mcfg must not share a packet with an MMRF use, which would be
+                # in flight on the configuration
+                ops = [op for op in ops if not op.startswith(("mrow", "mcol"))]
+            ops += [] if packet["mcfg"] else self.memory_ops(packet)
+            if packet["mcfg"]:
+                self.mmrf_free_at = self.cycle + 6
+                order_at = self.cycle + 6
+            self.emit(ops)
+        while order_at is not None and self.cycle < order_at:
+            self.emit([])
+        if order_at is not None:
+            self.order = self.pending_order
+
+    def epilogue(self):
+        for _ in range(6):
+            self.emit([])
+        blocks = LANES // self.order
+        for block_row in range(blocks):
+            for index in range(self.order):
+                self.stores += 1
+                self.emit(["vst.m [va1]+, m%d.r%d" % (block_row * blocks, index)])
+        for register in VREGS:
+            self.stores += 1
+            self.emit(["vst.w [va1]+, v%d" % register])
+        self.emit(["halt"])
+
+    def data(self):
+        rng = self.rng
+        text = ["", ".data 0x%05x" % (AXI_VMEM + SOURCE)]
+        for start in range(0, 16 * self.loads, 8):
+            text.append(".word " + ", ".join("0x%08x" % rng.getrandbits(32) for _ in range(8)))
+        for template in range(LOADED_TEMPLATES):
+            text.append(".data 0x%05x" % (AXI_TMEM + 0x40 * template))
+            text.append(".word " + ", ".join("0x%08x" % rng.getrandbits(32) for _ in range(12)))
+        text.append(".check 0x%05x 0x%x" % (AXI_VMEM + OUTPUT, 64 * self.stores))
+        text.append(".check 0x%05x 0x%x" % (AXI_TMEM, 0x40 * len(TEMPLATES)))
+        return text
+
+
+def generate(seed, packets):
+    generator = Generator(seed, packets)
+    generator.prologue()
+    generator.body()
+    generator.epilogue()
+    header = ["; Generated by dv/gen/rand_mmrf.py --seed %d --packets %d" % (seed, packets), ""]
+    return "\n".join(header + generator.lines + generator.data()) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="random legal MMRF and shuffle program")
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--packets", type=int, default=160)
+    parser.add_argument("-o", "--output", help="program file (default: standard output)")
+    args = parser.parse_args()
+    text = generate(args.seed, args.packets)
+    if args.output:
+        with open(args.output, "w") as out:
+            out.write(text)
+    else:
+        sys.stdout.write(text)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
