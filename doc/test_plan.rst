@@ -41,8 +41,15 @@ Vector memory             every offset 0 to 63, wrap at the end of each half, si
                           predicates, store then loads, every VAGU mode, parity trap,
                           HALF_CONFLICT, AXI read of a bad byte, reset in AXI traffic
 Random vector             generated legal vector programs on fixed seeds                      built
-MMRF                      row write and column read in every configuration                    planned
-Shuffle                   every grain, template rewritten between two shuffles                planned
+MMRF                      row writes read by column and column writes read by row for every   built
+                          matrix and index of the 16x16, 8x8 and 4x4 orders, by ``mwr``,
+                          ``mrd``, ``vld.m`` and ``vst.m``, the transpose of the FFT against
+                          NumPy, ``mcfg`` 6 cycles before a use and 5 (a program error),
+                          MMRF_DOUBLE, a third read, J and K out of range, random programs
+Shuffle                   every grain in V0 and V1 with random templates from the load image  built
+                          and from ``vtm.wr``, a template rewritten 4 cycles before a shuffle
+                          and 3 (a program error), AXI writes and reads of templates while
+                          the core shuffles
 Coupling                  ``start_l`` latency (resident, partial, absent), ``wait``,          planned
                           deadlock traps, interrupt in the ``start_l`` cycle, prefetch
                           overlap, BCQ save in a handler, push held by an armed trigger

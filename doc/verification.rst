@@ -53,9 +53,21 @@ Event                           Meaning
 ``<c> irq <line> <0|1>``        drive ``i_irq[line]`` from cycle c
 ``<c> time <value> <step>``     from cycle c, ``i_sys_time`` starts at value and adds step
                                 every cycle (hexadecimal value, decimal step)
+``<c> axiw <address> <words>``  AXI subordinate write burst of the 64-bit words to the
+                                template region, started after cycle c (hexadecimal)
+``<c> axir <address> <beats>``  AXI subordinate read burst of the template region, started
+                                after cycle c (hexadecimal address, decimal beats)
 ==============================  ==========================================================
 
 Without a ``time`` event ``i_sys_time`` is 0 in cycle *E* and counts up by 1.
+
+An AXI event has no fixed cycle at the memory, so it owns a window of 64 cycles
+from c. The testbench serves the events in order and fails the test when a
+burst gets a response other than OKAY or has not completed by cycle c + 64. The
+model applies a write in cycle c and reads the templates for a read in cycle c.
+It reports a program error when a ``vshuf`` of a template that an AXI write
+covers, or a ``vtm.wr`` of a template that any AXI event covers, falls inside the
+window (from issue to commit for ``vtm.wr``).
 
 2.5 Commit log
 --------------
@@ -81,6 +93,8 @@ C      CSR number (3), data (8)                     CSR write, VAGU update, ``vb
 X      column (1), matrix (1), index (1),           MMRF write by ``mwr`` or ``vld.m``
        data (128)
 W      template (2), data (96)                      template write by ``vtm.wr``
+Y      address (8), data (16)                       AXI read beat of an ``axir`` event, logged
+                                                    at the event's cycle
 T      cause (2), PC (3), TVAL (8)                  trap taken, or interrupt entry
 H      (none)                                       ``o_halted`` rises
 S      STATUS (2), TRAP_CAUSE (2), TRAP_PC (3),     APB registers read after the halt, logged
@@ -101,3 +115,12 @@ zero above the store's size. Writes to r0 and p0 are not events.
 
 The memory image has the format of the load image and holds every checked region
 in address order.
+
+2.7 Expected program errors
+---------------------------
+
+A program that breaks a rule on purpose names the error in a comment line of
+its source, as ``; expect error: in-flight read of template 5``. Such a test
+passes only when the model exits with a program error and reports exactly one
+message, which contains the given text. The simulation is not run, because the
+specification gives the RTL no defined result for such a program.

@@ -52,6 +52,9 @@ GRAIN = {"b": 0, "h": 1, "w": 2}
 VBFP_FN = {"red0": 0, "red1": 1, "clr": 2}
 VRED_FN = {"add": 0, "max": 1, "min": 2, "or": 3}
 MCFG_ORDER = {"16x16": 0, "8x8": 1, "4x4": 2}
+TEMPLATE_WIDTH = {"b": 6, "h": 5, "w": 4}
+TEMPLATE_BASE = 0x80000
+TEMPLATE_STRIDE = 0x40
 V_SIZE = {"64": 0, "32": 1, "16": 2, "4": 3}
 
 CSR_NAMES = {
@@ -830,6 +833,21 @@ def second_pass(entries, program):
                             raise AsmError("%s value %d out of range" % (name, value))
                         put_bytes(program, data_pointer, value, size)
                         data_pointer += size
+                elif name == ".template":
+                    # .template n, grain, fields: source indices packed at the
+                    # field width of the grain for 16 lanes
+                    items = split_operands(rest)
+                    if len(items) < 3 or items[1] not in TEMPLATE_WIDTH:
+                        raise AsmError(".template takes an index, b, h or w, and fields")
+                    index = field(ctx.value(items[0]), 6, False, "template")
+                    width = TEMPLATE_WIDTH[items[1]]
+                    values = [ctx.value(item) for item in items[2:]]
+                    if len(values) > 384 // width:
+                        raise AsmError("too many template fields")
+                    packed = 0
+                    for position, value in enumerate(values):
+                        packed |= field(value, width, False, "template field") << (width * position)
+                    put_bytes(program, TEMPLATE_BASE + TEMPLATE_STRIDE * index, packed, 48)
                 elif name == ".check":
                     items = rest.split()
                     if len(items) != 2:

@@ -284,7 +284,7 @@ def shuffle_requirement_program():
     lines.append("    vst.w [va1]+, v6")
     lines += ["    halt", ""]
     lines += word_lines(AXI_VMEM + SOURCE_ROWS, random_words(61, 16))
-    lines += word_lines(AXI_TMEM + 0x40 * 5, template_words(shuffle_template(62, "h")))
+    lines.append(".template 5, h, " + ", ".join(str(f) for f in shuffle_fields(62, "h")))
     lines.append(".check 0x%x 0x40" % (AXI_VMEM + OUT_HALF1))
     return lines
 
