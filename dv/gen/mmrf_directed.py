@@ -369,9 +369,9 @@ def trap_program(title, setup, faulting, nops):
 
 
 TRAPS = {
-    "mmrf_trap_double_v": ("MMRF_DOUBLE: mwr in V0 and V1", [],
+    "mmrf_trap_double_vv": ("MMRF_DOUBLE: mwr in V0 and V1", [],
                            "mrow.wr m0.r2, v1 || mcol.wr m0.c3, v1", 5),
-    "mmrf_trap_double_vl": ("MMRF_DOUBLE: mwr in V0 and vld.m in VL0", [],
+    "mmrf_trap_double_load": ("MMRF_DOUBLE: mwr in V0 and vld.m in VL0", [],
                             "mrow.wr m0.r2, v1 || vld.m m0.r4, [va0+0]", 5),
     "mmrf_trap_three_reads": ("ILLEGAL: a third MMRF read in one packet",
                               ["    nop"] * 5 + ["    mrow.wr m0.r5, v1"],
