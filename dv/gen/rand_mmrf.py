@@ -13,6 +13,7 @@ GRAINS = ["b", "h", "w"]
 VREGS = list(range(1, 17))
 TEMPLATES = list(range(16))
 LOADED_TEMPLATES = 8
+AXI_WINDOW = 64
 
 SOURCE = 0x00000
 OUTPUT = 0x20000
@@ -99,7 +100,8 @@ class Generator:
             return None
 
         if kind == "vshuf":
-            templates = [t for t in TEMPLATES if self.free("tm%d" % t) and t in self.defined]
+            templates = [t for t in TEMPLATES + self.axi_templates()
+                         if self.free("tm%d" % t) and t in self.defined]
             destination = self.pick_vreg(reserved)
             if not templates or destination is None:
                 return None
@@ -111,7 +113,7 @@ class Generator:
 
         if kind == "vtm":
             templates = [t for t in TEMPLATES if self.free("tm%d" % t)
-                         and t not in packet["templates"]]
+                         and t not in packet["templates"] and not self.axi_busy(t)]
             if not templates:
                 return None
             template = rng.choice(templates)
@@ -197,6 +199,35 @@ class Generator:
         return ops
 
     # -------------------------------------------------------------------------
+    # AXI template accesses
+    # -------------------------------------------------------------------------
+
+    # The first packet issues 3 cycles after the run cycle, and nothing holds
+    # issue, so a packet's issue cycle is its position plus 3
+    def issue_cycle(self):
+        return self.cycle + 3
+
+    def plan_axi(self):
+        rng = self.rng
+        start = self.issue_cycle()
+        self.axi_read = (start + rng.randrange(4, 30), rng.randrange(LOADED_TEMPLATES))
+        self.axi_write = (start + rng.randrange(20, 60), 16 + rng.randrange(8))
+        self.axi_words = [rng.getrandbits(64) for _ in range(6)]
+
+    def axi_busy(self, template):
+        """A vtm.wr from issue to commit must stay out of the read's window."""
+        cycle, read_template = self.axi_read
+        now = self.issue_cycle()
+        return template == read_template and now + 4 >= cycle and now <= cycle + AXI_WINDOW
+
+    def axi_templates(self):
+        cycle, template = self.axi_write
+        if self.issue_cycle() > cycle + AXI_WINDOW:
+            self.defined.add(template)
+            return [template]
+        return []
+
+    # -------------------------------------------------------------------------
     # Program
     # -------------------------------------------------------------------------
 
@@ -218,6 +249,7 @@ class Generator:
             self.emit([])
 
     def body(self):
+        self.plan_axi()
         self.pending_order = None
         order_at = None
         for _ in range(self.packets):
@@ -266,8 +298,13 @@ class Generator:
         for template in range(LOADED_TEMPLATES):
             text.append(".data 0x%05x" % (AXI_TMEM + 0x40 * template))
             text.append(".word " + ", ".join("0x%08x" % rng.getrandbits(32) for _ in range(12)))
+        read_cycle, read_template = self.axi_read
+        write_cycle, write_template = self.axi_write
+        text.append(".stim %d axir %x 6" % (read_cycle, AXI_TMEM + 0x40 * read_template))
+        text.append(".stim %d axiw %x %s" % (write_cycle, AXI_TMEM + 0x40 * write_template,
+                                             " ".join("%016x" % w for w in self.axi_words)))
         text.append(".check 0x%05x 0x%x" % (AXI_VMEM + OUTPUT, 64 * self.stores))
-        text.append(".check 0x%05x 0x%x" % (AXI_TMEM, 0x40 * len(TEMPLATES)))
+        text.append(".check 0x%05x 0x%x" % (AXI_TMEM, 0x40 * 24))
         return text
 
 
