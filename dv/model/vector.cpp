@@ -343,6 +343,8 @@ void Model::exec_vector(int slot, uint32_t word, const uint32_t *slots) {
     }
 
     case 0x16: {
+      // Template bytes beyond the register (16 to 47 at 4 lanes) are written
+      // as zero
       int index = b & 63;
       int count = std::min(TEMPLATE_BYTES, vbytes_);
       bool written[VLEN_MAX] = {};
@@ -351,9 +353,9 @@ void Model::exec_vector(int slot, uint32_t word, const uint32_t *slots) {
       template_guarded(index, true);
       std::vector<uint8_t> contents(vis_.tmem[index], vis_.tmem[index] + TEMPLATE_BYTES);
       std::vector<uint8_t> defined(vis_.tmem_defined[index], vis_.tmem_defined[index] + TEMPLATE_BYTES);
-      for (int k = 0; k < count; ++k) {
-        if (!written[k]) continue;
-        contents[k] = a[k];
+      for (int k = 0; k < TEMPLATE_BYTES; ++k) {
+        if (k < count && !written[k]) continue;
+        contents[k] = k < count ? a[k] : 0;
         defined[k] = 1;
       }
       Write write;
@@ -454,12 +456,22 @@ void Model::exec_vbfp(uint32_t word) {
     scale_write.event = text;
     emit(std::move(scale_write));
 
-    // BEXP changes with the scale register but is not a trace event of its own
+    // With V0 and V1 both reducing, the second adds its scale to the first's
+    // BEXP write, which it replaces
+    for (size_t k = 0; k < packet_writes_.size(); ++k) {
+      if (packet_writes_[k].event.compare(0, 6, "C 008 ") != 0) continue;
+      exponent = uint32_t(std::stoul(packet_writes_[k].event.substr(6), nullptr, 16)) +
+                 uint32_t(scale);
+      packet_writes_.erase(packet_writes_.begin() + long(k));
+      break;
+    }
     Write exponent_write;
     exponent_write.vis = issue_ + 4;
     exponent_write.commit = issue_ + 4;
     exponent_write.keys = {K_CSR + 0x008};
     exponent_write.apply = [exponent](Arch &s) { s.bexp = exponent; };
+    std::snprintf(text, sizeof text, "C %03x %08x", 0x008, exponent);
+    exponent_write.event = text;
     emit(std::move(exponent_write));
   }
 
