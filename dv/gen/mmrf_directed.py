@@ -236,9 +236,11 @@ def shuffle_grain_program():
         lines.append("    vmov.w v%d, r0 || vmov.w v%d, r0" % (register, register + 1))
     lines.append("    vcmp.ne.w vp1, v1, r5")
 
-    # Templates 8 to 15 come from vtm.wr of loaded registers
-    lines.append("    vtm.wr tm8, v5 || vtm.wr tm9, v6")
-    lines.append("    vtm.wr tm10, v7 || vtm.wr tm11, v8")
+    # Templates 8 to 11 come from vtm.wr of loaded registers
+    lines.append("    vtm.wr tm8, v5")
+    lines.append("    vtm.wr tm9, v6")
+    lines.append("    vtm.wr tm10, v7")
+    lines.append("    vtm.wr tm11, v8")
     lines += ["    nop"] * 3
     schedule = Schedule()
     grains = ["b", "h", "w"]
@@ -270,6 +272,57 @@ def shuffle_grain_program():
         lines += word_lines(AXI_TMEM + 0x40 * template, template_words(value))
     lines.append(".check 0x%x 0x%x" % (AXI_VMEM + OUT_HALF1, 64 * (36 + 12)))
     lines.append(".check 0x%x 0x400" % AXI_TMEM)
+    return lines
+
+
+def template_pair_program():
+    """Two vtm.wr in one packet, each template then used by a shuffle."""
+    lines = [HEADER.rstrip(), "; vtm.wr in V0 and V1 of one packet, both templates then used", ""]
+    set_address(lines, 1, 0, SOURCE_ROWS)
+    set_address(lines, 2, 1, OUT_HALF1)
+    for register in range(1, 4):
+        lines.append("    vld.w v%d, [va0]+" % register)
+    lines += ["    nop"] * 5
+    lines.append("    vtm.wr tm12, v2 || vtm.wr tm13, v3")
+    lines += ["    nop"] * 3
+    lines.append("    vshuf.b v4, v1, tm12 || vshuf.h v5, v1, tm13")
+    lines += ["    nop"] * 3
+    lines.append("    vst.w [va1]+, v4")
+    lines.append("    vst.w [va1]+, v5")
+    lines += ["    halt", ""]
+    lines += word_lines(AXI_VMEM + SOURCE_ROWS, random_words(141, 48))
+    lines.append(".check 0x%x 0x80" % (AXI_VMEM + OUT_HALF1))
+    lines.append(".check 0x%x 0x80" % (AXI_TMEM + 0x40 * 12))
+    return lines
+
+
+def template_predicate_program():
+    """vtm.wr under a predicate that enables every other word."""
+    lines = [HEADER.rstrip(), "; vtm.wr under a vector predicate writes only the enabled bytes",
+             ""]
+    set_address(lines, 1, 0, SOURCE_ROWS)
+    set_address(lines, 2, 1, OUT_HALF1)
+    lines.append("    movi r5, 0x5555")
+    lines.append("    movhi r5, 0x5555")
+    for register in range(1, 4):
+        lines.append("    vld.w v%d, [va0]+" % register)
+    lines += ["    nop"] * 5
+    lines.append("    vcmp.ne.w vp2, v3, r5")
+    lines += ["    nop"] * 3
+    lines.append("    (vp2) vtm.wr tm7, v2")
+    lines += ["    nop"] * 3
+    lines.append("    vshuf.b v4, v1, tm7")
+    lines += ["    nop"] * 3
+    lines.append("    vst.w [va1]+, v4")
+    lines += ["    halt", ""]
+    source = random_words(151, 48)
+    # Every other word of v3 equals r5, so vp2 is clear there
+    for lane in range(0, 16, 2):
+        source[32 + lane] = 0x55555555
+    lines += word_lines(AXI_VMEM + SOURCE_ROWS, source)
+    lines += word_lines(AXI_TMEM + 0x40 * 7, template_words(shuffle_template(152, "b")))
+    lines.append(".check 0x%x 0x40" % (AXI_VMEM + OUT_HALF1))
+    lines.append(".check 0x%x 0x40" % (AXI_TMEM + 0x40 * 7))
     return lines
 
 
@@ -454,6 +507,8 @@ def programs():
     result["shuf_rewrite_4"] = rewrite_program(4)
     result["shuf_rewrite_3"] = rewrite_program(3)
     result["shuf_axi"] = axi_program()
+    result["shuf_vtm_pair"] = template_pair_program()
+    result["shuf_vtm_predicate"] = template_predicate_program()
     return result
 
 

@@ -22,8 +22,10 @@
     vmov.w v14, r0 || vmov.w v15, r0
     vmov.w v16, r0 || vmov.w v17, r0
     vcmp.ne.w vp1, v1, r5
-    vtm.wr tm8, v5 || vtm.wr tm9, v6
-    vtm.wr tm10, v7 || vtm.wr tm11, v8
+    vtm.wr tm8, v5
+    vtm.wr tm9, v6
+    vtm.wr tm10, v7
+    vtm.wr tm11, v8
     nop
     nop
     nop
