@@ -162,6 +162,46 @@ def row_column_program(name):
     return lines
 
 
+def ports_program():
+    """Two reads and a write in one packet, and reads exactly 6 cycles after
+    the writes they depend on, in every order."""
+    lines = [HEADER.rstrip(), "; two MMRF reads and one write per packet, reads 6 cycles after "
+             "their writes", ""]
+    set_address(lines, 1, 0, SOURCE_ROWS)
+    set_address(lines, 2, 1, OUT_HALF1)
+    set_address(lines, 3, 2, OUT_HALF0)
+    for row in range(16):
+        lines.append("    vld.m m0.r%d, [va0]+" % row)
+    for register in range(1, 5):
+        lines.append("    vld.w v%d, [va0]+" % register)
+    for name in ("16x16", "8x8", "4x4"):
+        order = ORDERS[name]
+        blocks = LANES // order
+        last = blocks * blocks - 1
+        lines.append("    mcfg %s" % name)
+        lines += ["    nop"] * 5
+        schedule = Schedule()
+        top = order - 1
+        schedule.at(0, "mrow.wr m%d.r%d, v1 || mcol.rd v5, m0.c0" % (last, top))
+        schedule.at(0, "vst.m [va2]+, m%d.r%d" % (last, top))
+        schedule.at(6, "mcol.rd v6, m%d.c%d || vst.m [va2]+, m%d.c0" % (last, top, last))
+        schedule.at(7, "vld.m m0.c%d, [va0]+ || mrow.rd v7, m0.r0" % top)
+        schedule.at(7, "mrow.rd v8, m%d.r%d" % (last, top))
+        schedule.at(13, "mrow.rd v9, m0.r%d || vst.m [va2]+, m0.r0" % top)
+        schedule.at(14, "mcol.wr m%d.c0, v2 || vst.m [va2]+, m%d.r0" % (last, last))
+        schedule.at(14, "mrow.rd v10, m0.r%d" % min(1, top))
+        schedule.at(20, "mrow.rd v11, m%d.r%d || vst.m [va2]+, m%d.c0" % (last, top, last))
+        for register, cycle in zip(range(5, 12), (4, 10, 11, 12, 17, 18, 24)):
+            schedule.at(cycle, "vst.w [va1]+, v%d" % register)
+        lines += schedule.lines()
+        lines += ["    nop"] * 6
+    lines += ["    halt", ""]
+    lines += word_lines(AXI_VMEM + SOURCE_ROWS, random_words(161, 23 * 16))
+    lines.append(".check 0x%x 0x%x" % (AXI_VMEM + OUT_HALF1, 3 * 7 * 64))
+    lines.append(".check 0x%x 0x%x" % (AXI_VMEM + OUT_HALF0, 3 * 5 * 64))
+    return lines
+
+
 # =============================================================================
 # Requirement line and transpose
 # =============================================================================
@@ -498,6 +538,7 @@ def programs():
         result["mmrf_rowcol_%s" % name] = row_column_program(name)
         result["mmrf_transpose_%s" % name] = transpose_program(name)
     result["mmrf_req_4x4"] = requirement_program()
+    result["mmrf_ports"] = ports_program()
     result["mmrf_mcfg_6"] = mcfg_program(6)
     result["mmrf_mcfg_5"] = mcfg_program(5)
     for name, (title, setup, faulting, nops) in TRAPS.items():
