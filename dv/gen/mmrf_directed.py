@@ -473,6 +473,11 @@ TRAPS = {
     "mmrf_trap_matrix": ("ILLEGAL: m1 in the 16x16 order", [], "mrow.rd v2, m1.r0", 5),
     "mmrf_trap_index": ("ILLEGAL: index 4 in the 4x4 order", ["    mcfg 4x4"],
                         "mcol.wr m15.c4, v1", 5),
+    "mmrf_trap_store_index": ("ILLEGAL: vst.m of index 8 in the 8x8 order", ["    mcfg 8x8"],
+                              "vst.m [va1+0], m0.r8", 5),
+    "mmrf_trap_load_matrix": ("ILLEGAL: vld.m of m4 in the 8x8 order", ["    mcfg 8x8"],
+                              "vld.m m4.c0, [va0+0]", 5),
+    "mmrf_trap_mcfg_code": ("ILLEGAL: mcfg with order code 3", [], "raw.v0 0x5c000003", 5),
     "mmrf_trap_early_order": ("ILLEGAL: m3 five cycles after mcfg 8x8, still 16x16",
                               ["    mcfg 8x8"], "mrow.wr m3.r0, v1", 4),
 }
