@@ -202,6 +202,29 @@ def ports_program():
     return lines
 
 
+def unused_fields_program():
+    """mwr and mrd with the bits above J and K set, which no field marks zero."""
+    lines = [HEADER.rstrip(), "; mwr with vd[4] and b[5:4] set, mrd with va[4] and b[5:4] set,",
+             "; read as mrow.wr m5.r3, v1 and mcol.rd v2, m1.c2 at 4x4", ""]
+    set_address(lines, 1, 0, SOURCE_ROWS)
+    set_address(lines, 2, 1, OUT_HALF1)
+    for row in range(16):
+        lines.append("    vld.m m0.r%d, [va0]+" % row)
+    lines.append("    vld.w v1, [va0]+")
+    lines.append("    mcfg 4x4")
+    lines += ["    nop"] * 5
+    lines.append("    raw.v0 0x644c3280")
+    lines += ["    nop"] * 5
+    lines.append("    raw.v0 0x600a5881")
+    lines += ["    nop"] * 3
+    lines.append("    vst.w [va1]+, v2")
+    lines.append("    vst.m [va1]+, m5.r3")
+    lines += ["    halt", ""]
+    lines += word_lines(AXI_VMEM + SOURCE_ROWS, random_words(171, 17 * 16))
+    lines.append(".check 0x%x 0x80" % (AXI_VMEM + OUT_HALF1))
+    return lines
+
+
 # =============================================================================
 # Requirement line and transpose
 # =============================================================================
@@ -544,6 +567,7 @@ def programs():
         result["mmrf_transpose_%s" % name] = transpose_program(name)
     result["mmrf_req_4x4"] = requirement_program()
     result["mmrf_ports"] = ports_program()
+    result["mmrf_unused_fields"] = unused_fields_program()
     result["mmrf_mcfg_6"] = mcfg_program(6)
     result["mmrf_mcfg_5"] = mcfg_program(5)
     for name, (title, setup, faulting, nops) in TRAPS.items():
