@@ -124,6 +124,28 @@ def run_case(model, lanes, name, lines, expected, work):
     return True
 
 
+def lane_trap_case(model, lanes, work):
+    """vmov.s of lane 5 is illegal at 4 lanes and legal at 16."""
+    prefix = os.path.join(work, "vmov_lane_%d" % lanes)
+    with open(prefix + ".s", "w") as out:
+        out.write("    movi r1, 7\n    vmov.w v1, r1\n    nop\n    nop\n    nop\n"
+                  "    vmov.s r2, v1, 5\n    halt\n")
+    for command in ([sys.executable, ASSEMBLER, prefix + ".s", "-o", prefix],
+                    [model, "--lanes", str(lanes), "--load", prefix + ".load", "--check",
+                     prefix + ".check", "--log", prefix + ".log", "--image", prefix + ".img"]):
+        run = subprocess.run(command, capture_output=True, text=True, timeout=60)
+        if run.returncode != 0:
+            print("FAIL vmov_lane_%d: %s" % (lanes, (run.stdout + run.stderr).strip()))
+            return False
+    with open(prefix + ".log") as log:
+        trapped = any(line.split()[1:3] == ["T", "01"] for line in log)
+    if trapped != (lanes == 4):
+        print("FAIL vmov_lane_%d: ILLEGAL trap %s" % (lanes, "taken" if trapped else "missing"))
+        return False
+    print("PASS vmov_lane_%d" % lanes)
+    return True
+
+
 def main():
     parser = argparse.ArgumentParser(description="compare the model MMRF and shuffles with NumPy")
     parser.add_argument("--model", default=os.path.join(ROOT, "build", "model", "mvd_model"))
@@ -138,6 +160,7 @@ def main():
                                    expected, work)
             lines, expected = shuffle_program(lanes, rng)
             passed &= run_case(args.model, lanes, "shuffle_%d" % lanes, lines, expected, work)
+            passed &= lane_trap_case(args.model, lanes, work)
     return 0 if passed else 1
 
 
