@@ -758,10 +758,12 @@ module tb_top;
         $fwrite(log_file, "%08d X %01h %01h %01h %0128h\n", rel_cycle(), dut.trace_mmrf.col,
                 dut.trace_mmrf.matrix, dut.trace_mmrf.index, dut.trace_mmrf.data);
       end
-      if (dut.trace_tmem.valid) begin
-        trace_before_run("W");
-        $fwrite(log_file, "%08d W %02h %096h\n", rel_cycle(), dut.trace_tmem.index,
-                dut.trace_tmem.data);
+      for (int port = 0; port < 2; port++) begin
+        if (dut.trace_tmem[port].valid) begin
+          trace_before_run("W");
+          $fwrite(log_file, "%08d W %02h %096h\n", rel_cycle(), dut.trace_tmem[port].index,
+                  dut.trace_tmem[port].data);
+        end
       end
     end
   end
