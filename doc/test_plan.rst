@@ -44,11 +44,15 @@ Random vector             generated legal vector programs on fixed seeds        
 MMRF                      row writes read by column and column writes read by row for every   built
                           matrix and index of the 16x16, 8x8 and 4x4 orders, by ``mwr``,
                           ``mrd``, ``vld.m`` and ``vst.m``, the transpose of the FFT against
-                          NumPy, ``mcfg`` 6 cycles before a use and 5 (a program error),
-                          MMRF_DOUBLE, a third read, J and K out of range, random programs
+                          NumPy, two reads and a write in one packet, reads 6 cycles after
+                          their writes, writes cancelled by a trap, ``mcfg`` 6 cycles before
+                          a use and 5 (a program error), MMRF_DOUBLE, a third read, J and K
+                          out of range in V and VL slots, order code 3, ``vbfp`` of both
+                          slots in one packet, random programs with and without shuffles
 Shuffle                   every grain in V0 and V1 with random templates from the load image  built
                           and from ``vtm.wr``, a template rewritten 4 cycles before a shuffle
-                          and 3 (a program error), AXI writes and reads of templates while
+                          and 3 (a program error), two template writes in one packet, a
+                          predicated template write, AXI writes and reads of templates while
                           the core shuffles
 Shuffle unit              unit bench at 16 and 4 lanes: random templates at every grain,      built
                           both slots, ``vtm.wr`` then ``vshuf`` 4 cycles apart (checked)
