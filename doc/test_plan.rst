@@ -7,8 +7,8 @@ Meilen-VDSP Test Plan
 
 Top-level tests are assembly programs run on the RTL and on the reference model,
 compared by commit log and memory image (Verification document, section 1). Unit
-testbenches cover the scalar unit, the lane array and the vector memory against
-references written from the specification, and SymbiYosys proves the properties
+testbenches cover the scalar unit, the lane array, the vector memory and the MMRF
+against references written from the specification, and SymbiYosys proves the properties
 of section 4. Every test runs with assertions on, in the simulator and, for line
 and branch coverage, in Verilator.
 
@@ -41,8 +41,23 @@ Vector memory             every offset 0 to 63, wrap at the end of each half, si
                           predicates, store then loads, every VAGU mode, parity trap,
                           HALF_CONFLICT, AXI read of a bad byte, reset in AXI traffic
 Random vector             generated legal vector programs on fixed seeds                      built
-MMRF                      row write and column read in every configuration                    planned
-Shuffle                   every grain, template rewritten between two shuffles                planned
+MMRF                      row writes read by column and column writes read by row for every   built
+                          matrix and index of the 16x16, 8x8 and 4x4 orders, by ``mwr``,
+                          ``mrd``, ``vld.m`` and ``vst.m``, the transpose of the FFT against
+                          NumPy, two reads and a write in one packet, reads 6 cycles after
+                          their writes, writes cancelled by a trap, ``mcfg`` 6 cycles before
+                          a use and 5 (a program error), MMRF_DOUBLE, a third read, J and K
+                          out of range in V and VL slots, order code 3, ``vbfp`` of both
+                          slots in one packet, random programs with and without shuffles
+Shuffle                   every grain in V0 and V1 with random templates from the load image  built
+                          and from ``vtm.wr``, a template rewritten 4 cycles before a shuffle
+                          and 3 (a program error), two template writes in one packet, a
+                          predicated template write, AXI writes and reads of templates while
+                          the core shuffles
+Shuffle unit              unit bench at 16 and 4 lanes: random templates at every grain,      built
+                          both slots, ``vtm.wr`` then ``vshuf`` 4 cycles apart (checked)
+                          and 1 to 3 apart (logged only), two writes in a packet, kill at
+                          ages 1 to 4, AXI reads and writes beside core shuffles
 Coupling                  ``start_l`` latency (resident, partial, absent), ``wait``,          planned
                           deadlock traps, interrupt in the ``start_l`` cycle, prefetch
                           overlap, BCQ save in a handler, push held by an armed trigger
@@ -73,8 +88,10 @@ Property                                    Proof                           Stat
 ==========================================  ==============================  ===========
 Unaligned loads and stores match a          ``formal/vmem_unaligned.sby``   built
 byte-array model at every offset
-MMRF row writes read back by column         planned                         planned
-Decompressed template equals its pattern    planned                         planned
+MMRF row writes read back by column,        ``formal/mmrf_readback.sby``    built
+and column writes by row, in every order
+Decompressed template equals its pattern    ``formal/shuf_pattern.sby``     built
+at every grain, for any template bits
 No packet lost or duplicated across         planned                         planned
 ``start_l``, ``wait`` and interrupts
 ==========================================  ==============================  ===========

@@ -1,6 +1,7 @@
 // Synthesizable RTL of mvd_top, packages first
 pkg/mvd_pkg.sv
 lane/mvd_lane_pkg.sv
+mmrf/mvd_mmrf_pkg.sv
 common/mvd_ram_pkg.sv
 common/mvd_ram_sp_tile.sv
 common/mvd_ram_sp.sv
@@ -29,12 +30,19 @@ lane/mvd_vissue.sv
 lane/mvd_vred.sv
 lane/mvd_vrf.sv
 lane/mvd_vslot.sv
+mmrf/mvd_mmrf_array.sv
+mmrf/mvd_mmrf.sv
 vmem/mvd_parity.sv
 vmem/mvd_vagu.sv
 vmem/mvd_vmem.sv
 vmem/mvd_vmem_half.sv
 vmem/mvd_vmem_rotate.sv
 vmem/mvd_vmem_stbuf.sv
+shuf/mvd_shuf_expand.sv
+shuf/mvd_shuf_onehot.sv
+shuf/mvd_shuf_xbar.sv
+shuf/mvd_shuf_tmem.sv
+shuf/mvd_shuf.sv
 sys/mvd_ctrl.sv
 sys/mvd_axi_sub.sv
 top/mvd_top.sv

@@ -11,16 +11,18 @@ module mvd_bfp
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
-    input  vctl_t                     i_ctl_a4     [    2],
-    input  logic       [STICKY_W-1:0] i_sticky     [LANES],
-    input  logic       [STICKY_W-1:0] i_mag        [    2][LANES],
+    input  vctl_t                     i_ctl_a4      [    2],
+    input  logic       [STICKY_W-1:0] i_sticky      [LANES],
+    input  logic       [STICKY_W-1:0] i_mag         [    2][LANES],
     input  csr_addr_t                 i_csr_rd_addr,
     output logic       [  WORD_W-1:0] o_csr_rd_data,
     input  csr_wr_t                   i_csr_wr,
     output logic       [ SCALE_W-1:0] o_sc0,
     output logic       [ SCALE_W-1:0] o_sc1,
     output logic                      o_sticky_clr,
-    output trace_csr_t                o_trace_csr
+    output trace_csr_t                o_trace_csr,
+    output trace_csr_t                o_trace_csr_v1,
+    output trace_csr_t                o_trace_bexp
 );
 
   logic [STICKY_W-1:0] magnitude_or;
@@ -110,7 +112,6 @@ module mvd_bfp
   // CSR read and trace
   // ---------------------------------------------------------------------------
 
-  // MCFG reads 0 until the MMRF exists
   always_comb begin
     case (i_csr_rd_addr)
       CSR_BEXP: o_csr_rd_data = bexp_r;
@@ -120,8 +121,17 @@ module mvd_bfp
     endcase
   end
 
-  // One trace port carries the scale register write, V0 first. The BEXP
-  // update of the same vbfp is not traced.
+  // One trace port carries the scale register write, V0 first, a second the
+  // write of V1 when both slots reduce, and a third the BEXP update
+  always_comb begin
+    o_trace_bexp = '0;
+    if (|{red0, red1}) begin
+      o_trace_bexp.valid = 1'b1;
+      o_trace_bexp.addr  = CSR_BEXP;
+      o_trace_bexp.data  = bexp_nxt;
+    end
+  end
+
   always_comb begin
     o_trace_csr = '0;
     if (red0[0] || red1[0]) begin
@@ -135,6 +145,15 @@ module mvd_bfp
     end
   end
 
+  always_comb begin
+    o_trace_csr_v1 = '0;
+    if ((red0[0] || red1[0]) && (red0[1] || red1[1])) begin
+      o_trace_csr_v1.valid = 1'b1;
+      o_trace_csr_v1.addr  = red0[1] ? CSR_SC0 : CSR_SC1;
+      o_trace_csr_v1.data  = WORD_W'(scale);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -143,9 +162,6 @@ module mvd_bfp
 
   default clocking @(posedge i_clk);
   endclocking
-
-  a_one_reduce_per_packet :
-  assert property ((red0 | red1) != 2'b11);
 
   a_no_csr_write_with_reduce :
   assert property (|{red0, red1} |-> !(i_csr_wr.valid

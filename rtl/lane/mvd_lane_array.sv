@@ -14,25 +14,34 @@ module mvd_lane_array
     input  vec_issue_t                      i_vec,
     input  logic                            i_kill,
     // SRF write (age 4)
-    output logic                            o_v2s_valid  [              2],
-    output logic         [  SREG_IDX_W-1:0] o_v2s_idx    [              2],
-    output logic         [      WORD_W-1:0] o_v2s_data   [              2],
+    output logic                            o_v2s_valid    [              2],
+    output logic         [  SREG_IDX_W-1:0] o_v2s_idx      [              2],
+    output logic         [      WORD_W-1:0] o_v2s_data     [              2],
     // CSR
     input  csr_addr_t                       i_csr_rd_addr,
     output logic         [      WORD_W-1:0] o_csr_rd_data,
     input  csr_wr_t                         i_csr_wr,
     // Vector memory
-    output logic         [LANES*WORD_W-1:0] o_st_data    [              2],
-    output logic         [LANES*LANE_B-1:0] o_st_mask    [              2],
-    input  logic                            i_ld_valid   [              2],
-    input  logic         [  VREG_IDX_W-1:0] i_ld_vd      [              2],
-    input  logic         [LANES*LANE_B-1:0] i_ld_mask    [              2],
-    input  logic         [LANES*WORD_W-1:0] i_ld_data    [              2],
+    output logic         [LANES*WORD_W-1:0] o_st_data      [              2],
+    output logic         [LANES*LANE_B-1:0] o_st_mask      [              2],
+    input  logic                            i_ld_valid     [              2],
+    input  logic         [  VREG_IDX_W-1:0] i_ld_vd        [              2],
+    input  logic         [LANES*LANE_B-1:0] i_ld_mask      [              2],
+    input  logic         [LANES*WORD_W-1:0] i_ld_data      [              2],
+    // MMRF and shuffle unit: va at age 2, vd result at age 4
+    output logic         [LANES*WORD_W-1:0] o_src          [              2],
+    output logic         [LANES*LANE_B-1:0] o_src_mask     [              2],
+    input  logic                            i_mmrf_valid   [              2],
+    input  logic         [LANES*WORD_W-1:0] i_mmrf_data    [              2],
+    input  logic                            i_shuf_valid   [              2],
+    input  logic         [LANES*WORD_W-1:0] i_shuf_data    [              2],
     // Trace
-    output trace_vrf_t                      o_trace_vrf  [TRACE_VRF_PORTS],
-    output trace_vpred_t                    o_trace_vpred[              2],
-    output trace_acc_t                      o_trace_acc  [              2],
-    output trace_csr_t                      o_trace_csr3
+    output trace_vrf_t                      o_trace_vrf    [TRACE_VRF_PORTS],
+    output trace_vpred_t                    o_trace_vpred  [              2],
+    output trace_acc_t                      o_trace_acc    [              2],
+    output trace_csr_t                      o_trace_csr3,
+    output trace_csr_t                      o_trace_csr3_v1,
+    output trace_csr_t                      o_trace_bexp
 );
 
   localparam int GROUP_LANES = 4;
@@ -167,15 +176,29 @@ module mvd_lane_array
     logic [  LANE_B-1:0] st_mask [2];
     logic [  WORD_W-1:0] lane_red[2];
     logic [STICKY_W-1:0] lane_mag[2];
+    logic [  WORD_W-1:0] src     [2];
+    logic [  LANE_B-1:0] src_mask[2];
+    logic [  WORD_W-1:0] ext_res [2];
 
     for (genvar slot = 0; slot < 2; slot++) begin : g_port
-      assign ld_valid[slot]                       = i_ld_valid[slot];
-      assign ld_mask[slot]                        = i_ld_mask[slot][LANE_B*lane+:LANE_B];
-      assign ld_data[slot]                        = i_ld_data[slot][WORD_W*lane+:WORD_W];
-      assign o_st_data[slot][WORD_W*lane+:WORD_W] = st_data[slot];
-      assign o_st_mask[slot][LANE_B*lane+:LANE_B] = st_mask[slot];
-      assign red_word[slot][lane]                 = lane_red[slot];
-      assign mag[slot][lane]                      = lane_mag[slot];
+      assign ld_valid[slot]                        = i_ld_valid[slot];
+      assign ld_mask[slot]                         = i_ld_mask[slot][LANE_B*lane+:LANE_B];
+      assign ld_data[slot]                         = i_ld_data[slot][WORD_W*lane+:WORD_W];
+      assign o_st_data[slot][WORD_W*lane+:WORD_W]  = st_data[slot];
+      assign o_st_mask[slot][LANE_B*lane+:LANE_B]  = st_mask[slot];
+      assign red_word[slot][lane]                  = lane_red[slot];
+      assign mag[slot][lane]                       = lane_mag[slot];
+      assign o_src[slot][WORD_W*lane+:WORD_W]      = src[slot];
+      assign o_src_mask[slot][LANE_B*lane+:LANE_B] = src_mask[slot];
+    end
+
+    for (genvar slot = 0; slot < 2; slot++) begin : g_ext
+      logic [WORD_W-1:0] mmrf_word;
+      logic [WORD_W-1:0] shuf_word;
+
+      assign mmrf_word     = i_mmrf_data[slot][WORD_W*lane+:WORD_W];
+      assign shuf_word     = i_shuf_data[slot][WORD_W*lane+:WORD_W];
+      assign ext_res[slot] = i_shuf_valid[slot] ? shuf_word : mmrf_word;
     end
 
     mvd_lane u_lane (
@@ -195,6 +218,9 @@ module mvd_lane_array
         .i_ld_data   (ld_data),
         .o_st_data   (st_data),
         .o_st_mask   (st_mask),
+        .o_src       (src),
+        .o_src_mask  (src_mask),
+        .i_ext_res   (ext_res),
         .o_red_word  (lane_red),
         .o_mag       (lane_mag),
         .o_sticky    (sticky[lane]),
@@ -233,18 +259,20 @@ module mvd_lane_array
   mvd_bfp #(
       .LANES(LANES)
   ) u_bfp (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_ctl_a4     (ctl_a4),
-      .i_sticky     (sticky),
-      .i_mag        (mag),
-      .i_csr_rd_addr(i_csr_rd_addr),
-      .o_csr_rd_data(o_csr_rd_data),
-      .i_csr_wr     (i_csr_wr),
-      .o_sc0        (sc0),
-      .o_sc1        (sc1),
-      .o_sticky_clr (sticky_clr),
-      .o_trace_csr  (o_trace_csr3)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ctl_a4      (ctl_a4),
+      .i_sticky      (sticky),
+      .i_mag         (mag),
+      .i_csr_rd_addr (i_csr_rd_addr),
+      .o_csr_rd_data (o_csr_rd_data),
+      .i_csr_wr      (i_csr_wr),
+      .o_sc0         (sc0),
+      .o_sc1         (sc1),
+      .o_sticky_clr  (sticky_clr),
+      .o_trace_csr   (o_trace_csr3),
+      .o_trace_csr_v1(o_trace_csr3_v1),
+      .o_trace_bexp  (o_trace_bexp)
   );
 
   // ---------------------------------------------------------------------------
@@ -319,6 +347,14 @@ module mvd_lane_array
 
     a_kill_drops_commit :
     assert property (i_kill |-> !ctl_a4[slot].valid && !o_v2s_valid[slot]);
+
+    // The MMRF or the shuffle unit answers exactly the vd writes of its class
+    a_ext_result :
+    assert property ((i_mmrf_valid[slot] || i_shuf_valid[slot])
+                     == (ctl_a4[slot].valid && ctl_a4[slot].cls == VCLS_EXT && ctl_a4[slot].wr_vrf));
+
+    a_ext_one_source :
+    assert property (!(i_mmrf_valid[slot] && i_shuf_valid[slot]));
   end
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_assert_copy
