@@ -269,13 +269,13 @@ in square micrometres, and slack is the estimate after layout repair at
 =========  ==========  =======  =========  ===========  ==========  ===========
 Cells      Registers   Macros   Area       Macro area   Slack (ps)  Ideal (ps)
 =========  ==========  =======  =========  ===========  ==========  ===========
-60721      5301        24       13959.3    5503.8       123         216
+60927      5301        24       13823.2    5503.8       63          153
 =========  ==========  =======  =========  ===========  ==========  ===========
 
 The worst path runs from ``i_rst_n`` to ``o_trace_tmem`` through the template
 write gate and carries both 30 % port budgets. The trace is removed in the
 core. The worst path between registers, from the age-2 valid bit through the
-field expansion into the source index register, has a slack of 794 ps.
+template merge into the source register, has a slack of 627 ps.
 
 8 Known Limitations
 ===================
