@@ -1,3 +1,5 @@
+# The decompression and crossbar hold no state, so induction at depth 2 is a
+# complete proof for every template, grain and source register
 [tasks]
 prove
 
