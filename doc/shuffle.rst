@@ -88,10 +88,12 @@ of the grain are ignored.
 ``vtm.wr`` writes template b[5:0] with bytes 0 to 47 of va, template byte n
 taking register byte n. The predicate vp masks the template bytes written, as
 it masks the bytes of any V-slot result, so a byte whose predicate bit is
-clear keeps its value. The vd, fn and grain fields are not used. At 4 lanes a register holds 16 bytes, so template
-bytes 0 to 15 take register bytes 0 to 15 under the predicate and bytes 16 to
-47 are written as zero. The template memory keeps 384 bits per template at every lane count, so
-the AXI map and the trace do not change with ``LANES``.
+clear keeps its value. The vd, fn and grain fields are not used.
+
+At 4 lanes a register holds 16 bytes, so template bytes 0 to 15 take register
+bytes 0 to 15 under the predicate and bytes 16 to 47 are written as zero. The
+template memory keeps 384 bits per template at every lane count, so the AXI
+map and the trace do not change with ``LANES``.
 
 4 Pipeline
 ==========
@@ -112,8 +114,8 @@ Age  Work
 ===  ================================================================================
 
 Each stage holds a few levels of logic next to a 32-bit add. The age-2 stage
-holds the macro access, a 2-to-1 forwarding mux, the live-value mux and a
-3-to-1 grain mux. The age-3 stage holds a 6-to-64 decode and a 64-input AND-OR
+holds the macro access, a 2-to-1 forwarding mux, the live-value mux and
+either a 3-to-1 grain mux or the predicated byte merge. The age-3 stage holds a 6-to-64 decode and a 64-input AND-OR
 per result bit. Between the stages the unit registers the byte-grain source
 indices (384 bits per slot) rather than the one-hot selects (4,096 bits per
 slot).
@@ -132,13 +134,14 @@ V0 and V1 can each shuffle and each write a template in one packet, so the
 memory offers two reads and two writes per cycle. A slot holds either a
 ``vshuf`` or a ``vtm.wr``, so one read port per slot serves both. A ``vtm.wr``
 reads its template at age 1 and writes the predicated merge as a whole
-template, so every core write is a whole-template write. It is built from four 1R1W
-banks of 64 x 384 bits (``mvd_ram_1r1w``, six ``fakeregfile_64x64`` macros
-each). Bank (s, p) is written by slot s and read by port p. A live-value table
-of 64 flip-flops names, for each template, the slot whose banks hold the newest
-copy, and a read of port p selects between banks (0, p) and (1, p) by it. When
-both slots write one template in one packet, which breaks the in-flight rule,
-V1's data is kept.
+template, so every core write is a whole-template write.
+
+The memory is built from four 1R1W banks of 64 x 384 bits (``mvd_ram_1r1w``,
+six ``fakeregfile_64x64`` macros each). Bank (s, p) is written by slot s and
+read by port p. A live-value table of 64 flip-flops names, for each template,
+the slot whose banks hold the newest copy, and a read of port p selects
+between banks (0, p) and (1, p) by it. When both slots write one template in
+one packet, which breaks the in-flight rule, V1's data is kept.
 
 The macros have no write mask, while the AXI port writes single bytes. An AXI
 write therefore reads its template in the grant cycle and writes the merged
