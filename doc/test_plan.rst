@@ -47,13 +47,14 @@ MMRF                      row writes read by column and column writes read by ro
                           NumPy, ``mcfg`` 6 cycles before a use and 5 (a program error),
                           MMRF_DOUBLE, a third read, J and K out of range, random programs
 Shuffle                   every grain in V0 and V1 with random templates from the load image  built
-                          and from ``vtm.wr``, a template rewritten 4 cycles before a shuffle
-                          and 3 (a program error), AXI writes and reads of templates while
-                          the core shuffles
+                          and from ``vtm.wr``, a template rewritten 4 cycles before a
+                          shuffle and 3 (a program error), AXI writes and reads of templates
+                          while the core shuffles
 Shuffle unit              unit bench at 16 and 4 lanes: random templates at every grain,      built
                           both slots, ``vtm.wr`` then ``vshuf`` 4 cycles apart (checked)
-                          and 1 to 3 apart (logged only), two writes in a packet, kill at
-                          ages 1 to 4, AXI reads and writes beside core shuffles
+                          and 1 to 3 apart (logged only), two and predicated template
+                          writes, kill at ages 1 to 4, a reset, AXI reads and writes
+                          beside core shuffles
 Coupling                  ``start_l`` latency (resident, partial, absent), ``wait``,          planned
                           deadlock traps, interrupt in the ``start_l`` cycle, prefetch
                           overlap, BCQ save in a handler, push held by an armed trigger
