@@ -25,6 +25,8 @@ Lane array        ``mvd_lane_array``,             ``LANES`` lanes, VRF, ALU, CMA
                   ``mvd_lane`` and its parts      compare-select, BFP, reductions
 MMRF              ``mvd_mmrf``,                   ``LANES`` x ``LANES`` words with one row or column
                   ``mvd_mmrf_array``              write port and two read ports, MCFG
+Shuffle           ``mvd_shuf`` and its parts      64 templates in four banks with a live-value
+                                                  table, decompression, byte crossbar, AXI port
 Vector memory     ``mvd_vagu``, ``mvd_vmem``      VAGU registers, two halves, rotators, parity,
                   and its parts                   store buffers, per-half arbitration
 AXI subordinate   ``mvd_axi_sub``                 64-bit AXI4 port to IMEM, DMEM, VMEM, templates
@@ -127,6 +129,7 @@ Net                     Type                   Content
 ``trace_csr[6]``        ``trace_csr_t``        ``csrw``, VAGU updates of VL0 and VL1, scale register
                                                and BEXP of ``vbfp``, MCFG of ``mcfg``
 ``trace_mmrf``          ``trace_mmrf_t``       MMRF write: column bit, matrix, index, data
+``trace_tmem[2]``       ``trace_tmem_t``       template writes of V0 and V1: template, data
 ``trace_trap``          ``trace_trap_t``       trap taken: cause, PC, TVAL
 ======================  =====================  ===================================================
 
