@@ -537,13 +537,15 @@ def axi_program():
     lines += body
     lines += ["    nop"] * 70
     lines.append("    vshuf.w v20, v1, tm20 || vshuf.h v21, v2, tm6")
-    lines += ["    nop"] * 3
-    lines.append("    vst.w [va1]+, v20")
-    lines.append("    vst.w [va1]+, v21")
+    lines.append("    vshuf.b v22, v1, tm21 || vshuf.b v23, v2, tm22")
+    lines.append("    vshuf.b v24, v3, tm23")
+    lines += ["    nop"] * 2
+    for register in range(20, 25):
+        lines.append("    vst.w [va1]+, v%d" % register)
     lines += ["    halt", ""]
 
     lines += word_lines(AXI_VMEM + SOURCE_ROWS, random_words(101, 64))
-    for template in (1, 2, 20):
+    for template in (1, 2, 20, 21, 22, 23):
         lines += word_lines(AXI_TMEM + 0x40 * template,
                             template_words(shuffle_template(110 + template, "bhw"[template % 3])))
     new_template = template_words(shuffle_template(130, "w"))
@@ -551,8 +553,17 @@ def axi_program():
     start = setup_packets + 3
     lines.append(".stim %d axiw %x %s" % (start, AXI_TMEM + 0x40 * 20, " ".join(beats)))
     lines.append(".stim %d axir %x 6" % (start + 4, AXI_TMEM + 0x40 * 6))
-    lines.append(".check 0x%x 0x%x" % (AXI_VMEM + OUT_HALF1, 64 * 22))
-    lines.append(".check 0x%x 0x%x" % (AXI_TMEM, 0x40 * 21))
+    # The tail of template 21 including the bytes without storage, and a burst
+    # across templates 22 and 23
+    tail = random_words(121, 6)
+    lines.append(".stim %d axiw %x %s" % (start + 8, AXI_TMEM + 0x40 * 21 + 0x28, " ".join(
+        "%08x%08x" % (tail[2 * k + 1], tail[2 * k]) for k in range(3))))
+    across = random_words(122, 12)
+    lines.append(".stim %d axiw %x %s" % (start + 12, AXI_TMEM + 0x40 * 22 + 0x20, " ".join(
+        "%08x%08x" % (across[2 * k + 1], across[2 * k]) for k in range(6))))
+    lines.append(".stim %d axir %x 16" % (start + 16, AXI_TMEM + 0x40 * 1))
+    lines.append(".check 0x%x 0x%x" % (AXI_VMEM + OUT_HALF1, 64 * 25))
+    lines.append(".check 0x%x 0x%x" % (AXI_TMEM, 0x40 * 24))
     return lines
 
 

@@ -785,7 +785,7 @@ module tb_top;
   } axi_stim_t;
 
   axi_stim_t axi_stim[$];
-  bit        axi_stim_busy = 1'b0;
+  int        axi_stim_busy = 0;
 
   function automatic bit axi_stim_parse(input string line);
     string     tokens[$];
@@ -820,19 +820,21 @@ module tb_top;
     return 1'b1;
   endfunction
 
-  task automatic axi_stim_access(input axi_stim_t item);
+  task automatic axi_stim_access(input axi_stim_t item, input logic [3:0] id);
     logic [63:0] data[$];
     logic [ 7:0] strb[$];
     logic [ 1:0] resp;
     if (item.write) begin
       foreach (item.words[index]) strb.push_back(8'hFF);
-      axi_write(4'hE, item.address, item.words, strb, 1'b0, resp);
+      axi_write(id, item.address, item.words, strb, 1'b0, resp);
     end else begin
-      axi_read(4'hD, item.address, item.beats, 1'b0, data, resp);
+      axi_read(id, item.address, item.beats, 1'b0, data, resp);
       foreach (data[index])
       $fwrite(log_file, "%08d Y %08h %016h\n", item.cycle, item.address + 32'(8 * index),
               data[index]);
     end
+    $display("AXI stimulus at cycle %0d: %0d beats done at cycle %0d", item.cycle, item.beats,
+             rel_cycle());
     if (resp !== 2'b00) begin
       $error("AXI stimulus at cycle %0d: response %b", item.cycle, resp);
       error_count++;
@@ -844,17 +846,27 @@ module tb_top;
     end
   endtask
 
-  // Events are served in order, one at a time
+  // Every event starts at its own cycle, each with an ID of its own, so that
+  // concurrent bursts never take each other's responses
   initial begin
     axi_stim_t access;
+    int        started;
     wait (run_known);
     axi_stim.sort() with (item.cycle);
+    started = 0;
     while (axi_stim.size() != 0) begin
       while (rel_cycle() < axi_stim[0].cycle) @(posedge clk);
-      axi_stim_busy = 1'b1;
       access = axi_stim.pop_front();
-      axi_stim_access(access);
-      axi_stim_busy = 1'b0;
+      axi_stim_busy++;
+      fork
+        automatic axi_stim_t forked = access;
+        automatic logic [3:0] id = 4'(started);
+        begin
+          axi_stim_access(forked, id);
+          axi_stim_busy--;
+        end
+      join_none
+      started++;
     end
   end
 
@@ -1173,7 +1185,7 @@ module tb_top;
     end
 
     wait (halted_seen);
-    wait (axi_stim.size() == 0 && !axi_stim_busy);
+    wait (axi_stim.size() == 0 && axi_stim_busy == 0);
     repeat (DRAIN_CYCLES) @(posedge clk);
     log_apb_status();
     read_back(check_path, image_path);
