@@ -62,8 +62,9 @@ Event                           Meaning
 Without a ``time`` event ``i_sys_time`` is 0 in cycle *E* and counts up by 1.
 
 An AXI event has no fixed cycle at the memory, so it owns a window of 64 cycles
-from c. The testbench serves the events in order and fails the test when a
-burst gets a response other than OKAY or has not completed by cycle c + 64. The
+from c. The testbench starts each event after its cycle, with an ID of its own,
+and fails the test when a burst gets a response other than OKAY or has not
+completed by cycle c + 64. The
 model applies a write in cycle c and reads the templates for a read in cycle c.
 It reports a program error when a ``vshuf`` of a template that an AXI write
 covers, or a ``vtm.wr`` of a template that any AXI event covers, falls inside the
