@@ -120,8 +120,11 @@ class Generator:
             template = rng.choice(templates)
             packet["templates"].add(template)
             self.busy("tm%d" % template, 4)
+            # A predicated write keeps bytes of the old template, which must
+            # be defined already
+            prefix = "(vp1) " if template in self.defined and rng.random() < 0.3 else ""
             self.defined.add(template)
-            return "vtm.wr tm%d, v%d" % (template, rng.choice(sources))
+            return prefix + "vtm.wr tm%d, v%d" % (template, rng.choice(sources))
 
         if kind == "valu":
             destination = self.pick_vreg(reserved)
