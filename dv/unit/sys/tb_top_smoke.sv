@@ -303,8 +303,25 @@ module tb_top_smoke;
     expect_eq("VMEM read response", resp, AXI_RESP_OKAY);
     foreach (words[n]) expect_eq($sformatf("VMEM word %0d", n), back[n], words[n]);
 
-    axi_read(AXI_TMEM_BASE, 1, back, resp);
-    expect_eq("template read while absent", resp, AXI_RESP_SLVERR);
+    // Template 3: bytes 48 to 63 have no storage and read as zero
+    words = '{
+        64'h0A0B_0C0D_0E0F_1011,
+        64'h1213_1415_1617_1819,
+        64'h2021_2223_2425_2627,
+        64'h2829_2A2B_2C2D_2E2F,
+        64'h3031_3233_3435_3637,
+        64'h3839_3A3B_3C3D_3E3F,
+        64'hFFFF_FFFF_FFFF_FFFF,
+        64'hFFFF_FFFF_FFFF_FFFF
+    };
+    axi_write(AXI_TMEM_BASE + 32'h0C0, words, resp);
+    expect_eq("template write response", resp, AXI_RESP_OKAY);
+    axi_read(AXI_TMEM_BASE + 32'h0C0, 8, back, resp);
+    expect_eq("template read response", resp, AXI_RESP_OKAY);
+    foreach (words[n]) begin
+      expect_eq($sformatf("template word %0d", n), back[n], (n < 6) ? words[n] : 0);
+    end
+
     axi_read(32'h0003_0000, 1, back, resp);
     expect_eq("unmapped read", resp, AXI_RESP_DECERR);
 
