@@ -12,6 +12,10 @@ fe/mvd_decode.sv
 fe/mvd_dispatch.sv
 fe/mvd_fetch.sv
 fe/mvd_loop_ctl.sv
+couple/mvd_bcq.sv
+couple/mvd_ibuf.sv
+couple/mvd_seq.sv
+couple/mvd_couple.sv
 su/mvd_dmem.sv
 su/mvd_sagu.sv
 su/mvd_salu.sv

@@ -48,10 +48,25 @@ module mvd_csr
     output pc_t                     o_trap_pc,
     output logic [      WORD_W-1:0] o_trap_tval,
 
+    // Coupling control
+    input  logic              i_seq_dec_trap_valid,
+    input  trap_cause_e       i_seq_dec_trap_cause,
+    input  logic              i_vec_issue,
+    input  logic              i_mode,
+    input  logic              i_seq_busy,
+    input  logic              i_suspended,
+    input  logic [ESEQ_W-1:0] i_eseq_now,
+    output logic              o_flush,
+    output logic              o_suspend,
+    output logic              o_handler,
+    output logic              o_estatus_mode,
+    output logic [ESEQ_W-1:0] o_eseq,
+
     // Interrupt entry
     input  logic                    i_irq_req,
     input  logic [TRAP_CAUSE_W-1:0] i_irq_line,
     output logic                    o_irq_ack,
+    output logic [TRAP_CAUSE_W-1:0] o_irq_ack_line,
 
     // Trace
     output trace_trap_t o_trace_trap
@@ -62,7 +77,6 @@ module mvd_csr
   // ===========================================================================
 
   localparam int STATUS_W = 5;
-  localparam int ESEQ_W = 30;
   localparam int CYCLE_W = 64;
   localparam int CAUSE_IRQ_BIT = 31;
   localparam int IRQ_VECTOR_SHIFT = 2;
@@ -87,18 +101,29 @@ module mvd_csr
   // In-flight packets
   // ===========================================================================
 
+  // The PC of each age is the SU's next unissued packet in its issue cycle,
+  // which is the SU packet itself when one issued. A kernel packet reports
+  // that PC, and the SU packet of the same cycle is cancelled with it.
   logic [TRAP_PIPE_AGE:1] age_valid_r;
+  logic [TRAP_PIPE_AGE:1] age_vec_r;
+  logic [TRAP_PIPE_AGE:1] age_mode_r;
   pc_t                    age_pc_r    [TRAP_PIPE_AGE+1];
   logic                   kill_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || kill_r) age_valid_r <= '0;
-    else age_valid_r <= {age_valid_r[TRAP_PIPE_AGE-1:1], i_issue};
+    if (!i_rst_n || kill_r) begin
+      age_valid_r <= '0;
+      age_vec_r   <= '0;
+    end else begin
+      age_valid_r <= {age_valid_r[TRAP_PIPE_AGE-1:1], i_issue};
+      age_vec_r   <= {age_vec_r[TRAP_PIPE_AGE-1:1], i_vec_issue};
+    end
   end
 
-  // PCs follow their valid bits and need no reset
+  // PCs and modes follow their valid bits and need no reset
   always_ff @(posedge i_clk) begin
-    age_pc_r[1] <= i_issue_pc;
+    age_pc_r[1] <= i_issue ? i_issue_pc : i_next_pc;
+    age_mode_r  <= {age_mode_r[TRAP_PIPE_AGE-1:1], i_mode};
     for (int a = 2; a <= TRAP_PIPE_AGE; a++) age_pc_r[a] <= age_pc_r[a-1];
   end
 
@@ -119,6 +144,8 @@ module mvd_csr
   trap_cause_e                    window_cause_r;
   pc_t                            window_pc_r;
   logic        [TRAP_CAUSE_W-1:0] window_line_r;
+  logic                           window_mode_r;
+  logic                           trap_mode;
   logic                           halt_pending_r;
   logic                           decide;
   logic                           take_trap;
@@ -131,7 +158,7 @@ module mvd_csr
   logic                           trap_halt_now;
 
   assign su_trap = i_trap_su.valid && age_valid_r[TRAP_PIPE_AGE] && !kill_r;
-  assign vmem_trap = i_trap_vmem.valid && age_valid_r[TRAP_PIPE_AGE] && !kill_r;
+  assign vmem_trap = i_trap_vmem.valid && age_vec_r[TRAP_PIPE_AGE] && !kill_r;
   assign precise = su_trap || vmem_trap;
   assign precise_cause = su_trap ? i_trap_su.cause : i_trap_vmem.cause;
   assign precise_tval = su_trap ? i_trap_su.tval : i_trap_vmem.tval;
@@ -141,6 +168,7 @@ module mvd_csr
   assign trap_cause = precise ? precise_cause : window_cause_r;
   assign trap_pc = precise ? age_pc_r[TRAP_PIPE_AGE] : window_pc_r;
   assign trap_tval = precise ? precise_tval : '0;
+  assign trap_mode = precise ? age_mode_r[TRAP_PIPE_AGE] : window_mode_r;
   assign trap_halt_now = take_trap && i_trap_halt;
   assign enter_trap = take_trap && !i_trap_halt;
 
@@ -184,11 +212,15 @@ module mvd_csr
   assign ivec_view    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC) ? i_csr_wr.data[PC_W-1:0] : ivec_r;
   assign tvec_view    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC) ? i_csr_wr.data[PC_W-1:0] : tvec_r;
 
-  // MODE, SEQ_BUSY and SUSPENDED stay 0 while the sequencer is not built
+  // MODE, SEQ_BUSY and SUSPENDED are held by the coupling control, which
+  // also restores MODE when rti issues
   always_comb begin
-    status                 = '0;
-    status[STATUS_IE]      = status_ie_r;
-    status[STATUS_HANDLER] = status_handler_r;
+    status                   = '0;
+    status[STATUS_IE]        = status_ie_r;
+    status[STATUS_MODE]      = i_mode;
+    status[STATUS_HANDLER]   = status_handler_r;
+    status[STATUS_SEQ_BUSY]  = i_seq_busy;
+    status[STATUS_SUSPENDED] = i_suspended;
     status_written         = status;
     if (i_rti_commit) begin
       status_written[STATUS_IE]      = estatus_view[STATUS_IE];
@@ -221,25 +253,29 @@ module mvd_csr
       if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC)) tvec_r <= i_csr_wr.data[PC_W-1:0];
 
       if (take_trap) begin
-        cause_r     <= WORD_W'(trap_cause);
-        tval_r      <= trap_tval;
-        epc_r       <= trap_pc;
-        estatus_r   <= status_written;
-        status_ie_r <= 1'b0;
+        cause_r                <= WORD_W'(trap_cause);
+        tval_r                 <= trap_tval;
+        epc_r                  <= trap_pc;
+        estatus_r              <= status_written;
+        estatus_r[STATUS_MODE] <= trap_mode;
+        status_ie_r            <= 1'b0;
         if (!i_trap_halt) status_handler_r <= 1'b1;
       end else if (irq_now) begin
         cause_r                <= WORD_W'(window_line_r);
         cause_r[CAUSE_IRQ_BIT] <= 1'b1;
         epc_r                  <= i_next_pc;
         estatus_r              <= status_written;
-        eseq_r                 <= '0;
+        eseq_r                 <= i_eseq_now;
         status_ie_r            <= 1'b0;
         status_handler_r       <= 1'b1;
       end
     end
   end
 
-  assign o_epc = epc_view;
+  assign o_epc          = epc_view;
+  assign o_estatus_mode = estatus_view[STATUS_MODE];
+  assign o_eseq         = eseq_view;
+  assign o_handler      = status_handler_r;
 
   always_comb begin
     o_csr_rd_data = '0;
@@ -281,6 +317,7 @@ module mvd_csr
       window_cause_r  <= TRAP_NONE;
       window_pc_r     <= '0;
       window_line_r   <= '0;
+      window_mode_r   <= 1'b0;
     end else if (take_trap || halt_now || irq_now) begin
       window_active_r <= 1'b0;
     end else if (window_active_r) begin
@@ -294,12 +331,13 @@ module mvd_csr
       window_count_r  <= 2'd1;
       window_kind_r   <= WIN_IRQ;
       window_line_r   <= i_irq_line;
-    end else if (i_dec_trap_valid) begin
+    end else if (i_dec_trap_valid || i_seq_dec_trap_valid) begin
       window_active_r <= 1'b1;
       window_count_r  <= 2'd0;
       window_kind_r   <= WIN_DECODE;
-      window_cause_r  <= i_dec_trap_cause;
-      window_pc_r     <= i_issue_pc;
+      window_cause_r  <= i_dec_trap_valid ? i_dec_trap_cause : i_seq_dec_trap_cause;
+      window_pc_r     <= i_dec_trap_valid ? i_issue_pc : i_next_pc;
+      window_mode_r   <= i_mode;
     end else if (i_halt_op) begin
       window_active_r <= 1'b1;
       window_count_r  <= 2'd0;
@@ -370,7 +408,10 @@ module mvd_csr
   assign irq_vector = ivec_view + (PC_W'(window_line_r) << IRQ_VECTOR_SHIFT);
   assign o_entry_pc = enter_trap ? tvec_view : irq_vector;
   assign o_restore  = take_trap;
-  assign o_irq_ack  = irq_now;
+  assign o_irq_ack      = irq_now;
+  assign o_irq_ack_line = window_line_r;
+  assign o_flush        = take_trap;
+  assign o_suspend      = irq_now;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) kill_r <= 1'b0;
@@ -409,12 +450,18 @@ module mvd_csr
   assign o_trap_pc          = trap_pc_r;
   assign o_trap_tval        = trap_tval_r;
 
-  assign o_trace_trap.valid = take_trap;
-  assign o_trace_trap.irq   = 1'b0;
-  assign o_trace_trap.line  = '0;
-  assign o_trace_trap.cause = trap_cause;
-  assign o_trace_trap.pc    = trap_pc;
-  assign o_trace_trap.tval  = trap_tval;
+  // An interrupt entry carries EPC and ESEQ in place of PC and TVAL
+  always_comb begin
+    o_trace_trap.valid = take_trap || irq_now;
+    o_trace_trap.irq   = irq_now;
+    o_trace_trap.line  = irq_now ? window_line_r : '0;
+    o_trace_trap.cause = irq_now ? TRAP_NONE : trap_cause;
+    o_trace_trap.pc    = irq_now ? i_next_pc : trap_pc;
+    o_trace_trap.tval  = irq_now ? WORD_W'(i_eseq_now) : trap_tval;
+  end
+
+  // Sequence and implication operators are outside the proof front end
+`ifndef FORMAL
 
   // ===========================================================================
   // Assertions
@@ -436,7 +483,7 @@ module mvd_csr
 
   a_no_issue_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_block |-> !i_issue && !i_dec_trap_valid && !i_halt_op);
+      o_block |-> !i_issue && !i_dec_trap_valid && !i_halt_op && !i_seq_dec_trap_valid);
 
   a_issue_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> state_r == ST_RUNNING);
@@ -458,5 +505,7 @@ module mvd_csr
 
   a_quiet_after_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_STOPPING |-> !precise);
+
+`endif
 
 endmodule

@@ -147,16 +147,9 @@ module mvd_decode
   // Units not built
   // ===========================================================================
 
-  // Operations of the coupling control, trigger unit, shuffle unit and MMRF
-  // raise ILLEGAL until their unit exists. Removing an entry here is the only
-  // change dispatch needs when the unit lands.
-  function automatic logic ctl_not_built(slot_word_t word);
-    case (ctl_op_e'(word[31:26]))
-      CTL_START_L, CTL_VREL, CTL_IBPF, CTL_TRIG_ARM, CTL_TRIG_DIS, CTL_BPOP: return 1'b1;
-      default:                                                               return 1'b0;
-    endcase
-  endfunction
-
+  // Operations of the shuffle unit and MMRF raise ILLEGAL until their unit
+  // exists. Removing an entry here is the only change dispatch needs when the
+  // unit lands.
   function automatic logic v_not_built(slot_word_t word);
     case (v_op_e'(word[31:26]))
       V_SHUF, V_TM_WR, V_MCFG, V_MRD, V_MWR: return 1'b1;
@@ -199,7 +192,7 @@ module mvd_decode
   assign not_built[SLOT_S0]  = 1'b0;
   assign not_built[SLOT_S1]  = 1'b0;
   assign not_built[SLOT_SLS] = 1'b0;
-  assign not_built[SLOT_CTL] = ctl_not_built(slot[SLOT_CTL]);
+  assign not_built[SLOT_CTL] = 1'b0;
   assign not_built[SLOT_V0]  = v_not_built(slot[SLOT_V0]);
   assign not_built[SLOT_V1]  = v_not_built(slot[SLOT_V1]);
   assign not_built[SLOT_VL0] = vl_not_built(slot[SLOT_VL0]);

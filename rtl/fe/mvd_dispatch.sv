@@ -49,6 +49,26 @@ module mvd_dispatch
     input  logic       [VA_COUNT-1:0] i_va_half,
     input  mcfg_e                     i_mcfg,
 
+    // Coupling control
+    output logic                    o_di_clean,
+    output logic                    o_op_start_l,
+    output logic                    o_op_wait,
+    output logic                    o_op_vrel,
+    output logic                    o_op_ibpf,
+    output logic                    o_op_rti,
+    output kdesc_t                  o_di_kernel,
+    output logic [             1:0] o_di_pushes,
+    output logic [             2:0] o_di_pops,
+    input  logic                    i_loose,
+    input  logic                    i_cpl_hold,
+    input  logic                    i_bcq_short,
+    input  logic                    i_coupling_trap,
+    input  logic                    i_overwrite_trap,
+    input  logic                    i_handler_trap,
+    input  logic [      WORD_W-1:0] i_bcq_word      [BCQ_HEAD_WORDS],
+    input  logic [  SREG_IDX_W-1:0] i_seq_rd_idx    [2],
+    output trig_cmd_t               o_trig_cmd,
+
     // CSR bus
     output csr_addr_t              o_csr_rd_addr,
     input  logic      [WORD_W-1:0] i_csr_rd_data,
@@ -66,7 +86,6 @@ module mvd_dispatch
   // Slots
   // ===========================================================================
 
-  localparam int VEC_BUSY_AGES = LONG_AGE - 1;
   localparam int RD_CTL = 0;
   localparam int RD_CTL_PAIR = 1;
   localparam int RD_V0 = 2;
@@ -81,8 +100,7 @@ module mvd_dispatch
   ctl_trig_fmt_t ctl_trig;
   // verilator lint_on UNUSEDSIGNAL
   logic          ctl_true;
-  logic          coupling_loose;
-  logic          bcq_empty;
+  logic          s1_true;
 
   for (genvar n = 0; n < SLOTS; n++) begin : g_slot
     assign slot[n] = i_di_packet[n*SLOT_W+:SLOT_W];
@@ -93,15 +111,7 @@ module mvd_dispatch
   assign ctl_loop       = ctl_loop_fmt_t'(ctl);
   assign ctl_trig       = ctl_trig_fmt_t'(ctl);
   assign ctl_true       = i_pred[ctl[24:22]] ^ ctl[25];
-
-  // ===========================================================================
-  // Units not built
-  // ===========================================================================
-
-  // The coupling control is not built, so the core stays in tight mode and
-  // the broadcast queue is always empty for a pop.
-  assign coupling_loose = 1'b0;
-  assign bcq_empty      = 1'b1;
+  assign s1_true        = i_pred[slot[SLOT_S1][24:22]] ^ slot[SLOT_S1][25];
 
   // ===========================================================================
   // Decode traps
@@ -115,7 +125,11 @@ module mvd_dispatch
   logic                       mmrf_double;
   logic                       acc_double;
   logic                       half_conflict;
+  logic                       ctl_pop;
+  logic        [         1:0] vq;
+  trap_cause_e                early_cause;
   trap_cause_e                cause;
+
 
   mvd_decode u_decode (
       .i_packet     (i_di_packet),
@@ -131,14 +145,30 @@ module mvd_dispatch
 
   assign half_conflict = &vmem_access && (i_va_half[vmem_va[0]] == i_va_half[vmem_va[1]]);
 
-  // Of several causes in one packet the lowest code is reported
+  // A pop from the CTL slot (bpop or a read of BCQ_DATA) acts on the vector
+  // side, so it is a loose-mode vector operation like a vector slot
+  assign ctl_pop = ctl_true && (ctl_op == CTL_BPOP
+      || (ctl_op == CTL_CSRR && ctl[CSR_ADDR_W-1:0] == CSR_BCQ_DATA));
+  assign vq[0] = vq_opcode(slot[SLOT_V0][31:26]);
+  assign vq[1] = vq_opcode(slot[SLOT_V1][31:26]);
+
+  // Of several causes in one packet the lowest code is reported. The codes
+  // up to BCQ_EMPTY do not depend on the coupling decisions.
   always_comb begin
-    if (illegal) cause = TRAP_ILLEGAL;
-    else if (half_conflict) cause = TRAP_HALF_CONFLICT;
-    else if (mmrf_double) cause = TRAP_MMRF_DOUBLE;
-    else if (acc_double) cause = TRAP_ACC_DOUBLE;
-    else if (coupling_loose && vector) cause = TRAP_LOOSE_VECTOR;
-    else if (!coupling_loose && vq_pop && bcq_empty) cause = TRAP_BCQ_EMPTY;
+    if (illegal) early_cause = TRAP_ILLEGAL;
+    else if (half_conflict) early_cause = TRAP_HALF_CONFLICT;
+    else if (mmrf_double) early_cause = TRAP_MMRF_DOUBLE;
+    else if (acc_double) early_cause = TRAP_ACC_DOUBLE;
+    else if (i_loose && (vector || ctl_pop)) early_cause = TRAP_LOOSE_VECTOR;
+    else if (i_bcq_short) early_cause = TRAP_BCQ_EMPTY;
+    else early_cause = TRAP_NONE;
+  end
+
+  always_comb begin
+    if (early_cause != TRAP_NONE) cause = early_cause;
+    else if (i_coupling_trap) cause = TRAP_COUPLING;
+    else if (i_overwrite_trap) cause = TRAP_KERNEL_OVERWRITE;
+    else if (i_handler_trap) cause = TRAP_HANDLER_COUPLING;
     else cause = TRAP_NONE;
   end
 
@@ -146,23 +176,26 @@ module mvd_dispatch
   // Holds and issue
   // ===========================================================================
 
-  // A vector operation is in flight for the five cycles after its issue
-  logic [VEC_BUSY_AGES-1:0] vec_busy_r;
-  logic                     eligible;
-  logic                     wait_hold;
-  logic                     issue;
+  logic eligible;
+  logic issue;
 
   assign eligible         = i_di_valid && !i_block;
   assign o_dec_trap_valid = eligible && (cause != TRAP_NONE);
   assign o_dec_trap_cause = cause;
-  assign wait_hold        = (ctl_op == CTL_WAIT) && ctl_true && (|vec_busy_r);
-  assign issue            = eligible && (cause == TRAP_NONE) && !wait_hold;
+  assign issue            = eligible && (cause == TRAP_NONE) && !i_cpl_hold;
   assign o_issue          = issue;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_kill) vec_busy_r <= '0;
-    else vec_busy_r <= {vec_busy_r[VEC_BUSY_AGES-2:0], issue && vector};
-  end
+  // Coupling operations of the DI packet
+  assign o_di_clean   = eligible && early_cause == TRAP_NONE;
+  assign o_op_start_l = ctl_true && ctl_op == CTL_START_L;
+  assign o_op_wait    = ctl_true && ctl_op == CTL_WAIT;
+  assign o_op_vrel    = ctl_true && ctl_op == CTL_VREL;
+  assign o_op_ibpf    = ctl_true && ctl_op == CTL_IBPF;
+  assign o_op_rti     = ctl_true && ctl_op == CTL_RTI;
+  assign o_di_kernel  = kdesc_t'(ctl[KDESC_W-1:0]);
+  assign o_di_pushes  = 2'(s1_true && s_op_e'(slot[SLOT_S1][31:26]) == S_BPUSH)
+      + 2'(ctl_true && ctl_op == CTL_CSRW && ctl[CSR_ADDR_W-1:0] == CSR_BCQ_DATA);
+  assign o_di_pops    = 3'(ctl_pop) + 3'(vq[0]) + 3'(vq[1]);
 
   // ===========================================================================
   // Control slot
@@ -186,8 +219,9 @@ module mvd_dispatch
       end
       default:  ;
     endcase
-    o_rd_idx[RD_V0] = slot[SLOT_V0][12:7];
-    o_rd_idx[RD_V1] = slot[SLOT_V1][12:7];
+    // In loose mode the kernel packet of the sequencer owns the V ports
+    o_rd_idx[RD_V0] = i_loose ? i_seq_rd_idx[0] : slot[SLOT_V0][12:7];
+    o_rd_idx[RD_V1] = i_loose ? i_seq_rd_idx[1] : slot[SLOT_V1][12:7];
   end
 
   // Branch resolution
@@ -230,8 +264,9 @@ module mvd_dispatch
   // ===========================================================================
 
   typedef struct packed {
-    csr_wr_t wr;
-    logic    rti;
+    csr_wr_t   wr;
+    logic      rti;
+    trig_cmd_t trig;
   } ctl_commit_t;
 
   ctl_commit_t commit_r   [COMMIT_AGE];
@@ -243,6 +278,13 @@ module mvd_dispatch
     commit_nxt.wr.addr  = ctl[CSR_ADDR_W-1:0];
     commit_nxt.wr.data  = i_rd_data[RD_CTL];
     commit_nxt.rti      = ctl_go && (ctl_op == CTL_RTI);
+
+    // trig.arm is not predicated, and its bits [25:23] name the entry
+    commit_nxt.trig.valid  = (issue && ctl_op == CTL_TRIG_ARM) || (ctl_go && ctl_op == CTL_TRIG_DIS);
+    commit_nxt.trig.arm    = ctl_op == CTL_TRIG_ARM;
+    commit_nxt.trig.entry  = (ctl_op == CTL_TRIG_ARM) ? ctl_trig.entry : ctl[TRIG_IDX_W-1:0];
+    commit_nxt.trig.at     = {i_rd_data[RD_CTL_PAIR], i_rd_data[RD_CTL]};
+    commit_nxt.trig.kernel = ctl_trig.kernel;
   end
 
   always_ff @(posedge i_clk) begin
@@ -253,8 +295,9 @@ module mvd_dispatch
       for (int a = 1; a < COMMIT_AGE; a++) commit_r[a] <= commit_r[a-1];
       if (i_kill) begin
         for (int a = 0; a < COMMIT_AGE; a++) begin
-          commit_r[a].wr.valid <= 1'b0;
-          commit_r[a].rti      <= 1'b0;
+          commit_r[a].wr.valid   <= 1'b0;
+          commit_r[a].rti        <= 1'b0;
+          commit_r[a].trig.valid <= 1'b0;
         end
       end
     end
@@ -268,6 +311,11 @@ module mvd_dispatch
   end
 
   assign o_rti_commit = commit_r[COMMIT_AGE-1].rti && !i_kill;
+
+  always_comb begin
+    o_trig_cmd       = commit_r[COMMIT_AGE-1].trig;
+    o_trig_cmd.valid = commit_r[COMMIT_AGE-1].trig.valid && !i_kill;
+  end
 
   // ===========================================================================
   // Issue to the units
@@ -287,8 +335,8 @@ module mvd_dispatch
     o_vec_issue.v1        = slot[SLOT_V1];
     o_vec_issue.vl0       = slot[SLOT_VL0];
     o_vec_issue.vl1       = slot[SLOT_VL1];
-    o_vec_issue.v0_scalar = i_rd_data[RD_V0];
-    o_vec_issue.v1_scalar = i_rd_data[RD_V1];
+    o_vec_issue.v0_scalar = vq[0] ? i_bcq_word[2'(ctl_pop)] : i_rd_data[RD_V0];
+    o_vec_issue.v1_scalar = vq[1] ? i_bcq_word[2'(ctl_pop)+2'(vq[0])] : i_rd_data[RD_V1];
   end
 
   // ===========================================================================
@@ -298,6 +346,9 @@ module mvd_dispatch
   assign o_trace_issue.valid = issue;
   assign o_trace_issue.pc    = i_di_pc;
   assign o_trace_csr0        = o_csr_wr;
+
+  // Sequence and implication operators are outside the proof front end
+`ifndef FORMAL
 
   // ===========================================================================
   // Assertions
@@ -309,9 +360,7 @@ module mvd_dispatch
   ));
 
   a_issue_or_trap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {issue, o_dec_trap_valid, wait_hold && eligible && cause == TRAP_NONE}
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({issue, o_dec_trap_valid}));
 
   a_issue_packet_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !$isunknown(
@@ -326,8 +375,15 @@ module mvd_dispatch
   a_no_issue_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_block |-> !issue && !o_dec_trap_valid);
 
-  a_wait_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && ctl_true && ctl_op == CTL_WAIT |-> vec_busy_r == '0);
+  a_loose_no_vector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && i_loose |-> !vector && !ctl_pop);
+
+  a_vq_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_di_valid |-> vq_pop == (|vq));
+
+  a_pops_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !i_bcq_short);
+
+`endif
 
 endmodule

@@ -39,6 +39,13 @@ module mvd_fetch
     output logic      [31:0] o_csr_rd_data,
     input  csr_wr_t          i_csr_wr,
 
+    // Prefetch port, granted in any cycle in which F1 leaves its block free
+    input  logic                i_pf_valid,
+    input  pc_t                 i_pf_pc,
+    output logic                o_pf_grant,
+    output logic                o_pf_rvalid,
+    output logic [PACKET_W-1:0] o_pf_rdata,
+
     // IMEM external port
     input  imem_req_t                i_imem_req,
     output logic                     o_imem_grant,
@@ -87,8 +94,19 @@ module mvd_fetch
   logic   [PACKET_W-1:0] f2_packet;
   logic   [PACKET_W-1:0] ram_rdata    [IMEM_BLOCKS];
 
+  // F1 reads its packet once. While DI holds, the packet is kept in a
+  // register, so a hold leaves every IMEM block to the prefetch engine and
+  // the external port, and the release still needs no bubble.
+  logic                  f1_read_r;
+  logic                  f1_held_valid_r;
+  logic   [PACKET_W-1:0] f1_held_r;
+  logic                  f1_reads;
+  logic   [PACKET_W-1:0] f1_packet;
+
   // F1 presents START_PC in the cycle of the run request itself
   assign f1_active = i_start || f1_valid_r;
+  assign f1_reads  = f1_active && !f1_read_r;
+  assign f1_packet = f1_held_valid_r ? f1_held_r : ram_rdata[f1_block];
   assign f1_pc     = i_start ? i_start_pc : f1_pc_r;
   assign f1_block  = f1_pc[PC_W-1:BLOCK_LSB];
   assign f2_block  = f2_pc_r[PC_W-1:BLOCK_LSB];
@@ -109,7 +127,17 @@ module mvd_fetch
       di_valid_r   <= 1'b0;
       di_pc_r      <= '0;
       next_pc_r    <= '0;
+      f1_read_r       <= 1'b0;
+      f1_held_valid_r <= 1'b0;
     end else begin
+      if (sync || i_start || advance) begin
+        f1_read_r       <= 1'b0;
+        f1_held_valid_r <= 1'b0;
+      end else begin
+        f1_read_r <= f1_read_r || f1_reads;
+        if (f1_read_r) f1_held_valid_r <= 1'b1;
+      end
+
       if (i_stop) begin
         f1_valid_r   <= 1'b0;
         f2_valid_r   <= 1'b0;
@@ -142,7 +170,7 @@ module mvd_fetch
         f1_pc_r      <= f1_step ? f1_next_pc : f1_pc_r;
         f2_valid_r   <= f1_active;
         f2_pc_r      <= f1_pc;
-        skid_valid_r <= 1'b0;
+        skid_valid_r <= f1_active && f1_read_r;
         di_valid_r   <= f2_valid_r;
         di_pc_r      <= f2_pc_r;
       end else if (f2_valid_r && !skid_valid_r) begin
@@ -159,6 +187,8 @@ module mvd_fetch
   always_ff @(posedge i_clk) begin
     if (advance && f2_valid_r) di_packet_r <= f2_packet;
     if (!advance && f2_valid_r && !skid_valid_r) skid_r <= f2_packet;
+    if (advance && f1_active && f1_read_r) skid_r <= f1_packet;
+    if (!advance && f1_read_r && !f1_held_valid_r) f1_held_r <= ram_rdata[f1_block];
   end
 
   assign o_di_valid   = di_valid_r;
@@ -224,13 +254,58 @@ module mvd_fetch
   logic   [PACKET_W-1:0] merged;
   logic                  pend_write;
 
+  // ===========================================================================
+  // Prefetch port
+  // ===========================================================================
+
+  // The prefetch engine comes after fetch and before the external port, so
+  // its rate depends on the program alone
+  block_t                pf_block;
+  logic                  pf_grant;
+  logic                  pf_rd_r;
+  block_t                pf_rd_block_r;
+  logic                  pf_rvalid_r;
+  logic   [PACKET_W-1:0] pf_rdata_r;
+
+  assign pf_block   = i_pf_pc[PC_W-1:BLOCK_LSB];
+  assign pf_grant   = i_pf_valid && !(f1_reads && (f1_block == pf_block));
+  assign o_pf_grant = pf_grant;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_rd_r       <= 1'b0;
+      pf_rd_block_r <= '0;
+      pf_rvalid_r   <= 1'b0;
+    end else begin
+      pf_rd_r     <= pf_grant;
+      pf_rvalid_r <= pf_rd_r;
+      if (pf_grant) pf_rd_block_r <= pf_block;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pf_rd_r) pf_rdata_r <= ram_rdata[pf_rd_block_r];
+  end
+
+  assign o_pf_rvalid = pf_rvalid_r;
+  assign o_pf_rdata  = pf_rdata_r;
+
+  // ===========================================================================
+  // External port arbitration
+  // ===========================================================================
+
+  logic pf_takes_ext_block;
+  logic pf_takes_pend_block;
+
   assign req_block             = i_imem_req.packet[PC_W-1:BLOCK_LSB];
   assign pend_block            = pend_pc_r[PC_W-1:BLOCK_LSB];
   assign ext_full_write        = i_imem_req.write && (&i_imem_req.wbe);
   assign ext_busy              = rd_merge_r || pend_valid_r;
-  assign fetch_takes_ext_block = f1_active && (f1_block == req_block);
-  assign grant                 = i_imem_req.valid && !ext_busy && !fetch_takes_ext_block;
-  assign pend_write            = pend_valid_r && !(f1_active && (f1_block == pend_block));
+  assign fetch_takes_ext_block = f1_reads && (f1_block == req_block);
+  assign pf_takes_ext_block    = pf_grant && (pf_block == req_block);
+  assign pf_takes_pend_block   = pf_grant && (pf_block == pend_block);
+  assign grant = i_imem_req.valid && !ext_busy && !fetch_takes_ext_block && !pf_takes_ext_block;
+  assign pend_write = pend_valid_r && !(f1_reads && (f1_block == pend_block)) && !pf_takes_pend_block;
   assign ext_rdata             = ram_rdata[rd_block_r];
 
   always_comb begin
@@ -277,10 +352,11 @@ module mvd_fetch
   // IMEM blocks
   // ===========================================================================
 
-  // Fetch, then the pending merged write, then a new external request. A
-  // prefetch engine slots in between fetch and the external port.
+  // Fetch, then prefetch, then the pending merged write, then a new external
+  // request
   for (genvar b = 0; b < IMEM_BLOCKS; b++) begin : g_block
     logic                fetch_sel;
+    logic                pf_sel;
     logic                pend_sel;
     logic                ext_sel;
     logic                en;
@@ -288,14 +364,16 @@ module mvd_fetch
     row_t                addr;
     logic [PACKET_W-1:0] wdata;
 
-    assign fetch_sel = f1_active && (f1_block == block_t'(b));
+    assign fetch_sel = f1_reads && (f1_block == block_t'(b));
+    assign pf_sel    = pf_grant && (pf_block == block_t'(b));
     assign pend_sel  = pend_write && (pend_block == block_t'(b));
     assign ext_sel   = grant && (req_block == block_t'(b));
-    assign en        = fetch_sel || pend_sel || ext_sel;
-    assign we        = !fetch_sel && (pend_sel || (ext_sel && ext_full_write));
+    assign en        = fetch_sel || pf_sel || pend_sel || ext_sel;
+    assign we        = !fetch_sel && !pf_sel && (pend_sel || (ext_sel && ext_full_write));
 
     always_comb begin
       if (fetch_sel) addr = f1_pc[ROW_W-1:0];
+      else if (pf_sel) addr = i_pf_pc[ROW_W-1:0];
       else if (pend_sel) addr = pend_pc_r[ROW_W-1:0];
       else addr = i_imem_req.packet[ROW_W-1:0];
       wdata = pend_sel ? pend_data_r : i_imem_req.wdata;
@@ -313,6 +391,9 @@ module mvd_fetch
         .o_rdata(ram_rdata[b])
     );
   end
+
+  // Sequence and implication operators are outside the proof front end
+`ifndef FORMAL
 
   // ===========================================================================
   // Assertions
@@ -341,6 +422,13 @@ module mvd_fetch
       pend_pc_r
   ));
 
+  a_pf_grant_needs_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pf_grant |-> i_pf_valid);
+
+  a_one_user_per_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(pf_grant && f1_reads && f1_block == pf_block) && !(grant && pf_takes_ext_block));
+
   a_grant_needs_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_imem_grant |-> i_imem_req.valid);
 
@@ -355,5 +443,7 @@ module mvd_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_start, i_stop, i_entry_valid, i_issue, i_branch_valid, i_halt_stop}
   ));
+
+`endif
 
 endmodule

@@ -5,7 +5,9 @@
 
 module mvd_loop_ctl
   import mvd_pkg::*;
-(
+#(
+    parameter bit HAS_CSR = 1'b1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -131,7 +133,7 @@ module mvd_loop_ctl
   function automatic loop_t write_csr(loop_t lp, csr_wr_t wr, int index);
     loop_t     result = lp;
     csr_addr_t base = csr_base(index);
-    if (wr.valid) begin
+    if (wr.valid && HAS_CSR) begin
       if (wr.addr == base) result.start = wr.data[PC_W-1:0];
       if (wr.addr == base + CSR_ADDR_W'(1)) result.stop = wr.data[PC_W-1:0];
       if (wr.addr == base + CSR_ADDR_W'(2)) begin
@@ -253,7 +255,7 @@ module mvd_loop_ctl
 
   always_comb begin
     o_csr_rd_data = '0;
-    for (int k = 0; k < LOOPS; k++) begin
+    for (int k = 0; k < LOOPS && HAS_CSR; k++) begin
       if (i_csr_rd_addr == csr_base(k)) o_csr_rd_data[PC_W-1:0] = issue_view[k].start;
       if (i_csr_rd_addr == csr_base(k) + CSR_ADDR_W'(1))
         o_csr_rd_data[PC_W-1:0] = issue_view[k].stop;
@@ -263,6 +265,9 @@ module mvd_loop_ctl
       end
     end
   end
+
+  // Sequence and implication operators are outside the proof front end
+`ifndef FORMAL
 
   // ===========================================================================
   // Assertions
@@ -306,5 +311,7 @@ module mvd_loop_ctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_issue, i_branch, i_sync, i_restore, i_kill, i_f1_step}
   ));
+
+`endif
 
 endmodule

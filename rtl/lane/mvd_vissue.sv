@@ -10,6 +10,7 @@ module mvd_vissue
     input  logic       i_rst_n,
     input  logic       i_kill,
     input  vec_issue_t i_vec_issue,
+    input  vec_issue_t i_seq_vec,
     output vec_issue_t o_vec
 );
 
@@ -22,9 +23,9 @@ module mvd_vissue
   // Source select
   // ---------------------------------------------------------------------------
 
-  // Dispatch is the only source until the sequencer exists. Its packets will
-  // enter here with the stream bit set.
-  assign source = i_vec_issue;
+  // Dispatch in tight mode, the sequencer in loose mode. Both pass through the
+  // same register, so every latency is the same in both modes.
+  assign source = i_seq_vec.valid ? i_seq_vec : i_vec_issue;
 
   // ---------------------------------------------------------------------------
   // Issue register
@@ -78,5 +79,8 @@ module mvd_vissue
 
   a_valid_known :
   assert property (!$isunknown(o_vec.valid));
+
+  a_one_source :
+  assert property (!(i_seq_vec.valid && i_vec_issue.valid));
 
 endmodule

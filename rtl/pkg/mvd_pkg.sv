@@ -30,6 +30,8 @@ package mvd_pkg;
   localparam int TEMPLATE_COUNT = 64;
   localparam int TEMPLATE_W     = 384;
   localparam int BCQ_DEPTH      = 16;
+  localparam int BCQ_COUNT_W    = 5;
+  localparam int BCQ_HEAD_WORDS = 4;
   localparam int LOOP_COUNT_W   = 16;
   localparam int KDESC_W        = 18;
 
@@ -611,6 +613,38 @@ package mvd_pkg;
   localparam int TRIG_IDX_W         = 3;
   localparam int SYS_TIME_W         = 64;
 
+  localparam int ESEQ_W         = 30;
+  localparam int KERNEL_SIZE_W  = 8;
+  localparam int PF_SOURCES     = 3;
+  localparam int PF_DISPATCH    = 0;
+  localparam int PF_SEQUENCER   = 1;
+  localparam int PF_TRIGGER     = 2;
+  localparam int IBUF_LOOKUPS   = 3;
+  localparam int LOOKUP_DISPATCH = 0;
+  localparam int LOOKUP_SEQUENCER = 1;
+  localparam int LOOKUP_TRIGGER = 2;
+
+  // Packets of a kernel, where a count of 0 means 128
+  function automatic logic [KERNEL_SIZE_W-1:0] kernel_size(logic [6:0] count);
+    return (count == '0) ? KERNEL_SIZE_W'(IBUF_PACKETS) : KERNEL_SIZE_W'(count);
+  endfunction
+
+  // Vector compute opcodes whose scalar operand is popped from the BCQ
+  function automatic logic vq_opcode(logic [5:0] op);
+    return op == V_ALU_VQ || op == V_CMP_VQ || op == V_CMAC_VQ || op == V_CMUL_VQ;
+  endfunction
+
+  // Two kernels share an I-Buff entry when either start lies inside the other
+  // kernel, counted modulo the I-Buff size
+  function automatic logic kernel_overlap(kdesc_t a, kdesc_t b);
+    logic [IBUF_IDX_W-1:0] a_to_b;
+    logic [IBUF_IDX_W-1:0] b_to_a;
+    a_to_b = b.start[IBUF_IDX_W-1:0] - a.start[IBUF_IDX_W-1:0];
+    b_to_a = a.start[IBUF_IDX_W-1:0] - b.start[IBUF_IDX_W-1:0];
+    return (KERNEL_SIZE_W'(a_to_b) < kernel_size(a.count))
+        || (KERNEL_SIZE_W'(b_to_a) < kernel_size(b.count));
+  endfunction
+
   // trig.arm or trig.dis from the SU, in its commit cycle
   typedef struct packed {
     logic                  valid;
@@ -776,7 +810,7 @@ package mvd_pkg;
 
   localparam int TRACE_SRF_PORTS = 8;
   localparam int TRACE_VRF_PORTS = 6;
-  localparam int TRACE_CSR_PORTS = 6;
+  localparam int TRACE_CSR_PORTS = 7;
 
   // Trace CSR ports
   localparam int TRACE_CSR_CSRW = 0;
@@ -785,5 +819,6 @@ package mvd_pkg;
   localparam int TRACE_CSR_SC   = 3;
   localparam int TRACE_CSR_BEXP = 4;
   localparam int TRACE_CSR_MCFG = 5;
+  localparam int TRACE_CSR_BPOP = 6;
 
 endpackage

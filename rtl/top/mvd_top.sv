@@ -200,6 +200,45 @@ module mvd_top
   logic         [      WORD_W-1:0] trap_tval;
   logic         [            63:0] parity_inject;
 
+  // Coupling control
+  logic                            di_clean;
+  logic                            op_start_l;
+  logic                            op_wait;
+  logic                            op_vrel;
+  logic                            op_ibpf;
+  logic                            op_rti;
+  kdesc_t                          di_kernel;
+  logic         [             1:0] di_pushes;
+  logic         [             2:0] di_pops;
+  logic                            cpl_hold;
+  logic                            bcq_short;
+  logic                            coupling_trap;
+  logic                            overwrite_trap;
+  logic                            handler_trap;
+  logic         [      WORD_W-1:0] bcq_word          [BCQ_HEAD_WORDS];
+  logic         [  SREG_IDX_W-1:0] seq_rd_idx        [              2];
+  logic         [      WORD_W-1:0] seq_rd_data       [              2];
+  logic                            seq_dec_trap_valid;
+  trap_cause_e                     seq_dec_trap_cause;
+  logic                            seq_suspended;
+  logic         [      ESEQ_W-1:0] eseq_now;
+  logic         [      ESEQ_W-1:0] eseq;
+  logic                            estatus_mode;
+  logic                            flush;
+  logic                            suspend;
+  logic                            handler;
+  vec_issue_t                      seq_vec;
+  csr_wr_t                         bpop_wr_spec;
+  csr_wr_t                         bpop_wr;
+  csr_wr_t                         vmem_csr_wr_spec;
+  csr_wr_t                         vmem_csr_wr;
+  logic         [      WORD_W-1:0] csr_rd_data_couple;
+  logic                            pf_valid;
+  pc_t                             pf_pc;
+  logic                            pf_grant;
+  logic                            pf_rvalid;
+  logic         [    PACKET_W-1:0] pf_rdata;
+
   // Memory ports of the AXI subordinate
   imem_req_t                       imem_axi_req;
   logic                            imem_axi_grant;
@@ -279,6 +318,11 @@ module mvd_top
       .i_csr_rd_addr (csr_rd_addr),
       .o_csr_rd_data (csr_rd_data_fetch),
       .i_csr_wr      (csr_wr),
+      .i_pf_valid    (pf_valid),
+      .i_pf_pc       (pf_pc),
+      .o_pf_grant    (pf_grant),
+      .o_pf_rvalid   (pf_rvalid),
+      .o_pf_rdata    (pf_rdata),
       .i_imem_req    (imem_axi_req),
       .o_imem_grant  (imem_axi_grant),
       .o_imem_rvalid (imem_axi_rvalid),
@@ -325,9 +369,27 @@ module mvd_top
       .o_vec_issue       (vec_issue),
       .i_va_half         (va_half),
       .i_mcfg            (mcfg),
+      .o_di_clean        (di_clean),
+      .o_op_start_l      (op_start_l),
+      .o_op_wait         (op_wait),
+      .o_op_vrel         (op_vrel),
+      .o_op_ibpf         (op_ibpf),
+      .o_op_rti          (op_rti),
+      .o_di_kernel       (di_kernel),
+      .o_di_pushes       (di_pushes),
+      .o_di_pops         (di_pops),
+      .i_loose           (core_mode),
+      .i_cpl_hold        (cpl_hold),
+      .i_bcq_short       (bcq_short),
+      .i_coupling_trap   (coupling_trap),
+      .i_overwrite_trap  (overwrite_trap),
+      .i_handler_trap    (handler_trap),
+      .i_bcq_word        (bcq_word),
+      .i_seq_rd_idx      (seq_rd_idx),
+      .o_trig_cmd        (trig_cmd),
       .o_csr_rd_addr     (csr_rd_addr),
       .i_csr_rd_data     (csr_rd_data_lane | csr_rd_data_vmem | csr_rd_data_mmrf |
-                          csr_rd_data_tiu | csr_rd_data_dma),
+                          csr_rd_data_tiu | csr_rd_data_dma | csr_rd_data_couple),
       .i_core_csr_rd_data(csr_rd_data_core),
       .i_loop_csr_rd_data(csr_rd_data_fetch),
       .o_csr_wr_spec     (csr_wr_spec),
@@ -373,8 +435,94 @@ module mvd_top
       .i_irq_req       (irq_req),
       .i_irq_line      (irq_line),
       .o_irq_ack       (irq_ack),
-      .o_trace_trap    (trace_trap)
+      .i_seq_dec_trap_valid(seq_dec_trap_valid),
+      .i_seq_dec_trap_cause(seq_dec_trap_cause),
+      .i_vec_issue         (vec_issue.valid || seq_vec.valid),
+      .i_mode              (core_mode),
+      .i_seq_busy          (seq_busy),
+      .i_suspended         (seq_suspended),
+      .i_eseq_now          (eseq_now),
+      .o_flush             (flush),
+      .o_suspend           (suspend),
+      .o_handler           (handler),
+      .o_estatus_mode      (estatus_mode),
+      .o_eseq              (eseq),
+      .o_irq_ack_line      (irq_ack_line),
+      .o_trace_trap        (trace_trap)
   );
+
+  // ===========================================================================
+  // Coupling control
+  // ===========================================================================
+
+  mvd_couple u_couple (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_di_clean          (di_clean),
+      .i_op_start_l        (op_start_l),
+      .i_op_wait           (op_wait),
+      .i_op_vrel           (op_vrel),
+      .i_op_ibpf           (op_ibpf),
+      .i_op_rti            (op_rti),
+      .i_di_kernel         (di_kernel),
+      .i_di_pushes         (di_pushes),
+      .i_di_pops           (di_pops),
+      .i_su_issue          (issue),
+      .i_su_vec_issue      (vec_issue.valid),
+      .o_loose             (core_mode),
+      .o_hold              (cpl_hold),
+      .o_bcq_short         (bcq_short),
+      .o_coupling_trap     (coupling_trap),
+      .o_overwrite_trap    (overwrite_trap),
+      .o_handler_trap      (handler_trap),
+      .o_bcq_word          (bcq_word),
+      .o_seq_rd_idx        (seq_rd_idx),
+      .i_seq_rd_data       (seq_rd_data),
+      .i_va_half           (va_half),
+      .i_mcfg              (mcfg),
+      .i_bpush_valid       (bpush_valid),
+      .i_bpush_data        (bpush_data),
+      .i_csr_wr            (csr_wr),
+      .i_csr_rd_addr       (csr_rd_addr),
+      .o_csr_rd_data       (csr_rd_data_couple),
+      .i_block             (block),
+      .i_flush             (flush),
+      .i_suspend           (suspend),
+      .i_kill              (kill),
+      .i_rti_commit        (rti_commit),
+      .i_handler           (handler),
+      .i_estatus_mode      (estatus_mode),
+      .i_eseq              (eseq),
+      .o_seq_dec_trap_valid(seq_dec_trap_valid),
+      .o_seq_dec_trap_cause(seq_dec_trap_cause),
+      .o_running           (seq_busy),
+      .o_suspended         (seq_suspended),
+      .o_eseq_now          (eseq_now),
+      .o_seq_vec           (seq_vec),
+      .o_bpop_wr_spec      (bpop_wr_spec),
+      .o_bpop_wr           (bpop_wr),
+      .o_trace_issue       (trace_issue[1]),
+      .o_imem_valid        (pf_valid),
+      .o_imem_pc           (pf_pc),
+      .i_imem_grant        (pf_grant),
+      .i_imem_rvalid       (pf_rvalid),
+      .i_imem_rdata        (pf_rdata),
+      .i_trig_req          (trig_req),
+      .o_trig_rsp          (trig_rsp),
+      .i_trig_armed        (trig_armed),
+      .i_trig_prefetch     (trig_prefetch)
+  );
+
+  // Kernel packets read their .vs operands through the V0 and V1 ports, which
+  // SU packets leave unused in loose mode
+  assign seq_rd_data[0] = rd_data[2];
+  assign seq_rd_data[1] = rd_data[3];
+
+  // A bpop reaches the VAGU as a CSR write. It takes the VAGU's write port in
+  // its cycle, where a csrw of a VAGU register by the SU is a program error.
+  assign vmem_csr_wr_spec = bpop_wr_spec.valid ? bpop_wr_spec : csr_wr_spec;
+  assign vmem_csr_wr      = bpop_wr.valid ? bpop_wr : csr_wr;
+  assign trace_csr[TRACE_CSR_BPOP] = bpop_wr;
 
   // ===========================================================================
   // Scalar unit
@@ -422,6 +570,7 @@ module mvd_top
       .i_rst_n    (i_rst_n),
       .i_kill     (kill),
       .i_vec_issue(vec_issue),
+      .i_seq_vec  (seq_vec),
       .o_vec      (vec)
   );
 
@@ -467,8 +616,8 @@ module mvd_top
       .o_va_half        (va_half),
       .i_csr_rd_addr    (csr_rd_addr),
       .o_csr_rd_data    (csr_rd_data_vmem),
-      .i_csr_wr_spec    (csr_wr_spec),
-      .i_csr_wr         (csr_wr),
+      .i_csr_wr_spec    (vmem_csr_wr_spec),
+      .i_csr_wr         (vmem_csr_wr),
       .i_vmem_dma_req   (vmem_dma_req),
       .o_vmem_dma_grant (vmem_dma_grant),
       .i_vmem_axi_req   (vmem_axi_req),
@@ -612,11 +761,6 @@ module mvd_top
   assign trig_armed      = 1'b0;
   assign trig_prefetch   = '0;
 
-  // Sequencer: no trigger commands taken, no trigger starts
-  assign trig_cmd        = '0;
-  assign trig_rsp        = '0;
-  assign irq_ack_line    = '0;
-
   // APB windows: not yet forwarded by the control block
   assign dma_apb_req     = '0;
   assign tiu_apb_req     = '0;
@@ -627,11 +771,6 @@ module mvd_top
   assign trace_mmrf                    = '0;
   assign trace_csr[TRACE_CSR_BEXP]     = '0;
   assign trace_csr[TRACE_CSR_MCFG]     = '0;
-
-  // Sequencer and coupling: tight mode only, no kernel issue, BCQ absent
-  assign core_mode       = 1'b0;
-  assign seq_busy        = 1'b0;
-  assign trace_issue[1]  = '0;
 
   // Template memory: absent, so the AXI subordinate answers SLVERR there
   assign tmem_present    = 1'b0;
@@ -657,18 +796,13 @@ module mvd_top
       i_m_rlast,
       i_m_rvalid,
       irq_ack,
-      bpush_valid,
-      bpush_data,
       dmem_dma_grant,
       dmem_dma_rvalid,
       vmem_dma_grant,
       vmem_dma_rvalid,
       tmem_axi_req,
       trig_cmd,
-      trig_req,
       trig_rsp,
-      trig_armed,
-      trig_prefetch,
       irq_ack_line,
       dma_done_event,
       dma_error_event,

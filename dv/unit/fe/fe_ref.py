@@ -2,7 +2,7 @@
 
 CTL_BR, CTL_JAL, CTL_JR, CTL_LOOP, CTL_CSRR, CTL_CSRW = 1, 2, 3, 4, 5, 6
 CTL_HALT, CTL_RTI, CTL_WAIT = 7, 8, 9
-CTL_NOT_BUILT = {0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F}
+CTL_UNLISTED_FIRST = 0x10
 CSR_STATUS, CSR_EPC, CSR_ESTATUS, CSR_CAUSE = 0x000, 0x001, 0x002, 0x004
 CSR_IVEC, CSR_TVEC, CSR_LP0_START = 0x006, 0x007, 0x010
 TRAP_ILLEGAL = 1
@@ -111,7 +111,7 @@ def reference(prog, cfg, max_cycles=3000):
             ctl = slot(packet, 3)
             op = ctl >> 26
             vector = any(slot(packet, n) for n in range(4, 8))
-            illegal = (slot(packet, 0) >> 26) == 0x3F or op in CTL_NOT_BUILT
+            illegal = (slot(packet, 0) >> 26) == 0x3F or op >= CTL_UNLISTED_FIRST
             cause = decode_cause(packet, cfg.get("va_half", 0)) or (TRAP_ILLEGAL if illegal else 0)
             go = pred_true(ctl)
             if cause:
@@ -222,6 +222,7 @@ def reference(prog, cfg, max_cycles=3000):
             else:
                 line = irq[1]
                 log.append(f"{c:08d} A {line:02d}")
+                log.append(f"{c:08d} T {0x20 + line:02x} {next_pc:03x} 00000000")
                 estatus = ie | (handler << 2)
                 epc, ie, handler = next_pc, 0, 1
                 cause_csr = (1 << 31) | line

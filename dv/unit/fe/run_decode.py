@@ -65,9 +65,14 @@ def ctl_ok(w):
         return bits(w, 19, 16) >= 1 and bits(w, 15, 6) >= 3
     if op in (5, 6):
         return bits(w, 15, 12) == 0
-    if op in (7, 8, 9):
+    if op in (7, 8, 9, 0x0B):
         return bits(w, 21, 0) == 0
-    # start_l, vrel, ibpf, trig.arm, trig.dis, bpop: units not built
+    if op in (0x0A, 0x0C):
+        return bits(w, 21, 18) == 0
+    if op == 0x0D:
+        return True
+    if op in (0x0E, 0x0F):
+        return bits(w, 21, 3) == 0
     return False
 
 

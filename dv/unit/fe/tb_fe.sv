@@ -86,6 +86,29 @@ module tb_fe;
   logic [TRAP_CAUSE_W-1:0] trap_cause;
   logic [      WORD_W-1:0] trap_tval;
 
+  // Coupling control, which stays in tight mode with no kernels here
+  logic di_clean, op_start_l, op_wait, op_vrel, op_ibpf, op_rti;
+  kdesc_t di_kernel;
+  logic [1:0] di_pushes;
+  logic [2:0] di_pops;
+  logic loose, cpl_hold, bcq_short, coupling_trap, overwrite_trap, handler_trap;
+  logic [WORD_W-1:0] bcq_word[BCQ_HEAD_WORDS];
+  logic [SREG_IDX_W-1:0] seq_rd_idx[2];
+  logic [WORD_W-1:0] seq_rd_data[2];
+  logic seq_dec_trap_valid, seq_busy, seq_suspended, flush, suspend, handler, estatus_mode;
+  trap_cause_e seq_dec_trap_cause;
+  logic [ESEQ_W-1:0] eseq_now, eseq;
+  logic [TRAP_CAUSE_W-1:0] irq_ack_line;
+  vec_issue_t seq_vec;
+  csr_wr_t bpop_wr_spec, bpop_wr;
+  trace_issue_t trace_seq;
+  trig_cmd_t trig_cmd;
+  trig_rsp_t trig_rsp;
+  logic [WORD_W-1:0] couple_csr_rd_data;
+  logic pf_valid, pf_grant, pf_rvalid;
+  pc_t pf_pc;
+  logic [PACKET_W-1:0] pf_rdata;
+
   mvd_fetch u_fetch (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
@@ -113,6 +136,11 @@ module tb_fe;
       .i_csr_rd_addr (csr_rd_addr),
       .o_csr_rd_data (loop_csr_rd_data),
       .i_csr_wr      (csr_wr),
+      .i_pf_valid    (pf_valid),
+      .i_pf_pc       (pf_pc),
+      .o_pf_grant    (pf_grant),
+      .o_pf_rvalid   (pf_rvalid),
+      .o_pf_rdata    (pf_rdata),
       .i_imem_req    (imem_req),
       .o_imem_grant  (imem_grant),
       .o_imem_rvalid (imem_rvalid),
@@ -153,8 +181,27 @@ module tb_fe;
       .i_pred            (preds),
       .o_vec_issue       (vec_issue),
       .i_va_half         (va_half),
+      .i_mcfg            (MCFG_16X16),
+      .o_di_clean        (di_clean),
+      .o_op_start_l      (op_start_l),
+      .o_op_wait         (op_wait),
+      .o_op_vrel         (op_vrel),
+      .o_op_ibpf         (op_ibpf),
+      .o_op_rti          (op_rti),
+      .o_di_kernel       (di_kernel),
+      .o_di_pushes       (di_pushes),
+      .o_di_pops         (di_pops),
+      .i_loose           (loose),
+      .i_cpl_hold        (cpl_hold),
+      .i_bcq_short       (bcq_short),
+      .i_coupling_trap   (coupling_trap),
+      .i_overwrite_trap  (overwrite_trap),
+      .i_handler_trap    (handler_trap),
+      .i_bcq_word        (bcq_word),
+      .i_seq_rd_idx      (seq_rd_idx),
+      .o_trig_cmd        (trig_cmd),
       .o_csr_rd_addr     (csr_rd_addr),
-      .i_csr_rd_data     ('0),
+      .i_csr_rd_data     (couple_csr_rd_data),
       .i_core_csr_rd_data(core_csr_rd_data),
       .i_loop_csr_rd_data(loop_csr_rd_data),
       .o_csr_wr_spec     (csr_wr_spec),
@@ -200,8 +247,82 @@ module tb_fe;
       .i_irq_req       (irq_req),
       .i_irq_line      (TRAP_CAUSE_W'(irq_line)),
       .o_irq_ack       (irq_ack),
+      .i_seq_dec_trap_valid(seq_dec_trap_valid),
+      .i_seq_dec_trap_cause(seq_dec_trap_cause),
+      .i_vec_issue         (vec_issue.valid || seq_vec.valid),
+      .i_mode              (loose),
+      .i_seq_busy          (seq_busy),
+      .i_suspended         (seq_suspended),
+      .i_eseq_now          (eseq_now),
+      .o_flush             (flush),
+      .o_suspend           (suspend),
+      .o_handler           (handler),
+      .o_estatus_mode      (estatus_mode),
+      .o_eseq              (eseq),
+      .o_irq_ack_line      (irq_ack_line),
       .o_trace_trap    (trace_trap)
   );
+
+  mvd_couple u_couple (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_di_clean          (di_clean),
+      .i_op_start_l        (op_start_l),
+      .i_op_wait           (op_wait),
+      .i_op_vrel           (op_vrel),
+      .i_op_ibpf           (op_ibpf),
+      .i_op_rti            (op_rti),
+      .i_di_kernel         (di_kernel),
+      .i_di_pushes         (di_pushes),
+      .i_di_pops           (di_pops),
+      .i_su_issue          (issue),
+      .i_su_vec_issue      (vec_issue.valid),
+      .o_loose             (loose),
+      .o_hold              (cpl_hold),
+      .o_bcq_short         (bcq_short),
+      .o_coupling_trap     (coupling_trap),
+      .o_overwrite_trap    (overwrite_trap),
+      .o_handler_trap      (handler_trap),
+      .o_bcq_word          (bcq_word),
+      .o_seq_rd_idx        (seq_rd_idx),
+      .i_seq_rd_data       (seq_rd_data),
+      .i_va_half           (va_half),
+      .i_mcfg              (MCFG_16X16),
+      .i_bpush_valid       (1'b0),
+      .i_bpush_data        ('0),
+      .i_csr_wr            (csr_wr),
+      .i_csr_rd_addr       (csr_rd_addr),
+      .o_csr_rd_data       (couple_csr_rd_data),
+      .i_block             (block),
+      .i_flush             (flush),
+      .i_suspend           (suspend),
+      .i_kill              (kill),
+      .i_rti_commit        (rti_commit),
+      .i_handler           (handler),
+      .i_estatus_mode      (estatus_mode),
+      .i_eseq              (eseq),
+      .o_seq_dec_trap_valid(seq_dec_trap_valid),
+      .o_seq_dec_trap_cause(seq_dec_trap_cause),
+      .o_running           (seq_busy),
+      .o_suspended         (seq_suspended),
+      .o_eseq_now          (eseq_now),
+      .o_seq_vec           (seq_vec),
+      .o_bpop_wr_spec      (bpop_wr_spec),
+      .o_bpop_wr           (bpop_wr),
+      .o_trace_issue       (trace_seq),
+      .o_imem_valid        (pf_valid),
+      .o_imem_pc           (pf_pc),
+      .i_imem_grant        (pf_grant),
+      .i_imem_rvalid       (pf_rvalid),
+      .i_imem_rdata        (pf_rdata),
+      .i_trig_req          ('0),
+      .o_trig_rsp          (trig_rsp),
+      .i_trig_armed        (1'b0),
+      .i_trig_prefetch     ('0)
+  );
+
+  assign seq_rd_data[0] = rd_data[2];
+  assign seq_rd_data[1] = rd_data[3];
 
   // ===========================================================================
   // Scalar unit stub
@@ -369,8 +490,9 @@ module tb_fe;
     if (run_at >= 0) begin
       if (trace_issue.valid) $fdisplay(log_fd, "%08d I %03h", rel, trace_issue.pc);
       if (trace_trap.valid) begin
-        $fdisplay(log_fd, "%08d T %02h %03h %08h", rel, trace_trap.cause, trace_trap.pc,
-                  trace_trap.tval);
+        $fdisplay(log_fd, "%08d T %02h %03h %08h", rel,
+                  trace_trap.irq ? 8'h20 + 8'(trace_trap.line) : 8'(trace_trap.cause),
+                  trace_trap.pc, trace_trap.tval);
       end
       if (kill) $fdisplay(log_fd, "%08d K", rel);
       if (ctl_wr_valid) $fdisplay(log_fd, "%08d W %02h %08h", rel, ctl_wr_idx, ctl_wr_data);

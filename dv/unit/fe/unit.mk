@@ -9,7 +9,9 @@ FE_TESTS    := unit_fe unit_fe_decode
 TESTS       += $(FE_TESTS) $(addsuffix _vl,$(FE_TESTS))
 
 FE_RTL = $(RTL_DIR)/pkg/mvd_pkg.sv $(RTL_DIR)/common/mvd_ram_pkg.sv $(RTL_DIR)/common/mvd_ram_sp.sv \
-  $(RTL_DIR)/common/mvd_ram_sp_tile.sv $(sort $(wildcard $(RTL_DIR)/fe/*.sv))
+  $(RTL_DIR)/common/mvd_ram_sp_tile.sv $(RTL_DIR)/common/mvd_ram_1r1w.sv \
+  $(RTL_DIR)/common/mvd_ram_1r1w_tile.sv $(sort $(wildcard $(RTL_DIR)/fe/*.sv)) \
+  $(sort $(wildcard $(RTL_DIR)/couple/*.sv))
 
 FE_BENCH_unit_fe        := tb_fe
 FE_BENCH_unit_fe_decode := tb_decode
