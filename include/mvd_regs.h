@@ -37,6 +37,51 @@
 #define MVD_STATUS_SEQ_BUSY        (1u << 4)
 
 /* ==========================================================================
+ * Interrupt and trigger registers (APB byte offsets, CSR numbers)
+ * ========================================================================== */
+
+#define MVD_APB_IRQ_PENDING        0x800u
+#define MVD_APB_IRQ_ENABLE         0x804u
+#define MVD_APB_IRQ_SET            0x808u
+#define MVD_APB_IRQ_NEXT           0x80Cu
+#define MVD_APB_IRQ_OUT_EN         0x810u
+#define MVD_APB_IRQ_LINES          0x814u
+#define MVD_APB_TRIG_ARMED         0x820u
+#define MVD_APB_TRIG_ARM           0x824u
+#define MVD_APB_TRIG_DISARM        0x828u
+#define MVD_APB_TRIG_LATE          0x82Cu
+#define MVD_APB_TRIG_TIME_LO(n)    (0x840u + 0x10u * (n))
+#define MVD_APB_TRIG_TIME_HI(n)    (0x844u + 0x10u * (n))
+#define MVD_APB_TRIG_DESC(n)       (0x848u + 0x10u * (n))
+#define MVD_APB_TRIG_LATE_LO(n)    (0x8C0u + 0x08u * (n))
+#define MVD_APB_TRIG_LATE_HI(n)    (0x8C4u + 0x08u * (n))
+
+#define MVD_CSR_IRQ_PENDING        0x200u
+#define MVD_CSR_IRQ_ENABLE         0x201u
+#define MVD_CSR_IRQ_SET            0x202u
+#define MVD_CSR_IRQ_NEXT           0x203u
+#define MVD_CSR_IRQ_OUT_EN         0x204u
+#define MVD_CSR_IRQ_LINES          0x205u
+#define MVD_CSR_TRIG_ARMED         0x208u
+#define MVD_CSR_TRIG_ARM           0x209u
+#define MVD_CSR_TRIG_DISARM        0x20Au
+#define MVD_CSR_TRIG_LATE          0x20Bu
+#define MVD_CSR_TRIG_TIME_LO(n)    (0x210u + 4u * (n))
+#define MVD_CSR_TRIG_TIME_HI(n)    (0x211u + 4u * (n))
+#define MVD_CSR_TRIG_DESC(n)       (0x212u + 4u * (n))
+#define MVD_CSR_TRIG_LATE_LO(n)    (0x230u + 2u * (n))
+#define MVD_CSR_TRIG_LATE_HI(n)    (0x231u + 2u * (n))
+
+#define MVD_IRQ_LINE_DMA_DONE      29u
+#define MVD_IRQ_LINE_DMA_ERROR     30u
+#define MVD_IRQ_LINE_LATE_TRIG     31u
+#define MVD_IRQ_NEXT_VALID         (1u << 31)
+#define MVD_TRIG_ENTRIES           8u
+
+/* Kernel descriptor of TRIG_DESC and the CTL slot: start packet, count */
+#define MVD_KDESC(start, count)    ((((start) & 0x7FFu) << 7) | ((count) & 0x7Fu))
+
+/* ==========================================================================
  * Trap causes
  * ========================================================================== */
 

@@ -16,3 +16,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lane/mvd_lane_array.sv" -match "*'fmt'*"
 // The RAM package holds the macro tables of both wrappers, and a build that
 // instantiates neither wrapper leaves them unused
 lint_off -rule UNUSEDPARAM -file "*/common/mvd_ram_pkg.sv"
+
+// The helpers of the TIU window take a whole write, and each reads only the
+// fields it needs
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tiu/mvd_tiu_pkg.sv" -match "*function variable*'wr'*"

@@ -2,6 +2,7 @@
 pkg/mvd_pkg.sv
 lane/mvd_lane_pkg.sv
 common/mvd_ram_pkg.sv
+tiu/mvd_tiu_pkg.sv
 common/mvd_ram_sp_tile.sv
 common/mvd_ram_sp.sv
 common/mvd_ram_1r1w_tile.sv
@@ -35,6 +36,9 @@ vmem/mvd_vmem.sv
 vmem/mvd_vmem_half.sv
 vmem/mvd_vmem_rotate.sv
 vmem/mvd_vmem_stbuf.sv
+tiu/mvd_tiu_irq.sv
+tiu/mvd_tiu_trig.sv
+tiu/mvd_tiu.sv
 sys/mvd_ctrl.sv
 sys/mvd_axi_sub.sv
 top/mvd_top.sv

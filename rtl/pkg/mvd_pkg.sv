@@ -214,8 +214,9 @@ package mvd_pkg;
     CTL_VREL     = 6'h0B,
     CTL_IBPF     = 6'h0C,
     CTL_TRIG_ARM = 6'h0D,
-    CTL_TRIG_DIS = 6'h0E,
-    CTL_BPOP     = 6'h0F
+    CTL_TRIG_DIS     = 6'h0E,
+    CTL_BPOP         = 6'h0F,
+    CTL_TRIG_ARM_LIT = 6'h10
   } ctl_op_e;
 
   typedef struct packed {
@@ -660,6 +661,50 @@ package mvd_pkg;
     logic [31:0] rdata;
     logic        slverr;
   } apb_win_rsp_t;
+
+  // ===========================================================================
+  // Registers of the interrupt and trigger unit
+  // ===========================================================================
+
+  // APB offsets. CSR number 0x200 + n reaches APB offset 0x800 + 4 n.
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_PENDING  = 12'h800;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_ENABLE   = 12'h804;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_SET      = 12'h808;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_NEXT     = 12'h80C;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_OUT_EN   = 12'h810;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_LINES    = 12'h814;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_ARMED   = 12'h820;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_ARM     = 12'h824;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_DISARM  = 12'h828;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_LATE    = 12'h82C;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_TIME_LO = 12'h840;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_TIME_HI = 12'h844;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_DESC    = 12'h848;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_LATE_LO = 12'h8C0;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_LATE_HI = 12'h8C4;
+
+  // Byte distance between the registers of two trigger entries
+  localparam int APB_TRIG_STRIDE      = 16;
+  localparam int APB_TRIG_LATE_STRIDE = 8;
+
+  localparam csr_addr_t CSR_IRQ_PENDING  = 12'h200;
+  localparam csr_addr_t CSR_IRQ_ENABLE   = 12'h201;
+  localparam csr_addr_t CSR_IRQ_SET      = 12'h202;
+  localparam csr_addr_t CSR_IRQ_NEXT     = 12'h203;
+  localparam csr_addr_t CSR_IRQ_OUT_EN   = 12'h204;
+  localparam csr_addr_t CSR_IRQ_LINES    = 12'h205;
+  localparam csr_addr_t CSR_TRIG_ARMED   = 12'h208;
+  localparam csr_addr_t CSR_TRIG_ARM     = 12'h209;
+  localparam csr_addr_t CSR_TRIG_DISARM  = 12'h20A;
+  localparam csr_addr_t CSR_TRIG_LATE    = 12'h20B;
+  localparam csr_addr_t CSR_TRIG_TIME_LO = 12'h210;
+  localparam csr_addr_t CSR_TRIG_TIME_HI = 12'h211;
+  localparam csr_addr_t CSR_TRIG_DESC    = 12'h212;
+  localparam csr_addr_t CSR_TRIG_LATE_LO = 12'h230;
+  localparam csr_addr_t CSR_TRIG_LATE_HI = 12'h231;
+
+  // IRQ_NEXT: line [4:0], valid [31]
+  localparam int IRQ_NEXT_VALID = 31;
 
   // ===========================================================================
   // DMA

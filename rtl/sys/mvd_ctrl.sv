@@ -38,7 +38,13 @@ module mvd_ctrl
     input  logic [            31:0] i_trap_tval,
 
     // Vector memory
-    output logic [63:0] o_parity_inject
+    output logic [63:0] o_parity_inject,
+
+    // Register windows of the DMA and the TIU
+    output apb_win_req_t o_dma_apb_req,
+    input  apb_win_rsp_t i_dma_apb_rsp,
+    output apb_win_req_t o_tiu_apb_req,
+    input  apb_win_rsp_t i_tiu_apb_rsp
 );
 
   localparam int BYTES = 4;
@@ -46,17 +52,13 @@ module mvd_ctrl
   // Decoded window ends, inclusive
   localparam logic [APB_ADDR_W-1:0] CTRL_GROUP_LAST = APB_PARITY_INJ_HI;
 
-  localparam int STATUS_HALTED = 0;
-  localparam int STATUS_RUNNING = 1;
-  localparam int STATUS_TRAPPED = 2;
-  localparam int STATUS_MODE_BIT = 3;
-  localparam int STATUS_SEQ_BUSY_BIT = 4;
-
   logic                    access;
   logic                    wr_access;
   logic                    rd_access;
   logic [  APB_ADDR_W-1:0] offset;
   logic                    mapped;
+  logic                    in_dma;
+  logic                    in_tiu;
   logic [            31:0] wr_mask;
 
   logic                    run_req_r;
@@ -94,8 +96,6 @@ module mvd_ctrl
   assign wr_access = access && i_pwrite;
   assign rd_access = access && !i_pwrite;
   assign offset    = {i_paddr[APB_ADDR_W-1:2], 2'b00};
-  assign mapped    = (offset <= CTRL_GROUP_LAST);
-  assign o_pslverr = access && !mapped;
 
   always_comb begin
     for (int b = 0; b < BYTES; b++) wr_mask[8*b+:8] = {8{i_pstrb[b]}};
@@ -197,8 +197,45 @@ module mvd_ctrl
   assign o_parity_inject = parity_inject_r;
 
   // ===========================================================================
+  // Register windows
+  // ===========================================================================
+
+  // A window access is forwarded in its access phase, and the unit answers
+  // in the same cycle
+  assign in_dma          = offset >= APB_DMA_BASE && offset <= APB_DMA_LAST;
+  assign in_tiu          = offset >= APB_IRQ_BASE && offset <= APB_IRQ_LAST;
+  assign mapped          = offset <= CTRL_GROUP_LAST;
+
+  always_comb begin
+    o_dma_apb_req       = '0;
+    o_dma_apb_req.sel   = access && in_dma;
+    o_dma_apb_req.write = i_pwrite;
+    o_dma_apb_req.addr  = APB_WIN_ADDR_W'(offset - APB_DMA_BASE);
+    o_dma_apb_req.wdata = i_pwdata;
+    o_dma_apb_req.strb  = i_pwrite ? i_pstrb : '0;
+
+    o_tiu_apb_req       = o_dma_apb_req;
+    o_tiu_apb_req.sel   = access && in_tiu;
+    o_tiu_apb_req.addr  = APB_WIN_ADDR_W'(offset - APB_IRQ_BASE);
+  end
+
+  always_comb begin
+    if (in_dma) o_pslverr = access && i_dma_apb_rsp.slverr;
+    else if (in_tiu) o_pslverr = access && i_tiu_apb_rsp.slverr;
+    else o_pslverr = access && !mapped;
+  end
+
+  // ===========================================================================
   // Read data
   // ===========================================================================
+
+  localparam int STATUS_HALTED = 0;
+  localparam int STATUS_RUNNING = 1;
+  localparam int STATUS_TRAPPED = 2;
+  localparam int STATUS_MODE_BIT = 3;
+  localparam int STATUS_SEQ_BUSY_BIT = 4;
+
+  logic [31:0] window_rdata;
 
   always_comb begin
     rdata = '0;
@@ -229,7 +266,13 @@ module mvd_ctrl
 
   // Read data is driven only in a read access, so that it does not toggle
   // with the address bus
-  assign o_prdata = rd_access ? rdata : '0;
+  always_comb begin
+    if (in_dma) window_rdata = i_dma_apb_rsp.rdata;
+    else if (in_tiu) window_rdata = i_tiu_apb_rsp.rdata;
+    else window_rdata = rdata;
+  end
+
+  assign o_prdata = rd_access ? window_rdata : '0;
 
   logic unused_inputs;
   assign unused_inputs = ^{i_pprot, i_paddr[1:0]};
@@ -267,6 +310,12 @@ module mvd_ctrl
 
   a_halt_req_pulse :
   assert property (o_halt_req |=> !o_halt_req);
+
+  a_window_in_access :
+  assert property (o_dma_apb_req.sel || o_tiu_apb_req.sel |-> access && !mapped);
+
+  a_one_window :
+  assert property (!(o_dma_apb_req.sel && o_tiu_apb_req.sel));
 
   a_run_req_from_write :
   assert property (o_run_req |-> $past(wr_access && offset == APB_CTRL));

@@ -566,7 +566,39 @@ module mvd_top
       .i_trap_cause   (trap_cause),
       .i_trap_pc      (trap_pc),
       .i_trap_tval    (trap_tval),
-      .o_parity_inject(parity_inject)
+      .o_parity_inject(parity_inject),
+      .o_dma_apb_req  (dma_apb_req),
+      .i_dma_apb_rsp  (dma_apb_rsp),
+      .o_tiu_apb_req  (tiu_apb_req),
+      .i_tiu_apb_rsp  (tiu_apb_rsp)
+  );
+
+  // ===========================================================================
+  // Interrupts and triggers
+  // ===========================================================================
+
+  mvd_tiu u_tiu (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_irq          (i_irq),
+      .i_sys_time     (i_sys_time),
+      .o_irq          (o_irq),
+      .o_irq_req      (irq_req),
+      .o_irq_line     (irq_line),
+      .i_irq_ack      (irq_ack),
+      .i_irq_ack_line (irq_ack_line),
+      .i_dma_done     (dma_done_event),
+      .i_dma_error    (dma_error_event),
+      .i_trig_cmd     (trig_cmd),
+      .o_trig_req     (trig_req),
+      .i_trig_rsp     (trig_rsp),
+      .o_trig_armed   (trig_armed),
+      .o_trig_prefetch(trig_prefetch),
+      .i_csr_rd_addr  (csr_rd_addr),
+      .o_csr_rd_data  (csr_rd_data_tiu),
+      .i_csr_wr       (csr_wr),
+      .i_apb_req      (tiu_apb_req),
+      .o_apb_rsp      (tiu_apb_rsp)
   );
 
   // ===========================================================================
@@ -602,24 +634,10 @@ module mvd_top
   assign dma_done_event  = 1'b0;
   assign dma_error_event = 1'b0;
 
-  // TIU: no interrupt requests, no triggers, i_irq and i_sys_time unread
-  assign irq_req         = 1'b0;
-  assign irq_line        = '0;
-  assign o_irq           = 1'b0;
-  assign csr_rd_data_tiu = '0;
-  assign tiu_apb_rsp     = '{rdata: '0, slverr: 1'b1};
-  assign trig_req        = '0;
-  assign trig_armed      = 1'b0;
-  assign trig_prefetch   = '0;
-
   // Sequencer: no trigger commands taken, no trigger starts
   assign trig_cmd        = '0;
   assign trig_rsp        = '0;
   assign irq_ack_line    = '0;
-
-  // APB windows: not yet forwarded by the control block
-  assign dma_apb_req     = '0;
-  assign tiu_apb_req     = '0;
 
   // MMRF: absent, order 16x16, no BEXP or MCFG events
   assign mcfg                          = MCFG_16X16;
@@ -643,8 +661,6 @@ module mvd_top
   // Outputs and inputs with no reader until the units above exist
   logic unused_tieoff;
   assign unused_tieoff = ^{
-      i_sys_time,
-      i_irq,
       i_m_awready,
       i_m_wready,
       i_m_bid,
@@ -656,7 +672,6 @@ module mvd_top
       i_m_rresp,
       i_m_rlast,
       i_m_rvalid,
-      irq_ack,
       bpush_valid,
       bpush_data,
       dmem_dma_grant,
@@ -664,18 +679,10 @@ module mvd_top
       vmem_dma_grant,
       vmem_dma_rvalid,
       tmem_axi_req,
-      trig_cmd,
       trig_req,
-      trig_rsp,
       trig_armed,
       trig_prefetch,
-      irq_ack_line,
-      dma_done_event,
-      dma_error_event,
-      dma_apb_req,
-      dma_apb_rsp,
-      tiu_apb_req,
-      tiu_apb_rsp
+      dma_apb_req
   };
 
   // ===========================================================================
@@ -689,6 +696,6 @@ module mvd_top
 
   a_manager_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !o_m_awvalid && !o_m_wvalid && !o_m_arvalid && !o_irq);
+                   !o_m_awvalid && !o_m_wvalid && !o_m_arvalid);
 
 endmodule

@@ -26,6 +26,13 @@ PAIRS = {
 CSRS = ["STATUS", "EPC", "ESTATUS", "ESEQ", "CAUSE", "TVAL", "IVEC", "TVEC", "BEXP", "SC0",
         "SC1", "MCFG", "BCQ_COUNT", "BCQ_DATA", "CYCLE_LO", "CYCLE_HI", "LP0_START", "LP0_END",
         "LP0_COUNT", "LP1_START", "LP1_END", "LP1_COUNT"]
+TIU_APB = ["IRQ_PENDING", "IRQ_ENABLE", "IRQ_SET", "IRQ_NEXT", "IRQ_OUT_EN", "IRQ_LINES",
+           "TRIG_ARMED", "TRIG_ARM", "TRIG_DISARM", "TRIG_LATE"]
+TIU_ENTRY = ["TRIG_TIME_LO", "TRIG_TIME_HI", "TRIG_DESC", "TRIG_LATE_LO", "TRIG_LATE_HI"]
+TIU_CONSTANTS = {"MVD_IRQ_LINE_DMA_DONE": "IRQ_LINE_DMA_DONE",
+                 "MVD_IRQ_LINE_DMA_ERROR": "IRQ_LINE_DMA_ERROR",
+                 "MVD_IRQ_LINE_LATE_TRIG": "IRQ_LINE_LATE_TRIG",
+                 "MVD_TRIG_ENTRIES": "TRIG_ENTRIES"}
 TRAPS = ["ILLEGAL", "HALF_CONFLICT", "MMRF_DOUBLE", "ACC_DOUBLE", "LOOSE_VECTOR", "BCQ_EMPTY",
          "COUPLING", "KERNEL_OVERWRITE", "HANDLER_COUPLING", "DMEM_ALIGN", "DMEM_RANGE",
          "VMEM_PARITY"]
@@ -64,6 +71,32 @@ def main():
     checks += [("MVD_CTRL_" + b, shifts.get("MVD_CTRL_" + b), "CTRL_" + b,
                 None if params.get("CTRL_" + b) is None else 1 << params["CTRL_" + b])
                for b in CTRL_BITS]
+    checks += [("MVD_APB_" + name, defines.get("MVD_APB_" + name), "APB_" + name,
+                params.get("APB_" + name)) for name in TIU_APB]
+    checks += [("MVD_CSR_" + name, defines.get("MVD_CSR_" + name), "CSR_" + name,
+                params.get("CSR_" + name)) for name in TIU_APB]
+    checks += [(h, defines.get(h), p, params.get(p)) for h, p in TIU_CONSTANTS.items()]
+    checks.append(("MVD_IRQ_NEXT_VALID", shifts.get("MVD_IRQ_NEXT_VALID"), "IRQ_NEXT_VALID",
+                   None if params.get("IRQ_NEXT_VALID") is None
+                   else 1 << params["IRQ_NEXT_VALID"]))
+
+    # Entry registers: the header's macros for entries 0 and 7 against the
+    # package's first offset and stride
+    for name in TIU_ENTRY:
+        stride = params.get("APB_TRIG_LATE_STRIDE" if "LATE_" in name else "APB_TRIG_STRIDE")
+        for space, unit in (("APB", 1), ("CSR", 4)):
+            found = re.search(r"#define\s+MVD_%s_%s\(n\)\s+\((0x[0-9A-Fa-f]+)u \+ "
+                              r"(0x[0-9A-Fa-f]+|\d+)u \* \(n\)\)" % (space, name), header)
+            base = params.get("%s_%s" % (space, name))
+            for entry in (0, 7):
+                header_value = None
+                if found:
+                    header_value = int(found.group(1), 16) + int(found.group(2), 0) * entry
+                package_value = None
+                if base is not None and stride is not None:
+                    package_value = base + stride // unit * entry
+                checks.append(("MVD_%s_%s(%d)" % (space, name, entry), header_value,
+                               "%s_%s + %d strides" % (space, name, entry), package_value))
     checks.append(("MVD_CSR_VA_ADDR(0)", 0x040, "CSR_VA_ADDR", params.get("CSR_VA_ADDR")))
     checks.append(("MVD_CSR_VA_MODE(0)", 0x060, "CSR_VA_MODE", params.get("CSR_VA_MODE")))
 

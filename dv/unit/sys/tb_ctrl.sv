@@ -6,41 +6,48 @@
 module tb_ctrl;
   import mvd_pkg::*;
 
-  logic                      clk;
-  logic                      rst_n;
-  int                        errors;
-  int                        checks;
-  longint                    cycle;
+  logic                            clk;
+  logic                            rst_n;
+  int                              errors;
+  int                              checks;
+  longint                          cycle;
 
-  logic                      psel;
-  logic                      penable;
-  logic                      pwrite;
-  logic   [  APB_ADDR_W-1:0] paddr;
-  logic   [            31:0] pwdata;
-  logic   [             3:0] pstrb;
-  logic   [            31:0] prdata;
-  logic                      pready;
-  logic                      pslverr;
+  logic                            psel;
+  logic                            penable;
+  logic                            pwrite;
+  logic         [  APB_ADDR_W-1:0] paddr;
+  logic         [            31:0] pwdata;
+  logic         [             3:0] pstrb;
+  logic         [            31:0] prdata;
+  logic                            pready;
+  logic                            pslverr;
 
-  logic                      run_req;
-  logic                      halt_req;
-  logic                      trap_halt;
-  pc_t                       start_pc;
-  logic                      halted;
-  logic                      running;
-  logic                      mode;
-  logic                      seq_busy;
-  logic                      halt_pc_valid;
-  pc_t                       halt_pc;
-  logic                      trap_valid;
-  logic   [TRAP_CAUSE_W-1:0] trap_cause;
-  pc_t                       trap_pc;
-  logic   [            31:0] trap_tval;
-  logic   [            63:0] parity_inject;
+  logic                            run_req;
+  logic                            halt_req;
+  logic                            trap_halt;
+  pc_t                             start_pc;
+  logic                            halted;
+  logic                            running;
+  logic                            mode;
+  logic                            seq_busy;
+  logic                            halt_pc_valid;
+  pc_t                             halt_pc;
+  logic                            trap_valid;
+  logic         [TRAP_CAUSE_W-1:0] trap_cause;
+  pc_t                             trap_pc;
+  logic         [            31:0] trap_tval;
+  logic         [            63:0] parity_inject;
 
-  longint                    run_req_cycles [$];
-  longint                    halt_req_cycles[$];
-  longint                    last_access;
+  apb_win_req_t                    dma_req;
+  apb_win_rsp_t                    dma_rsp;
+  apb_win_req_t                    tiu_req;
+  apb_win_rsp_t                    tiu_rsp;
+  apb_win_req_t                    window_seen    [$];
+  logic                            window_unit    [$];
+
+  longint                          run_req_cycles [$];
+  longint                          halt_req_cycles[$];
+  longint                          last_access;
 
   mvd_ctrl dut (
       .i_clk          (clk),
@@ -69,8 +76,67 @@ module tb_ctrl;
       .i_trap_cause   (trap_cause),
       .i_trap_pc      (trap_pc),
       .i_trap_tval    (trap_tval),
-      .o_parity_inject(parity_inject)
+      .o_parity_inject(parity_inject),
+      .o_dma_apb_req  (dma_req),
+      .i_dma_apb_rsp  (dma_rsp),
+      .o_tiu_apb_req  (tiu_req),
+      .i_tiu_apb_rsp  (tiu_rsp)
   );
+
+  // ===========================================================================
+  // Window responders
+  // ===========================================================================
+
+  // Each unit answers from the offset, with an error on one offset, so that
+  // the data and error paths of both windows are told apart
+  localparam logic [9:0] DMA_ERROR_OFFSET = 10'h3F8;
+  localparam logic [9:0] TIU_ERROR_OFFSET = 10'h0F0;
+
+  always_comb begin
+    dma_rsp.rdata  = 32'hD000_0000 | 32'(dma_req.addr);
+    dma_rsp.slverr = dma_req.sel && dma_req.addr == DMA_ERROR_OFFSET;
+    tiu_rsp.rdata  = 32'h7100_0000 | 32'(tiu_req.addr);
+    tiu_rsp.slverr = tiu_req.sel && tiu_req.addr == TIU_ERROR_OFFSET;
+  end
+
+  always @(posedge clk) begin
+    if (dma_req.sel) begin
+      window_seen.push_back(dma_req);
+      window_unit.push_back(1'b0);
+    end
+    if (tiu_req.sel) begin
+      window_seen.push_back(tiu_req);
+      window_unit.push_back(1'b1);
+    end
+  end
+
+  // One access to a window: the request that reached the unit and the answer
+  task automatic check_window(logic write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                              logic tiu, logic expect_error);
+    logic [31:0] value;
+    logic        error;
+    int          seen_before;
+    seen_before = window_seen.size();
+    apb(write, addr, data, strb, value, error);
+    expect_eq($sformatf("window accesses for %h", addr), window_seen.size(), seen_before + 1);
+    if (window_seen.size() == seen_before + 1) begin
+      expect_eq($sformatf("window unit for %h", addr), window_unit[seen_before], tiu);
+      expect_eq($sformatf("window offset for %h", addr), window_seen[seen_before].addr,
+                addr - (tiu ? 12'h800 : 12'h400));
+      expect_eq($sformatf("window write for %h", addr), window_seen[seen_before].write, write);
+      if (write) begin
+        expect_eq($sformatf("window data for %h", addr), window_seen[seen_before].wdata, data);
+        expect_eq($sformatf("window strobes for %h", addr), window_seen[seen_before].strb, strb);
+      end
+    end
+    expect_eq($sformatf("window error for %h", addr), error, expect_error);
+    if (!write) begin
+      expect_eq($sformatf("window read data for %h", addr), value,
+                (tiu ? 32'h7100_0000 : 32'hD000_0000) | 32'(addr - (tiu ? 12'h800 : 12'h400)));
+    end else begin
+      expect_eq($sformatf("read data of a write to %h", addr), value, 0);
+    end
+  endtask
 
   initial begin
     clk = 1'b0;
@@ -307,11 +373,30 @@ module tb_ctrl;
     // Unmapped offsets
     check_error(12'h02C);
     check_error(12'h3FC);
-    check_error(12'h400);
-    check_error(12'h7FC);
-    check_error(12'h800);
-    check_error(12'h8FC);
     check_error(12'h900);
+
+    // Windows: every access reaches its unit alone, in its access cycle
+    check_window(1'b0, 12'h400, '0, '0, 1'b0, 1'b0);
+    check_window(1'b1, 12'h404, 32'hCAFE_F00D, 4'b1010, 1'b0, 1'b0);
+    check_window(1'b0, 12'h7FC, '0, '0, 1'b0, 1'b0);
+    check_window(1'b0, 12'h7F8, '0, '0, 1'b0, 1'b1);
+    check_window(1'b1, 12'h7F8, 32'h1, 4'hF, 1'b0, 1'b1);
+    check_window(1'b0, 12'h800, '0, '0, 1'b1, 1'b0);
+    check_window(1'b1, 12'h8FC, 32'h1234_5678, 4'hF, 1'b1, 1'b0);
+    check_window(1'b0, 12'h8F0, '0, '0, 1'b1, 1'b1);
+    check_window(1'b0, 12'h8A4, '0, '0, 1'b1, 1'b0);
+    for (int k = 0; k < 40; k++) begin
+      logic [11:0] addr;
+      addr = 12'h400 + 12'(4 * $urandom_range(0, 319));
+      check_window(k[0], addr, $urandom, 4'($urandom), addr >= 12'h800,
+                   addr == 12'h7F8 || addr == 12'h8F0);
+    end
+    window_seen.delete();
+    window_unit.delete();
+    check_error(12'h3FC);
+    check_error(12'h02C);
+    check_error(12'h900);
+    expect_eq("no window access outside the windows", window_seen.size(), 0);
     check_error(12'hFFC);
     check_reg(APB_START_PC, 32'h456);
     check_reg(APB_PARITY_INJ_LO, 32'h1234_5678);
