@@ -141,19 +141,28 @@ Every transfer completes in its first access cycle. A write takes effect at the
 end of that cycle, and a read returns the value that the register holds during
 it. Writes honour ``i_pstrb`` per byte, and writes to read-only registers or
 read-only fields are ignored without an error. ``o_pslverr`` is asserted for an
-offset outside the control group, including the two reserved windows, and such
-a transfer has no effect. The decoded windows are listed in the following
-table.
+unused offset, and such a transfer has no effect. The decoded windows are listed
+in the following table.
 
-=================  ==================  =========================================
-Offsets            Window              Response
-=================  ==================  =========================================
-0x000 to 0x028     control group       OKAY
-0x02C to 0x3FF     unused              ``o_pslverr``
-0x400 to 0x7FF     DMA registers       ``o_pslverr`` until the DMA is built
-0x800 to 0x8FF     IRQ registers       ``o_pslverr`` until the TIU is built
-0x900 to 0xFFF     unused              ``o_pslverr``
-=================  ==================  =========================================
+=================  ==========================  =================================
+Offsets            Window                      Response
+=================  ==========================  =================================
+0x000 to 0x028     control group               OKAY
+0x02C to 0x3FF     unused                      ``o_pslverr``
+0x400 to 0x7FF     DMA registers               from the DMA, ``o_pslverr`` while
+                                               the DMA is not built
+0x800 to 0x8FF     interrupt and trigger       from the TIU, ``o_pslverr`` for a
+                   registers                   reserved word
+0x900 to 0xFFF     unused                      ``o_pslverr``
+=================  ==========================  =================================
+
+The control block forwards an access phase inside the DMA or TIU window to its
+unit as an ``apb_win_req_t``, with the byte offset from the window base, and the
+unit answers with read data and error in the same cycle. A window transfer
+therefore has the timing of a control register transfer. The CSR window of the
+same unit reaches the same registers: CSR number 0x100 + *n* is APB offset
+0x400 + 4 *n*, and CSR number 0x200 + *n* is APB offset 0x800 + 4 *n*. A
+``csrr`` of a reserved word reads 0.
 
 2.2 Register Map
 ----------------
@@ -229,6 +238,45 @@ CYCLE_LO copies the upper half into a shadow register, and CYCLE_HI returns the
 shadow. Reading CYCLE_LO and then CYCLE_HI therefore gives one consistent
 64-bit value. CYCLE_HI read without a preceding CYCLE_LO read returns the upper
 half captured by the last CYCLE_LO read.
+
+2.5 Interrupt and Trigger Registers
+-----------------------------------
+
+The registers of the TIU are listed in the following table with their APB
+offset and CSR number. Every register resets to 0, and the words of the window
+that the table does not list are reserved. The behaviour behind them is given
+in the Meilen-VDSP Trigger and Interrupt Unit datasheet.
+
+=======  ======  ===============  ====  ==============================================
+Offset   CSR     Name             Acc   Content
+=======  ======  ===============  ====  ==============================================
+0x800    0x200   IRQ_PENDING      W1C   pending bit of each line
+0x804    0x201   IRQ_ENABLE       RW    enable of each line
+0x808    0x202   IRQ_SET          WO    write 1 to set a pending bit, reads 0
+0x80C    0x203   IRQ_NEXT         RO    [4:0] enabled pending line of highest
+                                        priority, [31] such a line exists
+0x810    0x204   IRQ_OUT_EN       RW    [31:29] enables of lines 29 to 31 on
+                                        ``o_irq``, other bits read 0
+0x814    0x205   IRQ_LINES        RO    ``i_irq`` as sampled in the previous cycle
+0x820    0x208   TRIG_ARMED       RO    [7:0] armed entries
+0x824    0x209   TRIG_ARM         WO    [7:0] write 1 to arm an entry, reads 0
+0x828    0x20A   TRIG_DISARM      WO    [7:0] write 1 to disarm an entry, reads 0
+0x82C    0x20B   TRIG_LATE        W1C   [7:0] entries with a late event
+0x840    0x210   TRIG_TIME_LO0    RW    time of entry 0 [31:0]
+0x844    0x211   TRIG_TIME_HI0    RW    time of entry 0 [63:32]
+0x848    0x212   TRIG_DESC0       RW    [17:0] kernel of entry 0, start packet
+                                        [17:7] and count [6:0]
+0x8C0    0x230   TRIG_LATE_LO0    RO    time of entry 0 at its last late event [31:0]
+0x8C4    0x231   TRIG_LATE_HI0    RO    the same, [63:32]
+=======  ======  ===============  ====  ==============================================
+
+Entry *e* has TRIG_TIME_LO at 0x840 + 0x10 *e* (CSR 0x210 + 4 *e*), TRIG_TIME_HI
+and TRIG_DESC in the two words after it, and TRIG_LATE_LO at 0x8C0 + 8 *e* (CSR
+0x230 + 2 *e*) with TRIG_LATE_HI in the word after it. Writes to TRIG_TIME_LO,
+TRIG_TIME_HI and TRIG_DESC of an armed entry are ignored, and so is a TRIG_ARM
+bit of an armed entry. A TRIG_DISARM bit wins over a TRIG_ARM bit for the same
+entry in one cycle. The header ``include/mvd_regs.h`` gives every offset and
+number of this table.
 
 3 AXI Subordinate
 =================
@@ -339,6 +387,13 @@ AXI write to the IMEM while the core runs        fetch sees the new packet only 
 IMEM read-merge-write and a DMA IMEM write       a DMA write to the packet between the read
                                                  and the write is lost
 APB write to START_PC and a halt in one cycle    the halt PC is kept, the APB write is lost
+``csrw`` and APB write to one TIU register in    the core's write takes effect, the APB write
+one cycle                                        is lost
+``trig.arm`` or ``trig.dis`` and an APB write    the core's command takes effect, the write
+to the same entry in one cycle                   to that entry's time, descriptor, ARM or
+                                                 DISARM bit is lost
+interrupt or late event and a write that         the event wins and the bit stays set
+clears its pending or late bit in one cycle
 APB write of RUN while the core runs             no effect
 APB write of HALT while the core is halted       no effect
 ===============================================  ==============================================

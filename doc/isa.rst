@@ -159,6 +159,8 @@ Opcode  Name         Fields and operation
 0x0D    trig.arm     not predicated: q [25:23], rt [22:18], descriptor [17:0]
 0x0E    trig.dis     q [2:0], other bits zero
 0x0F    bpop         va [2:0], other bits zero: VA_ADDR[va] = BCQ head
+0x10    trig.arm     literal time, not predicated: q [25:23], [22:18] zero,
+                     descriptor [17:0]
 ======  ===========  ==================================================================
 
 ``loop`` fields: lid [21] (0 for LP0, 1 for LP1), imm [20] (1 if the count is an
@@ -169,7 +171,13 @@ END are the ``loop`` packet's PC plus the offsets. A register count uses bits
 with addresses taken in the kernel's IMEM addresses.
 
 ``trig.arm`` takes its 64-bit time from the register pair r(2 rt + 1):r(2 rt)
-and is not predicated, so bits [25:23] hold the queue entry instead.
+and is not predicated, so bits [25:23] hold the queue entry instead. The literal
+form (opcode 0x10) takes the time from its own packet instead: the S0 slot word
+is bits [31:0] of the time and the S1 slot word bits [63:32]. In such a packet
+S0 and S1 are data, not operations. They have no effect, and they are not checked
+for illegal encodings. Both forms arm the entry at commit, as described in the
+Meilen-VDSP Programming Model, section 7, and an entry that is already armed
+takes the new time and kernel.
 
 The operations allowed in a kernel packet's CTL slot are NOP, ``loop`` and
 ``bpop``.
@@ -177,7 +185,11 @@ The operations allowed in a kernel packet's CTL slot are NOP, ``loop`` and
 Assembler syntax: ``br label``, ``(p1) br label``, ``jal r63, label``, ``jr r63``,
 ``loop lp0, r4, start_label, end_label``, ``loop lp1, 16, start_label,
 end_label``, ``csrr r4, BEXP``, ``csrw VA_ADDR0, r5``, ``start_l kb_fft, 96``,
-``ibpf kb_fft, 96``, ``trig.arm q0, r4, kb_chest, 96``, ``bpop va2``.
+``ibpf kb_fft, 96``, ``trig.arm q0, r4, kb_chest, 96``, ``trig.arm q0, 0x1_0000,
+kb_chest``, ``bpop va2``. A number as the second operand of ``trig.arm`` selects
+the literal form, and the assembler places it in S0 and S1, which must then be
+empty in the source. A register operand names the even register of the pair. A
+kernel named without a count takes the count from its definition.
 
 5 Vector Compute Slots (V0, V1)
 ===============================

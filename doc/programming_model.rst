@@ -327,7 +327,10 @@ the cycle in which ``i_sys_time`` reached the armed value. In every other case,
 including an interrupt or halt boundary before that first packet, the entry
 records a late event with its index and time, raises line 31, and is disarmed.
 Of several entries due in one cycle, the lowest index starts and the others are
-late.
+late. The literal form of ``trig.arm`` takes the time from its packet's S0 and S1
+slot words (Meilen-VDSP Instruction Set, section 4). The cycle rules of arming,
+the compare and the late event are given in the Meilen-VDSP Trigger and Interrupt
+Unit datasheet, section 4.
 
 8 Reset, Run and Halt
 =====================
