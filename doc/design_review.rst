@@ -24,9 +24,9 @@ The findings of the first review are listed in the following table.
      cycle in which a load of the next packet reads            next store's slot or an idle slot, with load        ``vmem_store_load``
      it, and the core may not stall.                           merge. Loads and stores use the port at one
                                                                pipeline offset.
-2    A trigger falls due while the SU issues vector  high      A trigger starts only in loose mode with the        planned: ``trig_tight_late``
-     slots in tight mode, so two packets claim                 sequencer idle, nothing in flight and no handler
-     vector issue.                                             active, else it is late.
+2    A trigger falls due while the SU issues vector  high      A trigger starts only in loose mode with the        refusal and late event in
+     slots in tight mode, so two packets claim                 sequencer idle, nothing in flight and no handler    ``unit_tiu_s1``; planned:
+     vector issue.                                             active, else it is late.                            ``trig_tight_late``
 3    An interrupt between a load and a reader of     high      In-flight rule, reported by the model. The          in-flight check of every program
      the old value changes what the reader sees                interrupted streams stop issuing from the cycle     test; interrupt trials planned
      after ``rti``.                                            after the line is sampled, so every result lands
@@ -43,8 +43,8 @@ The findings of the first review are listed in the following table.
 7    ``start_l`` and an empty pop, or a full push    high      Coupling trap when neither side can move.           planned: ``coupling_deadlock``
      with nothing to pop, hang the core.                       ``start_l`` and ``vrel`` in a handler with a
                                                                suspended kernel trap.
-8    ``i_sys_time`` holds or steps by more than      medium    An entry is due on a crossing, and an entry         planned: ``trig_time_steps``
-     one, so an entry armed just after its time                already past at its first comparison is late.
+8    ``i_sys_time`` holds or steps by more than      medium    An entry is due on a crossing, and an entry         ``unit_tiu_s1`` at the unit;
+     one, so an entry armed just after its time                already past at its first comparison is late.       planned: ``trig_time_steps``
      starts late silently.
 9    The FFT's use of both halves leaves the DMA no  high      Per-half slot budget, FFT scheduled at about 1.45   planned: ``bench_fft4096``
      slots.                                                    accesses per cycle, DMA writes whole lines.

@@ -50,6 +50,17 @@ DMA                       3-D descriptors, full-rate AXI, errors, ``wait`` while
                           writes the other half
 Triggers and interrupts   4-cycle trigger and 6-cycle interrupt latency over 1,000            planned
                           randomized trials, a trigger armed for a past time, steps of 2
+TIU unit                  edges, priority, enables, acknowledge, IRQ_SET, ``o_irq``, time     built
+                          stepping by 1, by random steps, holding and moving back, entries
+                          armed in the past, several due at once, start refused, start
+                          cancelled, crossing of 2^32, APB and CSR writes to one register
+                          and a command with an APB write to its entry in one cycle, reset
+                          in mid-operation and an access in the first cycle after reset,
+                          each against a reference of the datasheet (``unit_tiu_s1`` to
+                          ``_s3``, ``unit_tiu_vl``)
+APB windows               every access in the DMA and TIU windows reaches its unit alone      built
+                          with its offset, data and strobes, and returns its data and error
+                          (``unit_sys_ctrl``)
 Debug                     halt, step, breakpoints, watchpoints, counters                      planned
 Benchmarks                ``fft4096`` cycles and SQNR over 30 seeds, chained demap            planned
 ========================  ==================================================================  ========

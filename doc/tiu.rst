@@ -190,3 +190,21 @@ reads the old value.
 descriptor and late time, ``o_irq`` and the claimed start. An APB access in the
 first cycle after reset is served. An entry armed in that cycle decides from
 the third cycle after it, as any other.
+
+7 Timing and Area
+=================
+
+The unit meets 425 MHz in the slow corner of ASAP7. The result of
+``make synth-unit UNIT=mvd_tiu`` is listed in the following table.
+
+==============  ==========  ==========  =============  =====================================
+Cells           Registers   Area        Slack          Worst path
+==============  ==========  ==========  =============  =====================================
+7,928           1,471       1,141.9 um2 86 ps          ``i_csr_rd_addr`` to ``o_csr_rd_data``
+==============  ==========  ==========  =============  =====================================
+
+The worst path enters and leaves the unit in one cycle, so it carries both port
+budgets of the constraints. The start decision also crosses the unit boundary,
+from ``o_trig_req`` through the coupling control's ``start_ok`` back to the late
+event and the entry registers, and it is not timed as one path until the core is
+synthesized with the coupling control in place.
