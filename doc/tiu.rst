@@ -197,11 +197,11 @@ the third cycle after it, as any other.
 The unit meets 425 MHz in the slow corner of ASAP7. The result of
 ``make synth-unit UNIT=mvd_tiu`` is listed in the following table.
 
-==============  ==========  ==========  =============  =====================================
-Cells           Registers   Area        Slack          Worst path
-==============  ==========  ==========  =============  =====================================
-7,928           1,471       1,141.9 um2 86 ps          ``i_csr_rd_addr`` to ``o_csr_rd_data``
-==============  ==========  ==========  =============  =====================================
+=======  =========  ===========  ======  ============================================
+Cells    Registers  Area (um2)   Slack   Worst path
+=======  =========  ===========  ======  ============================================
+7,928    1,471      1,141.9      86 ps   ``i_csr_rd_addr`` to ``o_csr_rd_data``
+=======  =========  ===========  ======  ============================================
 
 The worst path enters and leaves the unit in one cycle, so it carries both port
 budgets of the constraints. The start decision also crosses the unit boundary,
