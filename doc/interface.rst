@@ -153,16 +153,19 @@ Offsets            Window                      Response
                                                the DMA is not built
 0x800 to 0x8FF     interrupt and trigger       from the TIU, ``o_pslverr`` for a
                    registers                   reserved word
-0x900 to 0xFFF     unused                      ``o_pslverr``
+0x900 to 0x93F     debug counters              from the counters, ``o_pslverr``
+                                               for a reserved word
+0x940 to 0xFFF     unused                      ``o_pslverr``
 =================  ==========================  =================================
 
-The control block forwards an access phase inside the DMA or TIU window to its
-unit as an ``apb_win_req_t``, with the byte offset from the window base, and the
+The control block forwards an access phase inside the DMA, TIU or counter window
+to its unit as an ``apb_win_req_t``, with the byte offset from the window base, and the
 unit answers with read data and error in the same cycle. A window transfer
 therefore has the timing of a control register transfer. The CSR window of the
 same unit reaches the same registers: CSR number 0x100 + *n* is APB offset
-0x400 + 4 *n*, and CSR number 0x200 + *n* is APB offset 0x800 + 4 *n*. A
-``csrr`` of a reserved word reads 0.
+0x400 + 4 *n*, CSR number 0x200 + *n* is APB offset 0x800 + 4 *n*, and CSR
+number 0x300 + *n* is APB offset 0x900 + 4 *n*. A ``csrr`` of a reserved word
+reads 0.
 
 2.2 Register Map
 ----------------
@@ -278,6 +281,41 @@ bit of an armed entry. A TRIG_DISARM bit wins over a TRIG_ARM bit for the same
 entry in one cycle. The header ``include/mvd_regs.h`` gives every offset and
 number of this table.
 
+2.6 Debug Counters
+------------------
+
+The debug counters are listed in the following table. Every counter is 32 bits
+wide except the cycle count, wraps at its width, and is read-only. Each event is
+counted at the end of the cycle after it, because the events are registered on
+entry to the unit.
+
+=======  ======  ================  ====  =============================================
+Offset   CSR     Name              Acc   Content
+=======  ======  ================  ====  =============================================
+0x900    0x300   CNT_CTRL          RW    [0] RUN (reset 1), [1] CLEAR (write 1 clears
+                                         every counter, reads 0)
+0x908    0x302   CNT_CYCLE_LO      RO    cycles counted while RUN is set [31:0]
+0x90C    0x303   CNT_CYCLE_HI      RO    the same, [63:32]
+0x910    0x304   CNT_ISSUE_SU      RO    packets issued by the SU
+0x914    0x305   CNT_ISSUE_SEQ     RO    packets issued by the sequencer
+0x918    0x306   CNT_HOLD_WAIT     RO    SU cycles held by ``wait``
+0x91C    0x307   CNT_HOLD_START    RO    SU cycles held by ``start_l``
+0x920    0x308   CNT_HOLD_PUSH     RO    SU cycles held by a push to a full queue
+0x924    0x309   CNT_HOLD_DEBUG    RO    SU cycles held by a debug halt
+0x928    0x30A   CNT_HOLD_POP      RO    sequencer cycles held by an empty pop
+0x92C    0x30B   CNT_HOLD_REFILL   RO    sequencer cycles held by a prefetch after
+                                         ``rti``
+0x930    0x30C   CNT_LATE_TRIG     RO    late trigger events
+0x934    0x30D   CNT_DMA_BEATS     RO    256-bit beats moved by the DMA on the AXI
+                                         manager port, reads and writes
+=======  ======  ================  ====  =============================================
+
+A CLEAR and a RUN value written together take effect together. While the
+sequencer and the DMA are not built, their counters and the hold counters stay
+0, because their event nets are tied off in ``mvd_top``. The counters meet
+425 MHz with 222 ps of slack in ``make synth-unit UNIT=mvd_counters`` (2,210
+cells, 399 registers).
+
 3 AXI Subordinate
 =================
 
@@ -387,8 +425,8 @@ AXI write to the IMEM while the core runs        fetch sees the new packet only 
 IMEM read-merge-write and a DMA IMEM write       a DMA write to the packet between the read
                                                  and the write is lost
 APB write to START_PC and a halt in one cycle    the halt PC is kept, the APB write is lost
-``csrw`` and APB write to one TIU register in    the core's write takes effect, the APB write
-one cycle                                        is lost
+``csrw`` and APB write to one TIU or counter     the core's write takes effect, the APB write
+register in one cycle                            is lost
 ``trig.arm`` or ``trig.dis`` and an APB write    the core's command takes effect, the write
 to the same entry in one cycle                   to that entry's time, descriptor, ARM or
                                                  DISARM bit is lost

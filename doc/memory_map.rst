@@ -99,10 +99,11 @@ Number   Name          Acc   Fields
 0x060    VA_MODE0..7   RW    [1:0] mode
 0x100    DMA window    RW    APB register 0x400 + 4 x (n - 0x100)
 0x200    IRQ window    RW    APB register 0x800 + 4 x (n - 0x200)
+0x300    CNT window    RW    APB register 0x900 + 4 x (n - 0x300), debug counters
 =======  ============  ====  ==========================================================
 
-Any other number reads as 0 and ignores writes. A CSR in the DMA or IRQ window
-exists only once its unit is built.
+Any other number reads as 0 and ignores writes. A CSR in the DMA, IRQ or CNT
+window exists only once its unit is built.
 
 5 VAGU Registers
 ================

@@ -58,9 +58,12 @@ TIU unit                  edges, priority, enables, acknowledge, IRQ_SET, ``o_ir
                           in mid-operation and an access in the first cycle after reset,
                           each against a reference of the datasheet (``unit_tiu_s1`` to
                           ``_s3``, ``unit_tiu_vl``)
-APB windows               every access in the DMA and TIU windows reaches its unit alone      built
-                          with its offset, data and strobes, and returns its data and error
-                          (``unit_sys_ctrl``)
+APB windows               every access in the DMA, TIU and counter windows reaches its unit   built
+                          alone with its offset, data and strobes, and returns its data and
+                          error (``unit_sys_ctrl``)
+Debug counters unit       every counter against a reference with random events, RUN and       built
+                          CLEAR from both ports in one cycle, reset in mid-run
+                          (``unit_counters_s1``, ``unit_counters_vl``)
 Debug                     halt, step, breakpoints, watchpoints, counters                      planned
 Benchmarks                ``fft4096`` cycles and SQNR over 30 seeds, chained demap            planned
 ========================  ==================================================================  ========

@@ -200,7 +200,7 @@ The unit meets 425 MHz in the slow corner of ASAP7. The result of
 =======  =========  ===========  ======  ============================================
 Cells    Registers  Area (um2)   Slack   Worst path
 =======  =========  ===========  ======  ============================================
-7,928    1,471      1,141.9      86 ps   ``i_csr_rd_addr`` to ``o_csr_rd_data``
+7,890    1,471      1,141.4      30 ps   ``i_csr_rd_addr`` to ``o_csr_rd_data``
 =======  =========  ===========  ======  ============================================
 
 The worst path enters and leaves the unit in one cycle, so it carries both port

@@ -82,6 +82,30 @@
 #define MVD_KDESC(start, count)    ((((start) & 0x7FFu) << 7) | ((count) & 0x7Fu))
 
 /* ==========================================================================
+ * Debug counters (APB byte offsets; CSR number 0x300 + (offset - 0x900) / 4)
+ * ========================================================================== */
+
+#define MVD_APB_CNT_CTRL           0x900u
+#define MVD_APB_CNT_CYCLE_LO       0x908u
+#define MVD_APB_CNT_CYCLE_HI       0x90Cu
+#define MVD_APB_CNT_ISSUE_SU       0x910u
+#define MVD_APB_CNT_ISSUE_SEQ      0x914u
+#define MVD_APB_CNT_HOLD_WAIT      0x918u
+#define MVD_APB_CNT_HOLD_START     0x91Cu
+#define MVD_APB_CNT_HOLD_PUSH      0x920u
+#define MVD_APB_CNT_HOLD_DEBUG     0x924u
+#define MVD_APB_CNT_HOLD_POP       0x928u
+#define MVD_APB_CNT_HOLD_REFILL    0x92Cu
+#define MVD_APB_CNT_LATE_TRIG      0x930u
+#define MVD_APB_CNT_DMA_BEATS      0x934u
+
+#define MVD_CSR_CNT_BASE           0x300u
+#define MVD_CSR_CNT(apb_offset)    (MVD_CSR_CNT_BASE + ((apb_offset) - 0x900u) / 4u)
+
+#define MVD_CNT_CTRL_RUN           (1u << 0)
+#define MVD_CNT_CTRL_CLEAR         (1u << 1)
+
+/* ==========================================================================
  * Trap causes
  * ========================================================================== */
 

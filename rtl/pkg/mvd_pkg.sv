@@ -707,6 +707,42 @@ package mvd_pkg;
   localparam int IRQ_NEXT_VALID = 31;
 
   // ===========================================================================
+  // Debug counters
+  // ===========================================================================
+
+  // APB offsets. CSR number 0x300 + n reaches APB offset 0x900 + 4 n.
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_BASE        = 12'h900;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_LAST        = 12'h93F;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_CTRL        = 12'h900;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_CYCLE_LO    = 12'h908;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_CYCLE_HI    = 12'h90C;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_ISSUE_SU    = 12'h910;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_ISSUE_SEQ   = 12'h914;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_WAIT   = 12'h918;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_START  = 12'h91C;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_PUSH   = 12'h920;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_DEBUG  = 12'h924;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_POP    = 12'h928;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_REFILL = 12'h92C;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_LATE_TRIG   = 12'h930;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_DMA_BEATS   = 12'h934;
+
+  localparam csr_addr_t CSR_CNT_BASE = 12'h300;
+
+  // CNT_CTRL fields
+  localparam int CNT_CTRL_RUN   = 0;
+  localparam int CNT_CTRL_CLEAR = 1;
+
+  // Hold causes, one bit each on the hold net of the coupling control
+  localparam int HOLD_CAUSES  = 6;
+  localparam int HOLD_WAIT    = 0;
+  localparam int HOLD_START_L = 1;
+  localparam int HOLD_PUSH    = 2;
+  localparam int HOLD_DEBUG   = 3;
+  localparam int HOLD_POP     = 4;
+  localparam int HOLD_REFILL  = 5;
+
+  // ===========================================================================
   // DMA
   // ===========================================================================
 

@@ -40,11 +40,13 @@ module mvd_ctrl
     // Vector memory
     output logic [63:0] o_parity_inject,
 
-    // Register windows of the DMA and the TIU
+    // Register windows of the DMA, the TIU and the debug counters
     output apb_win_req_t o_dma_apb_req,
     input  apb_win_rsp_t i_dma_apb_rsp,
     output apb_win_req_t o_tiu_apb_req,
-    input  apb_win_rsp_t i_tiu_apb_rsp
+    input  apb_win_rsp_t i_tiu_apb_rsp,
+    output apb_win_req_t o_cnt_apb_req,
+    input  apb_win_rsp_t i_cnt_apb_rsp
 );
 
   localparam int BYTES = 4;
@@ -57,8 +59,6 @@ module mvd_ctrl
   logic                    rd_access;
   logic [  APB_ADDR_W-1:0] offset;
   logic                    mapped;
-  logic                    in_dma;
-  logic                    in_tiu;
   logic [            31:0] wr_mask;
 
   logic                    run_req_r;
@@ -200,11 +200,16 @@ module mvd_ctrl
   // Register windows
   // ===========================================================================
 
+  logic in_dma;
+  logic in_tiu;
+  logic in_cnt;
+
   // A window access is forwarded in its access phase, and the unit answers
   // in the same cycle
-  assign in_dma          = offset >= APB_DMA_BASE && offset <= APB_DMA_LAST;
-  assign in_tiu          = offset >= APB_IRQ_BASE && offset <= APB_IRQ_LAST;
-  assign mapped          = offset <= CTRL_GROUP_LAST;
+  assign in_dma = offset >= APB_DMA_BASE && offset <= APB_DMA_LAST;
+  assign in_tiu = offset >= APB_IRQ_BASE && offset <= APB_IRQ_LAST;
+  assign in_cnt = offset >= APB_CNT_BASE && offset <= APB_CNT_LAST;
+  assign mapped = offset <= CTRL_GROUP_LAST;
 
   always_comb begin
     o_dma_apb_req       = '0;
@@ -217,11 +222,16 @@ module mvd_ctrl
     o_tiu_apb_req       = o_dma_apb_req;
     o_tiu_apb_req.sel   = access && in_tiu;
     o_tiu_apb_req.addr  = APB_WIN_ADDR_W'(offset - APB_IRQ_BASE);
+
+    o_cnt_apb_req       = o_dma_apb_req;
+    o_cnt_apb_req.sel   = access && in_cnt;
+    o_cnt_apb_req.addr  = APB_WIN_ADDR_W'(offset - APB_CNT_BASE);
   end
 
   always_comb begin
     if (in_dma) o_pslverr = access && i_dma_apb_rsp.slverr;
     else if (in_tiu) o_pslverr = access && i_tiu_apb_rsp.slverr;
+    else if (in_cnt) o_pslverr = access && i_cnt_apb_rsp.slverr;
     else o_pslverr = access && !mapped;
   end
 
@@ -269,6 +279,7 @@ module mvd_ctrl
   always_comb begin
     if (in_dma) window_rdata = i_dma_apb_rsp.rdata;
     else if (in_tiu) window_rdata = i_tiu_apb_rsp.rdata;
+    else if (in_cnt) window_rdata = i_cnt_apb_rsp.rdata;
     else window_rdata = rdata;
   end
 
@@ -312,10 +323,10 @@ module mvd_ctrl
   assert property (o_halt_req |=> !o_halt_req);
 
   a_window_in_access :
-  assert property (o_dma_apb_req.sel || o_tiu_apb_req.sel |-> access && !mapped);
+  assert property (o_dma_apb_req.sel || o_tiu_apb_req.sel || o_cnt_apb_req.sel |-> access && !mapped);
 
   a_one_window :
-  assert property (!(o_dma_apb_req.sel && o_tiu_apb_req.sel));
+  assert property ($onehot0({o_dma_apb_req.sel, o_tiu_apb_req.sel, o_cnt_apb_req.sel}));
 
   a_run_req_from_write :
   assert property (o_run_req |-> $past(wr_access && offset == APB_CTRL));

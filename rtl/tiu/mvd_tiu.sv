@@ -39,7 +39,10 @@ module mvd_tiu
 
     // APB window
     input  apb_win_req_t i_apb_req,
-    output apb_win_rsp_t o_apb_rsp
+    output apb_win_rsp_t o_apb_rsp,
+
+    // Late events of this cycle, for the debug counters
+    output logic [3:0] o_late_count
 );
 
   localparam int CSR_PAGE_W = CSR_ADDR_W - TIU_WORD_W;
@@ -155,6 +158,7 @@ module mvd_tiu
       .o_prefetch  (o_trig_prefetch),
       .o_armed     (o_trig_armed),
       .o_late      (late),
+      .o_late_count(o_late_count),
       .i_wr_core   (wr_core),
       .i_wr_apb    (wr_apb),
       .o_armed_mask(armed_mask),

@@ -19,8 +19,9 @@ module mvd_tiu_trig
     output trig_req_t o_prefetch,
     output logic      o_armed,
 
-    // Late event, interrupt line 31
-    output logic o_late,
+    // Late events, interrupt line 31
+    output logic       o_late,
+    output logic [3:0] o_late_count,
 
     // Register writes and contents
     input  tiu_wr_t                    i_wr_core,
@@ -149,8 +150,9 @@ module mvd_tiu_trig
     end
   end
 
-  assign cancel_late = i_rsp.cancelled && claim_r;
-  assign o_late      = (late_now != '0) || cancel_late;
+  assign cancel_late  = i_rsp.cancelled && claim_r;
+  assign o_late       = (late_now != '0) || cancel_late;
+  assign o_late_count = 4'($countones(late_now)) + 4'(cancel_late);
 
   // ===========================================================================
   // Register updates

@@ -248,6 +248,15 @@ module mvd_top
   apb_win_req_t                    tiu_apb_req;
   apb_win_rsp_t                    tiu_apb_rsp;
 
+  // Debug counters
+  apb_win_req_t                    cnt_apb_req;
+  apb_win_rsp_t                    cnt_apb_rsp;
+  logic         [      WORD_W-1:0] csr_rd_data_cnt;
+  logic         [             3:0] late_count;
+  logic                            seq_issue;
+  logic         [ HOLD_CAUSES-1:0] hold_cause;
+  logic         [             1:0] dma_beats;
+
   // ===========================================================================
   // Front end
   // ===========================================================================
@@ -327,7 +336,7 @@ module mvd_top
       .i_mcfg            (mcfg),
       .o_csr_rd_addr     (csr_rd_addr),
       .i_csr_rd_data     (csr_rd_data_lane | csr_rd_data_vmem | csr_rd_data_mmrf |
-                          csr_rd_data_tiu | csr_rd_data_dma),
+                          csr_rd_data_tiu | csr_rd_data_dma | csr_rd_data_cnt),
       .i_core_csr_rd_data(csr_rd_data_core),
       .i_loop_csr_rd_data(csr_rd_data_fetch),
       .o_csr_wr_spec     (csr_wr_spec),
@@ -570,7 +579,9 @@ module mvd_top
       .o_dma_apb_req  (dma_apb_req),
       .i_dma_apb_rsp  (dma_apb_rsp),
       .o_tiu_apb_req  (tiu_apb_req),
-      .i_tiu_apb_rsp  (tiu_apb_rsp)
+      .i_tiu_apb_rsp  (tiu_apb_rsp),
+      .o_cnt_apb_req  (cnt_apb_req),
+      .i_cnt_apb_rsp  (cnt_apb_rsp)
   );
 
   // ===========================================================================
@@ -598,7 +609,23 @@ module mvd_top
       .o_csr_rd_data  (csr_rd_data_tiu),
       .i_csr_wr       (csr_wr),
       .i_apb_req      (tiu_apb_req),
-      .o_apb_rsp      (tiu_apb_rsp)
+      .o_apb_rsp      (tiu_apb_rsp),
+      .o_late_count   (late_count)
+  );
+
+  mvd_counters u_counters (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_su_issue   (issue),
+      .i_seq_issue  (seq_issue),
+      .i_hold       (hold_cause),
+      .i_late_count (late_count),
+      .i_dma_beats  (dma_beats),
+      .i_csr_rd_addr(csr_rd_addr),
+      .o_csr_rd_data(csr_rd_data_cnt),
+      .i_csr_wr     (csr_wr),
+      .i_apb_req    (cnt_apb_req),
+      .o_apb_rsp    (cnt_apb_rsp)
   );
 
   // ===========================================================================
@@ -633,6 +660,11 @@ module mvd_top
   assign dma_apb_rsp     = '{rdata: '0, slverr: 1'b1};
   assign dma_done_event  = 1'b0;
   assign dma_error_event = 1'b0;
+
+  // Counter events of units not built: sequencer issue, holds, DMA beats
+  assign seq_issue       = 1'b0;
+  assign hold_cause      = '0;
+  assign dma_beats       = '0;
 
   // Sequencer: no trigger commands taken, no trigger starts
   assign trig_cmd        = '0;

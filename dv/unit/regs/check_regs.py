@@ -28,6 +28,9 @@ CSRS = ["STATUS", "EPC", "ESTATUS", "ESEQ", "CAUSE", "TVAL", "IVEC", "TVEC", "BE
         "LP0_COUNT", "LP1_START", "LP1_END", "LP1_COUNT"]
 TIU_APB = ["IRQ_PENDING", "IRQ_ENABLE", "IRQ_SET", "IRQ_NEXT", "IRQ_OUT_EN", "IRQ_LINES",
            "TRIG_ARMED", "TRIG_ARM", "TRIG_DISARM", "TRIG_LATE"]
+CNT_APB = ["CNT_CTRL", "CNT_CYCLE_LO", "CNT_CYCLE_HI", "CNT_ISSUE_SU", "CNT_ISSUE_SEQ",
+           "CNT_HOLD_WAIT", "CNT_HOLD_START", "CNT_HOLD_PUSH", "CNT_HOLD_DEBUG", "CNT_HOLD_POP",
+           "CNT_HOLD_REFILL", "CNT_LATE_TRIG", "CNT_DMA_BEATS"]
 TIU_ENTRY = ["TRIG_TIME_LO", "TRIG_TIME_HI", "TRIG_DESC", "TRIG_LATE_LO", "TRIG_LATE_HI"]
 TIU_CONSTANTS = {"MVD_IRQ_LINE_DMA_DONE": "IRQ_LINE_DMA_DONE",
                  "MVD_IRQ_LINE_DMA_ERROR": "IRQ_LINE_DMA_ERROR",
@@ -76,6 +79,13 @@ def main():
     checks += [("MVD_CSR_" + name, defines.get("MVD_CSR_" + name), "CSR_" + name,
                 params.get("CSR_" + name)) for name in TIU_APB]
     checks += [(h, defines.get(h), p, params.get(p)) for h, p in TIU_CONSTANTS.items()]
+    checks += [("MVD_APB_" + name, defines.get("MVD_APB_" + name), "APB_" + name,
+                params.get("APB_" + name)) for name in CNT_APB]
+    checks.append(("MVD_CSR_CNT_BASE", defines.get("MVD_CSR_CNT_BASE"), "CSR_CNT_BASE",
+                   params.get("CSR_CNT_BASE")))
+    checks += [("MVD_CNT_CTRL_" + b, shifts.get("MVD_CNT_CTRL_" + b), "CNT_CTRL_" + b,
+                None if params.get("CNT_CTRL_" + b) is None else 1 << params["CNT_CTRL_" + b])
+               for b in ("RUN", "CLEAR")]
     checks.append(("MVD_IRQ_NEXT_VALID", shifts.get("MVD_IRQ_NEXT_VALID"), "IRQ_NEXT_VALID",
                    None if params.get("IRQ_NEXT_VALID") is None
                    else 1 << params["IRQ_NEXT_VALID"]))

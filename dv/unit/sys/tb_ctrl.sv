@@ -40,10 +40,12 @@ module tb_ctrl;
 
   apb_win_req_t                    dma_req;
   apb_win_rsp_t                    dma_rsp;
+  apb_win_req_t                    cnt_req;
+  apb_win_rsp_t                    cnt_rsp;
   apb_win_req_t                    tiu_req;
   apb_win_rsp_t                    tiu_rsp;
   apb_win_req_t                    window_seen    [$];
-  logic                            window_unit    [$];
+  logic         [             1:0] window_unit    [$];
 
   longint                          run_req_cycles [$];
   longint                          halt_req_cycles[$];
@@ -80,7 +82,9 @@ module tb_ctrl;
       .o_dma_apb_req  (dma_req),
       .i_dma_apb_rsp  (dma_rsp),
       .o_tiu_apb_req  (tiu_req),
-      .i_tiu_apb_rsp  (tiu_rsp)
+      .i_tiu_apb_rsp  (tiu_rsp),
+      .o_cnt_apb_req  (cnt_req),
+      .i_cnt_apb_rsp  (cnt_rsp)
   );
 
   // ===========================================================================
@@ -91,28 +95,45 @@ module tb_ctrl;
   // the data and error paths of both windows are told apart
   localparam logic [9:0] DMA_ERROR_OFFSET = 10'h3F8;
   localparam logic [9:0] TIU_ERROR_OFFSET = 10'h0F0;
+  localparam logic [9:0] CNT_ERROR_OFFSET = 10'h004;
 
   always_comb begin
     dma_rsp.rdata  = 32'hD000_0000 | 32'(dma_req.addr);
     dma_rsp.slverr = dma_req.sel && dma_req.addr == DMA_ERROR_OFFSET;
     tiu_rsp.rdata  = 32'h7100_0000 | 32'(tiu_req.addr);
     tiu_rsp.slverr = tiu_req.sel && tiu_req.addr == TIU_ERROR_OFFSET;
+    cnt_rsp.rdata  = 32'hC700_0000 | 32'(cnt_req.addr);
+    cnt_rsp.slverr = cnt_req.sel && cnt_req.addr == CNT_ERROR_OFFSET;
   end
 
   always @(posedge clk) begin
     if (dma_req.sel) begin
       window_seen.push_back(dma_req);
-      window_unit.push_back(1'b0);
+      window_unit.push_back(2'd0);
     end
     if (tiu_req.sel) begin
       window_seen.push_back(tiu_req);
-      window_unit.push_back(1'b1);
+      window_unit.push_back(2'd1);
+    end
+    if (cnt_req.sel) begin
+      window_seen.push_back(cnt_req);
+      window_unit.push_back(2'd2);
     end
   end
 
   // One access to a window: the request that reached the unit and the answer
+  // Window base and read data pattern of unit 0 (DMA), 1 (TIU) and 2 (counters)
+  function automatic logic [11:0] window_base(logic [1:0] unit);
+    return (unit == 2'd0) ? 12'h400 : (unit == 2'd1 ? 12'h800 : 12'h900);
+  endfunction
+
+  function automatic logic [31:0] window_pattern(logic [1:0] unit);
+    return (unit == 2'd0) ? 32'hD000_0000 : (unit == 2'd1 ? 32'h7100_0000 : 32'hC700_0000);
+  endfunction
+
+  // One access to a window: the request that reached the unit and the answer
   task automatic check_window(logic write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
-                              logic tiu, logic expect_error);
+                              logic [1:0] unit, logic expect_error);
     logic [31:0] value;
     logic        error;
     int          seen_before;
@@ -120,9 +141,9 @@ module tb_ctrl;
     apb(write, addr, data, strb, value, error);
     expect_eq($sformatf("window accesses for %h", addr), window_seen.size(), seen_before + 1);
     if (window_seen.size() == seen_before + 1) begin
-      expect_eq($sformatf("window unit for %h", addr), window_unit[seen_before], tiu);
+      expect_eq($sformatf("window unit for %h", addr), window_unit[seen_before], unit);
       expect_eq($sformatf("window offset for %h", addr), window_seen[seen_before].addr,
-                addr - (tiu ? 12'h800 : 12'h400));
+                addr - window_base(unit));
       expect_eq($sformatf("window write for %h", addr), window_seen[seen_before].write, write);
       if (write) begin
         expect_eq($sformatf("window data for %h", addr), window_seen[seen_before].wdata, data);
@@ -131,8 +152,8 @@ module tb_ctrl;
     end
     expect_eq($sformatf("window error for %h", addr), error, expect_error);
     if (!write) begin
-      expect_eq($sformatf("window read data for %h", addr), value,
-                (tiu ? 32'h7100_0000 : 32'hD000_0000) | 32'(addr - (tiu ? 12'h800 : 12'h400)));
+      expect_eq($sformatf("window read data for %h", addr), value, window_pattern(unit
+                ) | 32'(addr - window_base(unit)));
     end else begin
       expect_eq($sformatf("read data of a write to %h", addr), value, 0);
     end
@@ -373,31 +394,37 @@ module tb_ctrl;
     // Unmapped offsets
     check_error(12'h02C);
     check_error(12'h3FC);
-    check_error(12'h900);
+    check_error(12'h940);
 
     // Windows: every access reaches its unit alone, in its access cycle
-    check_window(1'b0, 12'h400, '0, '0, 1'b0, 1'b0);
-    check_window(1'b1, 12'h404, 32'hCAFE_F00D, 4'b1010, 1'b0, 1'b0);
-    check_window(1'b0, 12'h7FC, '0, '0, 1'b0, 1'b0);
-    check_window(1'b0, 12'h7F8, '0, '0, 1'b0, 1'b1);
-    check_window(1'b1, 12'h7F8, 32'h1, 4'hF, 1'b0, 1'b1);
-    check_window(1'b0, 12'h800, '0, '0, 1'b1, 1'b0);
-    check_window(1'b1, 12'h8FC, 32'h1234_5678, 4'hF, 1'b1, 1'b0);
-    check_window(1'b0, 12'h8F0, '0, '0, 1'b1, 1'b1);
-    check_window(1'b0, 12'h8A4, '0, '0, 1'b1, 1'b0);
-    for (int k = 0; k < 40; k++) begin
+    check_window(1'b0, 12'h400, '0, '0, 2'd0, 1'b0);
+    check_window(1'b1, 12'h404, 32'hCAFE_F00D, 4'b1010, 2'd0, 1'b0);
+    check_window(1'b0, 12'h7FC, '0, '0, 2'd0, 1'b0);
+    check_window(1'b0, 12'h7F8, '0, '0, 2'd0, 1'b1);
+    check_window(1'b1, 12'h7F8, 32'h1, 4'hF, 2'd0, 1'b1);
+    check_window(1'b0, 12'h800, '0, '0, 2'd1, 1'b0);
+    check_window(1'b1, 12'h8FC, 32'h1234_5678, 4'hF, 2'd1, 1'b0);
+    check_window(1'b0, 12'h8F0, '0, '0, 2'd1, 1'b1);
+    check_window(1'b0, 12'h8A4, '0, '0, 2'd1, 1'b0);
+    check_window(1'b0, 12'h900, '0, '0, 2'd2, 1'b0);
+    check_window(1'b1, 12'h900, 32'h3, 4'h1, 2'd2, 1'b0);
+    check_window(1'b0, 12'h904, '0, '0, 2'd2, 1'b1);
+    check_window(1'b0, 12'h93C, '0, '0, 2'd2, 1'b0);
+    for (int k = 0; k < 60; k++) begin
       logic [11:0] addr;
-      addr = 12'h400 + 12'(4 * $urandom_range(0, 319));
-      check_window(k[0], addr, $urandom, 4'($urandom), addr >= 12'h800,
-                   addr == 12'h7F8 || addr == 12'h8F0);
+      logic [ 1:0] unit;
+      addr = 12'h400 + 12'(4 * $urandom_range(0, 335));
+      unit = addr >= 12'h900 ? 2'd2 : (addr >= 12'h800 ? 2'd1 : 2'd0);
+      check_window(k[0], addr, $urandom, 4'($urandom), unit,
+                   addr == 12'h7F8 || addr == 12'h8F0 || addr == 12'h904);
     end
     window_seen.delete();
     window_unit.delete();
     check_error(12'h3FC);
     check_error(12'h02C);
-    check_error(12'h900);
-    expect_eq("no window access outside the windows", window_seen.size(), 0);
+    check_error(12'h940);
     check_error(12'hFFC);
+    expect_eq("no window access outside the windows", window_seen.size(), 0);
     check_reg(APB_START_PC, 32'h456);
     check_reg(APB_PARITY_INJ_LO, 32'h1234_5678);
     expect_eq("run pulses at the end", run_req_cycles.size(), 2);

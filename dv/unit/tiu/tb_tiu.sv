@@ -54,6 +54,7 @@ module tb_tiu;
   csr_wr_t                         csr_wr;
   apb_win_req_t                    apb_req;
   apb_win_rsp_t                    apb_rsp;
+  logic         [             3:0] late_count;
 
   mvd_tiu dut (
       .i_clk          (clk),
@@ -76,7 +77,8 @@ module tb_tiu;
       .o_csr_rd_data  (csr_rd_data),
       .i_csr_wr       (csr_wr),
       .i_apb_req      (apb_req),
-      .o_apb_rsp      (apb_rsp)
+      .o_apb_rsp      (apb_rsp),
+      .o_late_count   (late_count)
   );
 
   initial begin
@@ -475,6 +477,16 @@ module tb_tiu;
         expect_eq("trig_prefetch.entry", trig_prefetch.entry, first);
         expect_eq("trig_prefetch.kernel", trig_prefetch.kernel, ref_desc[first]);
       end
+    end
+
+    // Late events of this cycle
+    begin
+      int late;
+      late = (trig_rsp.cancelled && ref_claim) ? 1 : 0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (cur_past[e] || (cur_due[e] && !(e == cur_winner && trig_rsp.start_ok))) late++;
+      end
+      expect_eq("late count", late_count, late);
     end
 
     // CSR read
