@@ -82,6 +82,7 @@ class AsmError(Exception):
 class Context:
     def __init__(self):
         self.symbols = {}
+        self.kernels = {}
         self.pc = 0
 
     def value(self, text):
@@ -320,9 +321,15 @@ def sls_op(ctx, mnemonic, operands, pred):
 # Control slot
 # =============================================================================
 
-def kdesc(ctx, start_text, count_text):
+def kdesc(ctx, start_text, count_text=None):
     start = field(ctx.value(start_text), 11, False, "kernel start")
-    count = ctx.value(count_text)
+    if count_text is None:
+        name = start_text.strip()
+        if name not in ctx.kernels:
+            raise AsmError("'%s' is not a kernel, so it needs a count" % name)
+        count = ctx.kernels[name]
+    else:
+        count = ctx.value(count_text)
     if count < 1 or count > 128:
         raise AsmError("kernel count %d outside 1..128" % count)
     return (start << 7) | (count & 0x7F)
@@ -380,19 +387,21 @@ def ctl_op(ctx, mnemonic, operands, pred):
             | csr_number(ctx, operands[0])
 
     if mnemonic in ("start_l", "ibpf"):
-        expect(operands, 2, mnemonic)
+        if len(operands) not in (1, 2):
+            raise AsmError("%s takes a kernel and an optional count" % mnemonic)
         op = 0x0A if mnemonic == "start_l" else 0x0C
-        return "ctl", (op << 26) | head | kdesc(ctx, operands[0], operands[1])
+        return "ctl", (op << 26) | head | kdesc(ctx, *operands)
 
     if mnemonic == "trig.arm":
-        expect(operands, 4, mnemonic)
+        if len(operands) not in (3, 4):
+            raise AsmError("trig.arm takes an entry, a time, a kernel and an optional count")
         if pred:
             raise AsmError("trig.arm is not predicated")
         pair = reg(operands[1], "r", 64)
         if pair % 2:
             raise AsmError("trig.arm time register must be even")
         return "ctl", (0x0D << 26) | (reg(operands[0], "q", 8) << 23) \
-            | ((pair // 2) << 18) | kdesc(ctx, operands[2], operands[3])
+            | ((pair // 2) << 18) | kdesc(ctx, *operands[2:])
 
     if mnemonic == "trig.dis":
         expect(operands, 1, mnemonic)
@@ -763,6 +772,7 @@ def first_pass(lines, program):
     ctx = program.ctx
     pc = 0
     entries = []
+    kernel_open = None
     for number, raw in enumerate(lines, 1):
         line = strip_comment(raw)
         if not line:
@@ -780,6 +790,24 @@ def first_pass(lines, program):
                 name, _, rest = line.partition(" ")
                 if name == ".org":
                     pc = ctx.value(rest)
+                elif name == ".kernel":
+                    symbol = rest.strip()
+                    if symbol in ctx.symbols:
+                        raise AsmError("symbol '%s' defined twice" % symbol)
+                    if kernel_open is not None:
+                        raise AsmError("kernel '%s' is still open" % kernel_open[0])
+                    ctx.symbols[symbol] = pc
+                    program.labels.add(symbol)
+                    kernel_open = (symbol, pc)
+                elif name == ".endkernel":
+                    if kernel_open is None:
+                        raise AsmError(".endkernel without .kernel")
+                    count = pc - kernel_open[1]
+                    if count < 1 or count > 128:
+                        raise AsmError("kernel '%s' holds %d packets, not 1 to 128"
+                                       % (kernel_open[0], count))
+                    ctx.kernels[kernel_open[0]] = count
+                    kernel_open = None
                 elif name == ".equ":
                     symbol, _, value = rest.strip().partition(" ")
                     if symbol in ctx.symbols:
@@ -791,6 +819,8 @@ def first_pass(lines, program):
             pc += 1
         except AsmError as error:
             raise AsmError("line %d: %s" % (number, error))
+    if kernel_open is not None:
+        raise AsmError("kernel '%s' has no .endkernel" % kernel_open[0])
     return entries
 
 
@@ -811,7 +841,7 @@ def second_pass(entries, program):
             if directive:
                 name, _, rest = line.partition(" ")
                 rest = rest.strip()
-                if name in (".org", ".equ"):
+                if name in (".org", ".equ", ".kernel", ".endkernel"):
                     continue
                 if name == ".data":
                     data_pointer = ctx.value(rest)

@@ -8,6 +8,7 @@
 #include "arith.h"
 #include "keys.h"
 #include "model.h"
+#include "units.h"
 
 namespace mvd {
 
@@ -24,6 +25,7 @@ Model::Model(int lanes) : lanes_(lanes), vbytes_(lanes * 4) {
   com_ = vis_;
   imem_.assign(IMEM_BYTES, 0);
   imem_defined_.assign(IMEM_BYTES, 0);
+  for (auto &tag : ibuf_tag_) tag = -1;
 }
 
 // =============================================================================
@@ -137,6 +139,7 @@ uint32_t Model::lane_word(const uint8_t *bytes, int lane) {
 
 void Model::emit(Write write) {
   write.issue = issue_;
+  write.stream = stream_;
   if (write.ready == 0) write.ready = write.vis;
   packet_writes_.push_back(std::move(write));
 }
@@ -280,9 +283,13 @@ void Model::write_va_addr(int index, uint32_t value) {
 
 void Model::kill_younger() {
   int64_t fault = trap_.cycle;
+  int stream = trap_.stream;
+  auto younger = [fault, stream](int64_t issue, int owner) {
+    return issue > fault || (issue == fault && owner == stream);
+  };
   std::vector<Write> kept;
   for (Write &write : pending_)
-    if (write.issue < fault) kept.push_back(std::move(write));
+    if (!younger(write.issue, write.stream)) kept.push_back(std::move(write));
   pending_.swap(kept);
 
   std::vector<ModelError> errors;
@@ -294,6 +301,15 @@ void Model::kill_younger() {
   for (int64_t cycle : vector_issues_)
     if (cycle < fault) issues.push_back(cycle);
   vector_issues_.swap(issues);
+
+  // A cancelled write of SC0, SC1 or BEXP no longer delays a csrr
+  for (int index = 0; index < 3; ++index) {
+    bfp_csr_commit_[index] = -1;
+    for (const Write &write : pending_)
+      for (int key : write.keys)
+        if (key == K_CSR + 0x008 + index)
+          bfp_csr_commit_[index] = std::max(bfp_csr_commit_[index], write.commit);
+  }
 }
 
 void Model::process_writes() {
@@ -313,28 +329,60 @@ void Model::process_writes() {
   pending_.swap(kept);
 }
 
+// The T event of a kernel packet carries the SU's next unissued PC, which is
+// known only once the younger SU packets are cancelled
+uint32_t Model::su_resume_pc(int64_t after) const {
+  for (const auto &issued : su_issues_)
+    if (issued.first > after) return issued.second;
+  return pc_ & PC_MASK;
+}
+
+void Model::raise_trap(bool decode, uint32_t cause, uint32_t pc, uint32_t tval) {
+  if (trap_.active) return;
+  trap_ = {true, decode, issue_, cause, pc, tval, stream_};
+}
+
 void Model::take_trap() {
+  uint32_t pc = trap_.stream == 0 ? trap_.pc : su_resume_pc(trap_.cycle);
+  char text[32];
+  std::snprintf(text, sizeof text, "T %02x %03x %08x", trap_.cause, pc, trap_.tval);
+  log(trap_.cycle + 3, text);
+
+  // Mode of the faulting packet, before any younger mode change
+  std::vector<std::pair<int64_t, bool>> changes;
+  bool loose = loose_;
+  for (auto it = mode_changes_.rbegin(); it != mode_changes_.rend(); ++it)
+    if (it->first >= trap_.cycle) loose = !it->second;
+  for (auto &change : mode_changes_)
+    if (change.first < trap_.cycle) changes.push_back(change);
+  mode_changes_.swap(changes);
+  loose_ = loose;
+  uint32_t status = status_value();
+
   // Every younger state change is gone, so the speculative copy restarts from
   // the committed one
   vis_ = com_;
   for (Arch *state : {&vis_, &com_}) {
     state->cause = trap_.cause;
     state->tval = trap_.tval;
-    state->epc = trap_.pc;
-    state->estatus = state->status;
+    state->epc = pc;
+    state->estatus = status;
     state->status = (state->status & ~1u) | 4u;
   }
+  if (!seq_.suspended) seq_.busy = false;
+  if (loose_) mode_changes_.push_back({cycle_, false});
+  loose_ = false;
 
   halt_issued_ = false;
   stop_issue_ = false;
   apb_trap_cause_ = trap_.cause;
-  apb_trap_pc_ = trap_.pc;
+  apb_trap_pc_ = pc;
   apb_trap_tval_ = trap_.tval;
   if (trap_halt_) {
     halted_cycle_ = trap_.cycle + 7;
     stop_issue_ = true;
     apb_trapped_ = true;
-    apb_start_pc_ = trap_.pc & PC_MASK;
+    apb_start_pc_ = pc;
   } else {
     halted_cycle_ = -1;
     pc_ = com_.tvec & PC_MASK;
@@ -359,6 +407,7 @@ int Model::run(int64_t max_cycles) {
     if (kill) kill_younger();
     process_writes();
     if (kill) take_trap();
+    if (entry_.active && cycle_ == entry_.cycle + 4) irq_finish_entry();
 
     if (cycle_ == halted_cycle_) {
       log(cycle_, "H");
@@ -370,7 +419,12 @@ int Model::run(int64_t max_cycles) {
       break;
     }
 
+    irq_sample();
+    prefetch_step();
+    irq_decide();
+    trigger_step();
     try_issue();
+    irq_pending_ |= irq_rising_;
     if (fatal_) break;
   }
 
@@ -378,10 +432,36 @@ int Model::run(int64_t max_cycles) {
   return (fatal_ || !errors_.empty()) ? EXIT_PROGRAM_ERROR : EXIT_HALTED;
 }
 
-void Model::try_issue() {
-  if (cycle_ < next_issue_ || halt_issued_ || stop_issue_) return;
-  if (trap_.active && (trap_.decode || cycle_ > trap_.cycle + 3)) return;
+bool Model::stream_blocked() const {
+  if (halt_issued_ || stop_issue_ || entry_.active) return true;
+  if (!trap_.active) return false;
+  return trap_.decode ? cycle_ > trap_.cycle : cycle_ > trap_.cycle + 3;
+}
 
+void Model::try_issue() {
+  seq_busy_at_start_ = seq_.busy && !seq_.suspended;
+  bool su_held = false;
+  int reason = 0;
+  uint32_t held_pc = pc_;
+  if (!stream_blocked() && cycle_ >= next_issue_) su_issue(su_held, reason);
+  if (fatal_) return;
+  if (!stream_blocked()) sequencer_issue();
+
+  // Neither side can move again
+  bool deadlock = su_held && (reason == 1 || reason == 2) && seq_held_on_pop_;
+  bool armed = false;
+  for (const TriggerEntry &entry : trigger_) armed |= entry.armed;
+  deadlock |= su_held && reason == 3 && (!seq_busy_at_start_ || seq_.suspended) && !armed;
+  if (deadlock && !trap_.active) {
+    issue_ = cycle_;
+    issue_pc_ = held_pc;
+    stream_ = 0;
+    raise_trap(true, TRAP_COUPLING, held_pc, 0);
+  }
+}
+
+void Model::su_issue(bool &held, int &reason) {
+  stream_ = 0;
   uint32_t base = (pc_ & PC_MASK) * 32;
   uint32_t slots[8];
   for (int slot = 0; slot < 8; ++slot) {
@@ -401,31 +481,28 @@ void Model::try_issue() {
   issue_pc_ = pc_;
 
   uint32_t cause = decode_cause(slots);
+  uint32_t coupling = coupling_cause(slots);
+  if (coupling && (!cause || coupling < cause)) cause = coupling;
   if (cause) {
-    if (!trap_.active) {
-      trap_ = {true, true, cycle_, cause, pc_, 0};
-      char text[32];
-      std::snprintf(text, sizeof text, "T %02x %03x %08x", cause, pc_, 0u);
-      log(cycle_ + 3, text);
-    }
-    stop_issue_ = true;
+    raise_trap(true, cause, pc_, 0);
     return;
   }
 
-  // wait is held in DI until 6 cycles after the last packet with a vector slot
-  uint32_t ctl = slots[3];
-  if ((ctl >> 26) == 0x09 && slot_predicate(ctl)) {
-    if (!vector_issues_.empty() && cycle_ < vector_issues_.back() + 6) {
-      // A held cycle has not issued, so drop what the predicate read reported
-      while (!errors_.empty() && errors_.back().issue == issue_) errors_.pop_back();
-      return;
-    }
+  // A held cycle has not issued, so drop what its predicate reads reported
+  if (su_hold(slots, reason)) {
+    while (!errors_.empty() && errors_.back().issue == issue_) errors_.pop_back();
+    held = true;
+    return;
   }
 
   char text[16];
   std::snprintf(text, sizeof text, "I 0 %03x", pc_);
   log(cycle_, text);
+  su_issues_.push_back({cycle_, pc_ & PC_MASK});
+  if (su_issues_.size() > 8) su_issues_.erase(su_issues_.begin());
   if (slots[4] || slots[5] || slots[6] || slots[7]) vector_issues_.push_back(cycle_);
+  if (vector_issues_.size() > 16) vector_issues_.erase(vector_issues_.begin());
+  check_lp_csr_fetch(pc_ & PC_MASK);
 
   execute(slots);
 }
@@ -449,13 +526,7 @@ void Model::execute(const uint32_t *slots) {
   exec_vl(7, slots[7]);
   queue_packet_writes();
 
-  if (precise_cause_ && !trap_.active) {
-    trap_ = {true, false, issue_, precise_cause_, issue_pc_, precise_tval_};
-    char text[32];
-    std::snprintf(text, sizeof text, "T %02x %03x %08x", precise_cause_, issue_pc_,
-                  precise_tval_);
-    log(issue_ + 3, text);
-  }
+  if (precise_cause_) raise_trap(false, precise_cause_, issue_pc_, precise_tval_);
 
   if (halt_request_) {
     halt_issued_ = true;

@@ -146,24 +146,38 @@ bool Model::read_stim(const std::string &path) {
       messages.push_back(path + ":" + std::to_string(number) + ": bad stimulus line");
       return false;
     }
+    std::string where = path + ":" + std::to_string(number) + ": ";
+    StimEvent item;
+    item.cycle = cycle;
     if (event == "irq") {
-      if (!IRQ_BUILT) {
-        messages.push_back(path + ":" + std::to_string(number) +
-                           ": interrupt unit is not built");
+      int line = 0, level = 0;
+      if (!(fields >> line >> level) || line < 0 || line >= IRQ_LINES || level < 0 || level > 1) {
+        messages.push_back(where + "bad irq event");
         return false;
       }
+      item.line = line;
+      item.level = level;
     } else if (event == "time") {
-      // i_sys_time reaches only the trigger unit, which is not built
-      std::string value, step;
-      if (!(fields >> value >> step)) {
-        messages.push_back(path + ":" + std::to_string(number) + ": bad time event");
+      std::string value;
+      long long step = 0;
+      if (!(fields >> value >> step) || !parse_hex(value, item.value)) {
+        messages.push_back(where + "bad time event");
         return false;
       }
+      item.is_time = true;
+      item.step = step;
     } else {
-      messages.push_back(path + ":" + std::to_string(number) + ": unknown event " + event);
+      messages.push_back(where + "unknown event " + event);
       return false;
     }
+    if (cycle < 0) {
+      messages.push_back(where + "negative cycle");
+      return false;
+    }
+    stim_.push_back(item);
   }
+  std::stable_sort(stim_.begin(), stim_.end(),
+                   [](const StimEvent &a, const StimEvent &b) { return a.cycle < b.cycle; });
   return true;
 }
 

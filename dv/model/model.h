@@ -5,6 +5,7 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <string>
 #include <vector>
@@ -74,6 +75,10 @@ struct Arch {
   std::vector<uint8_t> dmem_defined;
   std::vector<uint8_t> vmem;
   std::vector<uint8_t> vmem_defined;
+
+  // Coupling
+  Loop seq_loop[2];
+  std::deque<uint32_t> bcq;
 };
 
 // A state change in flight: applied to the speculative copy at vis and to the
@@ -86,6 +91,7 @@ struct Write {
   std::vector<int> keys;
   bool chain = false;
   bool vis_applied = false;
+  int stream = 0;
   std::function<void(Arch &)> apply;
   std::string event;
 };
@@ -102,6 +108,68 @@ struct Trap {
   uint32_t cause = 0;
   uint32_t pc = 0;
   uint32_t tval = 0;
+  int stream = 0;
+};
+
+// =============================================================================
+// Coupling, interrupts and triggers
+// =============================================================================
+
+constexpr int IBUF_PACKETS = 128;
+constexpr int RESIDENT_KERNELS = 4;
+constexpr int PREFETCH_QUEUE = 4;
+constexpr int BCQ_WORDS = 16;
+constexpr int IRQ_LINES = 32;
+constexpr int TRIGGERS = 8;
+
+struct Kernel {
+  uint32_t start = 0;
+  uint32_t count = 0;
+  bool operator==(const Kernel &other) const {
+    return start == other.start && count == other.count;
+  }
+};
+
+struct Sequencer {
+  bool busy = false;
+  bool suspended = false;
+  bool refetch = false;
+  Kernel kernel;
+  uint32_t pc = 0;
+  int64_t next_issue = 0;
+  int64_t claim = 0;
+  bool held_on_pop = false;
+};
+
+struct PrefetchJob {
+  Kernel kernel;
+  uint32_t copied = 0;
+};
+
+struct StimEvent {
+  int64_t cycle = 0;
+  bool is_time = false;
+  int line = 0;
+  bool level = false;
+  uint64_t value = 0;
+  int64_t step = 1;
+};
+
+struct TriggerEntry {
+  bool armed = false;
+  bool compared = false;
+  int64_t arm_cycle = 0;
+  uint64_t time = 0;
+  Kernel kernel;
+};
+
+struct Entry {
+  bool active = false;
+  int64_t cycle = 0;
+  int line = 0;
+  uint32_t epc = 0;
+  uint32_t estatus = 0;
+  uint32_t eseq = 0;
 };
 
 // =============================================================================
@@ -130,6 +198,8 @@ class Model {
   void process_writes();
   void take_trap();
   void try_issue();
+  bool stream_blocked() const;
+  void su_issue(bool &held, int &reason);
   void execute(const uint32_t *slots);
 
   // Decode
@@ -210,6 +280,94 @@ class Model {
   uint32_t precise_cause_ = 0;
   uint32_t precise_tval_ = 0;
   std::vector<Write> packet_writes_;
+
+  // ---------------------------------------------------------------------------
+  // Coupling, interrupts and triggers (coupling.cpp, irq.cpp)
+  // ---------------------------------------------------------------------------
+
+  // Per-cycle steps
+  void prefetch_step();
+  void sequencer_issue();
+  void irq_sample();
+  void irq_decide();
+  void irq_finish_entry();
+  void trigger_step();
+
+  // Decode and holds
+  uint32_t coupling_cause(const uint32_t *slots);
+  uint32_t kernel_cause(const uint32_t *slots);
+  int packet_pops(const uint32_t *slots);
+  bool su_hold(const uint32_t *slots, int &reason);
+  bool resident(const Kernel &kernel) const;
+  bool overlaps(const Kernel &first, const Kernel &second) const;
+  bool overwrites_live_kernel(const Kernel &kernel) const;
+  void request_prefetch(const Kernel &kernel);
+  Kernel kernel_of(uint32_t word) const;
+
+  // Operations
+  uint32_t pop_bcq();
+  void push_bcq(uint32_t value, int latency);
+  void start_kernel(const Kernel &kernel, int64_t first_issue);
+  void exec_kernel_ctl(uint32_t word);
+  void exec_coupling(uint32_t word);
+  void exec_rti();
+  void exec_trigger(uint32_t word);
+  void trigger_late(int index);
+  void trigger_cancel();
+  uint32_t status_value() const;
+  uint32_t read_irq_csr(uint32_t number);
+  void write_irq_csr(uint32_t number, uint32_t value);
+  void check_loop_rules(int lid, bool sequencer, uint32_t pc);
+  void check_lp_csr_fetch(uint32_t pc);
+  void raise_trap(bool decode, uint32_t cause, uint32_t pc, uint32_t tval);
+  uint32_t su_resume_pc(int64_t after) const;
+
+  int stream_ = 0;
+  bool loose_ = false;
+  std::vector<std::pair<int64_t, bool>> mode_changes_;
+  Sequencer seq_;
+  int64_t seq_start_busy_ = 0;
+  bool seq_busy_at_start_ = false;
+  bool seq_suspended_at_start_ = false;
+  bool seq_held_on_pop_ = false;
+  std::vector<std::pair<int64_t, uint32_t>> su_issues_;
+
+  // I-Buff, resident table and prefetch engine
+  int64_t ibuf_tag_[IBUF_PACKETS];
+  std::deque<Kernel> resident_;
+  std::deque<PrefetchJob> prefetch_;
+  uint32_t start_l_requested_pc_ = 0xFFFFFFFF;
+  int64_t start_l_requested_cycle_ = -1;
+
+  // Broadcast queue pushes in flight
+  int bcq_pushes_in_flight_ = 0;
+
+  // Interrupt unit
+  std::vector<StimEvent> stim_;
+  size_t stim_next_ = 0;
+  uint32_t irq_level_ = 0;
+  uint32_t irq_rising_ = 0;
+  uint32_t irq_pending_ = 0;
+  uint32_t irq_enable_ = 0;
+  Entry entry_;
+  int64_t handler_floor_ = 0;
+
+  // Trigger queue
+  TriggerEntry trigger_[TRIGGERS];
+  uint64_t time_base_ = 0;
+  int64_t time_step_ = 1;
+  int64_t time_start_ = 0;
+  uint64_t time_now_ = 0;
+  uint64_t time_previous_ = 0;
+  uint64_t time_older_ = 0;
+  uint32_t due_mask_ = 0;
+  int trigger_claim_ = -1;
+  int64_t trigger_first_ = 0;
+  std::vector<std::pair<int, uint64_t>> late_events_;
+
+  // Loop program rules
+  int64_t lp_csr_issue_[2] = {-100, -100};
+  uint32_t lp_csr_ends_[2][2] = {};
 
   std::vector<Write> pending_;
   std::vector<ModelError> errors_;

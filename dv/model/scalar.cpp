@@ -66,10 +66,7 @@ void Model::exec_scalar(int slot, uint32_t word) {
       write_sreg(rd, smac(fn, accumulate, a, b), 3);
       break;
     }
-    case 0x0F:
-      // The queue is not built, so the word is read and dropped
-      read_sreg(rs1);
-      break;
+    case 0x0F: push_bcq(read_sreg(rs1), 4); break;
     default: break;
   }
 }
@@ -167,12 +164,13 @@ uint32_t Model::read_csr(uint32_t number) {
   if (number >= 0x008 && number <= 0x00A && issue_ <= bfp_csr_commit_[number - 0x008])
     error("csrr of " + key_name(K_CSR + int(number)) + " within 5 cycles of its write");
   const Arch &s = vis_;
+  if (number >= 0x200 && number < 0x300) return read_irq_csr(number);
   if (number >= 0x040 && number < 0x068) {
     int field = int(number - 0x040) / 8;
     return s.va[field][(number - 0x040) % 8];
   }
   switch (number) {
-    case 0x000: return s.status;
+    case 0x000: return status_value();
     case 0x001: return s.epc;
     case 0x002: return s.estatus;
     case 0x003: return s.eseq;
@@ -183,6 +181,12 @@ uint32_t Model::read_csr(uint32_t number) {
     case 0x008: return s.bexp;
     case 0x009: return s.scale[0];
     case 0x00A: return s.scale[1];
+    case 0x00C: {
+      int taken = 0;
+      for (const Write &write : packet_writes_) taken += write.ready == -1;
+      return uint32_t(s.bcq.size()) - uint32_t(taken);
+    }
+    case 0x00D: return pop_bcq();
     case 0x00E:
     case 0x00F:
       error("CYCLE_LO and CYCLE_HI count from reset, which the model cannot place");
@@ -198,6 +202,25 @@ uint32_t Model::read_csr(uint32_t number) {
 }
 
 void Model::write_csr(uint32_t number, uint32_t value) {
+  if (number >= 0x200 && number < 0x300) {
+    write_irq_csr(number, value);
+    return;
+  }
+  if (number == 0x00D) {
+    push_bcq(value, 4);
+    return;
+  }
+  if (number >= 0x010 && number <= 0x015) {
+    int lid = number >= 0x013 ? 1 : 0;
+    uint32_t field = (number - 0x010) % 3;
+    const Loop &loop = vis_.loop[lid];
+    bool active_after = field == 2 ? ((value >> 16) & 1) : loop.active;
+    if (loop.active || active_after) {
+      lp_csr_issue_[lid] = issue_;
+      lp_csr_ends_[lid][0] = loop.end;
+      lp_csr_ends_[lid][1] = field == 1 ? (value & PC_MASK) : loop.end;
+    }
+  }
   if (number >= 0x008 && number <= 0x00A) bfp_csr_commit_[number - 0x008] = issue_ + 4;
   Write write;
   write.vis = issue_ + ((number >= 0x040 && number < 0x068) ? 1 : 4);
@@ -248,6 +271,10 @@ void Model::write_csr(uint32_t number, uint32_t value) {
 // =============================================================================
 
 void Model::exec_ctl(uint32_t word) {
+  if ((word >> 26) == 0x0D || (word >> 26) == 0x0E) {
+    exec_trigger(word);
+    return;
+  }
   if (word == 0 || !slot_predicate(word)) return;
   uint32_t op = bits(word, 31, 26);
   int rd = int(bits(word, 21, 16));
@@ -270,6 +297,7 @@ void Model::exec_ctl(uint32_t word) {
     case 0x04: {
       int lid = int(bits(word, 21, 21));
       bool immediate = bits(word, 20, 20);
+      check_loop_rules(lid, false, issue_pc_);
       uint32_t start = (issue_pc_ + bits(word, 19, 16)) & PC_MASK;
       uint32_t end = (issue_pc_ + bits(word, 15, 6)) & PC_MASK;
       uint32_t count = immediate ? bits(word, 5, 0) : (read_sreg(int(bits(word, 5, 0))) & 0xFFFF);
@@ -289,20 +317,12 @@ void Model::exec_ctl(uint32_t word) {
     case 0x05: write_sreg(rd, read_csr(bits(word, 11, 0)), 1); break;
     case 0x06: write_csr(bits(word, 11, 0), read_sreg(rd)); break;
     case 0x07: halt_request_ = true; break;
-    case 0x08: {
-      check_read(K_CSR + 0x001);
-      check_read(K_CSR + 0x002);
-      uint32_t restored = vis_.estatus;
-      Write write;
-      write.vis = issue_ + 1;
-      write.commit = issue_ + 4;
-      write.keys = {K_CSR + 0x000};
-      write.apply = [restored](Arch &s) { s.status = restored; };
-      emit(std::move(write));
-      branch_taken_ = true;
-      branch_target_ = vis_.epc;
-      break;
-    }
+    case 0x08: exec_rti(); break;
+    case 0x09:
+    case 0x0A:
+    case 0x0B:
+    case 0x0C:
+    case 0x0F: exec_coupling(word); break;
     default: break;
   }
 }

@@ -30,10 +30,9 @@ enum SlotClass { SLOT_CLASS_SCALAR, SLOT_CLASS_SLS, SLOT_CLASS_CTL, SLOT_CLASS_V
 // Units not built
 // =============================================================================
 
-// The core does not contain the coupling control, trigger unit, broadcast
-// queue, shuffle unit, MMRF or interrupt unit yet. Their operations decode to
-// the trap listed here, and each entry goes when its unit lands. The queue is
-// always empty, so every pop finds it empty in tight mode.
+// The core does not contain the shuffle unit or the MMRF yet. Their
+// operations decode to the trap listed here, and each entry goes when its
+// unit lands.
 struct NotBuilt {
   int slot_class;
   uint32_t opcode;
@@ -41,16 +40,6 @@ struct NotBuilt {
 };
 
 constexpr NotBuilt NOT_BUILT[] = {
-    {SLOT_CLASS_CTL, 0x0A, TRAP_ILLEGAL},   // start_l
-    {SLOT_CLASS_CTL, 0x0B, TRAP_ILLEGAL},   // vrel
-    {SLOT_CLASS_CTL, 0x0C, TRAP_ILLEGAL},   // ibpf
-    {SLOT_CLASS_CTL, 0x0D, TRAP_ILLEGAL},   // trig.arm
-    {SLOT_CLASS_CTL, 0x0E, TRAP_ILLEGAL},   // trig.dis
-    {SLOT_CLASS_CTL, 0x0F, TRAP_ILLEGAL},   // bpop
-    {SLOT_CLASS_V, 0x03, TRAP_BCQ_EMPTY},   // valu.vq
-    {SLOT_CLASS_V, 0x06, TRAP_BCQ_EMPTY},   // vcmp.vq
-    {SLOT_CLASS_V, 0x0C, TRAP_BCQ_EMPTY},   // vcmac.vq
-    {SLOT_CLASS_V, 0x0F, TRAP_BCQ_EMPTY},   // vcmul.vq
     {SLOT_CLASS_V, 0x15, TRAP_ILLEGAL},     // vshuf
     {SLOT_CLASS_V, 0x16, TRAP_ILLEGAL},     // vtm.wr
     {SLOT_CLASS_V, 0x17, TRAP_ILLEGAL},     // mcfg
@@ -60,10 +49,7 @@ constexpr NotBuilt NOT_BUILT[] = {
     {SLOT_CLASS_VL, 0x04, TRAP_ILLEGAL},    // vst.m
 };
 
-// bpush is accepted and its word dropped, and BCQ_COUNT, BCQ_DATA, MCFG and
-// the DMA and IRQ windows read as 0
-constexpr bool BCQ_BUILT = false;
-constexpr bool IRQ_BUILT = false;
+// MCFG and the DMA window read as 0
 constexpr bool TEMPLATES_BUILT = false;
 
 }  // namespace mvd

@@ -61,6 +61,10 @@ void Model::exec_vector(int slot, uint32_t word, const uint32_t *slots) {
 
   if (op == 0x12) return;
 
+  // Queue forms take the BCQ head in place of rs
+  bool queue = op == 0x03 || op == 0x06 || op == 0x0C || op == 0x0F;
+  if (queue) --op;
+
   bool mask[VLEN_MAX];
   vpred_mask(vp, mask);
   bool needed[VLEN_MAX];
@@ -75,7 +79,7 @@ void Model::exec_vector(int slot, uint32_t word, const uint32_t *slots) {
   bool complex_scalar = op == 0x0B || op == 0x0E || (op == 0x02 && is_complex_valu(fn));
   uint8_t broadcast[VLEN_MAX] = {};
   if (scalar_form) {
-    uint32_t scalar = read_sreg(b);
+    uint32_t scalar = queue ? pop_bcq() : read_sreg(b);
     int width = complex_scalar ? 4 : size;
     for (int index = 0; index < VLEN_MAX / width; ++index)
       put_element(broadcast, index, width, scalar);

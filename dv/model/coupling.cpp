@@ -1,0 +1,443 @@
+// -----------------------------------------------------------------------------
+// coupling.cpp : sequencer, I-Buff, prefetch and broadcast queue
+// -----------------------------------------------------------------------------
+
+#include <algorithm>
+#include <cstdio>
+
+#include "keys.h"
+#include "model.h"
+#include "units.h"
+
+namespace mvd {
+
+namespace {
+
+uint32_t bits(uint32_t word, int high, int low) {
+  return (word >> low) & ((1u << (high - low + 1)) - 1);
+}
+
+bool queue_form(uint32_t word) {
+  uint32_t op = word >> 26;
+  return op == 0x03 || op == 0x06 || op == 0x0C || op == 0x0F;
+}
+
+}  // namespace
+
+// =============================================================================
+// Kernels and residency
+// =============================================================================
+
+Kernel Model::kernel_of(uint32_t word) const {
+  Kernel kernel;
+  kernel.start = bits(word, 17, 7);
+  kernel.count = bits(word, 6, 0);
+  if (kernel.count == 0) kernel.count = IBUF_PACKETS;
+  return kernel;
+}
+
+bool Model::resident(const Kernel &kernel) const {
+  return std::find(resident_.begin(), resident_.end(), kernel) != resident_.end();
+}
+
+bool Model::overlaps(const Kernel &first, const Kernel &second) const {
+  if (first.count >= IBUF_PACKETS || second.count >= IBUF_PACKETS) return true;
+  uint32_t base = second.start % IBUF_PACKETS;
+  for (uint32_t offset = 0; offset < first.count; ++offset) {
+    uint32_t index = (first.start + offset) % IBUF_PACKETS;
+    if ((index + IBUF_PACKETS - base) % IBUF_PACKETS < second.count) return true;
+  }
+  return false;
+}
+
+bool Model::overwrites_live_kernel(const Kernel &kernel) const {
+  return (seq_.busy || seq_.suspended) && overlaps(kernel, seq_.kernel);
+}
+
+// Accepting a request drops every resident kernel that it will overwrite
+void Model::request_prefetch(const Kernel &kernel) {
+  std::deque<Kernel> kept;
+  for (const Kernel &entry : resident_)
+    if (!overlaps(entry, kernel)) kept.push_back(entry);
+  resident_.swap(kept);
+  if (prefetch_.size() >= PREFETCH_QUEUE) error("prefetch queue holds more than four requests");
+  prefetch_.push_back({kernel, 0});
+}
+
+// One packet a cycle, and the descriptor joins the table in the cycle after
+// its last packet is copied
+void Model::prefetch_step() {
+  if (prefetch_.empty()) return;
+  PrefetchJob &job = prefetch_.front();
+  if (job.copied == job.kernel.count) {
+    auto same = std::find(resident_.begin(), resident_.end(), job.kernel);
+    if (same != resident_.end()) resident_.erase(same);
+    resident_.push_back(job.kernel);
+    while (resident_.size() > RESIDENT_KERNELS) resident_.pop_front();
+    prefetch_.pop_front();
+    if (prefetch_.empty()) return;
+  }
+  PrefetchJob &current = prefetch_.front();
+  uint32_t address = (current.kernel.start + current.copied) & PC_MASK;
+  ibuf_tag_[address % IBUF_PACKETS] = address;
+  ++current.copied;
+}
+
+// =============================================================================
+// Broadcast queue
+// =============================================================================
+
+// The head leaves the speculative copy at issue and the committed copy at
+// commit, so a trap that cancels the popping packet restores it
+uint32_t Model::pop_bcq() {
+  int taken = 0;
+  for (const Write &write : packet_writes_) taken += write.ready == -1;
+  if (size_t(taken) >= vis_.bcq.size()) {
+    error("pop of an empty broadcast queue");
+    return 0;
+  }
+  uint32_t value = vis_.bcq[taken];
+  Write write;
+  write.vis = issue_;
+  write.commit = issue_ + 4;
+  write.ready = -1;
+  write.apply = [](Arch &state) {
+    if (!state.bcq.empty()) state.bcq.pop_front();
+  };
+  emit(std::move(write));
+  return value;
+}
+
+void Model::push_bcq(uint32_t value, int latency) {
+  Write write;
+  write.vis = issue_ + latency;
+  write.commit = issue_ + latency;
+  write.ready = -2;
+  write.apply = [value](Arch &state) { state.bcq.push_back(value); };
+  emit(std::move(write));
+}
+
+int Model::packet_pops(const uint32_t *slots) {
+  int pops = 0;
+  if (queue_form(slots[4]) && slots[4]) ++pops;
+  if (queue_form(slots[5]) && slots[5]) ++pops;
+  uint32_t ctl = slots[3];
+  if ((ctl >> 26) == 0x0F && slot_predicate(ctl)) ++pops;
+  return pops;
+}
+
+// =============================================================================
+// Decode causes of coupling
+// =============================================================================
+
+uint32_t Model::coupling_cause(const uint32_t *slots) {
+  uint32_t cause = TRAP_NONE;
+  auto keep = [&cause](uint32_t candidate) {
+    if (candidate && (!cause || candidate < cause)) cause = candidate;
+  };
+
+  bool vector = slots[4] || slots[5] || slots[6] || slots[7];
+  if (vector && loose_) keep(TRAP_LOOSE_VECTOR);
+  if (!loose_ && size_t(packet_pops(slots)) > vis_.bcq.size()) keep(TRAP_BCQ_EMPTY);
+
+  uint32_t ctl = slots[3];
+  uint32_t op = ctl >> 26;
+  if ((op == 0x0A || op == 0x0B || op == 0x0C) && slot_predicate(ctl)) {
+    if (op != 0x0C && seq_.suspended) keep(TRAP_HANDLER_COUPLING);
+    if (op == 0x0C && overwrites_live_kernel(kernel_of(ctl))) keep(TRAP_KERNEL_OVERWRITE);
+    if (op == 0x0A && !resident(kernel_of(ctl)) && overwrites_live_kernel(kernel_of(ctl)))
+      keep(TRAP_KERNEL_OVERWRITE);
+  }
+  return cause;
+}
+
+uint32_t Model::kernel_cause(const uint32_t *slots) {
+  uint32_t cause = decode_cause(slots);
+  bool illegal = slots[0] || slots[1] || slots[2];
+  uint32_t ctl_op = slots[3] >> 26;
+  if (slots[3] && ctl_op != 0x04 && ctl_op != 0x0F) illegal = true;
+  for (int slot = 4; slot <= 5; ++slot) {
+    uint32_t op = slots[slot] >> 26;
+    if (op == 0x13 || op == 0x14) illegal = true;
+  }
+  if (illegal) cause = TRAP_ILLEGAL;
+  return cause;
+}
+
+// =============================================================================
+// Holds of the scalar unit
+// =============================================================================
+
+// Reason 1 is wait, 2 is start_l and 3 a push with the queue full
+bool Model::su_hold(const uint32_t *slots, int &reason) {
+  reason = 0;
+  uint32_t ctl = slots[3];
+  uint32_t op = ctl >> 26;
+  bool ctl_true = ctl && op != 0x0D && slot_predicate(ctl);
+  bool sequencer_idle = !seq_busy_at_start_ || seq_.suspended;
+
+  if (ctl_true && op == 0x09) {
+    int64_t floor = seq_.suspended ? handler_floor_ : 0;
+    bool in_flight = false;
+    for (int64_t cycle : vector_issues_)
+      if (cycle >= floor && cycle_ < cycle + 6) in_flight = true;
+    if (!sequencer_idle || in_flight) {
+      reason = 1;
+      return true;
+    }
+  }
+
+  if (ctl_true && op == 0x0A) {
+    Kernel kernel = kernel_of(ctl);
+    bool queued = false;
+    for (const PrefetchJob &job : prefetch_) queued |= job.kernel == kernel;
+    if (!resident(kernel) && !queued) request_prefetch(kernel);
+    if (seq_busy_at_start_ || seq_.busy || !resident(kernel)) {
+      reason = 2;
+      return true;
+    }
+  }
+
+  bool push = (slots[1] >> 26) == 0x0F && slot_predicate(slots[1]);
+  push |= op == 0x06 && bits(ctl, 11, 0) == 0x00D && ctl_true;
+  if (push) {
+    int in_flight = 0;
+    for (const Write &write : pending_)
+      if (write.ready == -2 && write.commit > cycle_) ++in_flight;
+    if (vis_.bcq.size() + size_t(in_flight) >= BCQ_WORDS) {
+      reason = 3;
+      return true;
+    }
+  }
+  return false;
+}
+
+// =============================================================================
+// Sequencer
+// =============================================================================
+
+void Model::start_kernel(const Kernel &kernel, int64_t first_issue) {
+  seq_.busy = true;
+  seq_.suspended = false;
+  seq_.refetch = false;
+  seq_.kernel = kernel;
+  seq_.pc = kernel.start;
+  seq_.next_issue = first_issue;
+  seq_.claim = cycle_;
+}
+
+void Model::exec_kernel_ctl(uint32_t word) {
+  if (word == 0 || !slot_predicate(word)) return;
+  uint32_t op = bits(word, 31, 26);
+  if (op == 0x0F) {
+    write_va_addr(int(bits(word, 2, 0)), pop_bcq());
+    return;
+  }
+  if (op != 0x04) return;
+
+  int lid = int(bits(word, 21, 21));
+  bool immediate = bits(word, 20, 20);
+  check_loop_rules(lid, true, issue_pc_);
+  Loop loop;
+  loop.start = (issue_pc_ + bits(word, 19, 16)) & PC_MASK;
+  loop.end = (issue_pc_ + bits(word, 15, 6)) & PC_MASK;
+  loop.count = immediate ? bits(word, 5, 0) : (read_sreg(int(bits(word, 5, 0))) & 0xFFFF);
+  loop.active = true;
+  Write write;
+  write.vis = issue_ + 3;
+  write.commit = issue_ + 4;
+  write.keys = {K_LOOP + 2 + lid};
+  write.apply = [lid, loop](Arch &s) { s.seq_loop[lid] = loop; };
+  emit(std::move(write));
+}
+
+void Model::sequencer_issue() {
+  seq_held_on_pop_ = false;
+  if (!seq_.busy || seq_.suspended || cycle_ < seq_.next_issue) return;
+  if (seq_.refetch) {
+    if (!resident(seq_.kernel)) return;
+    seq_.refetch = false;
+  }
+
+  uint32_t pc = seq_.pc & PC_MASK;
+  if (ibuf_tag_[pc % IBUF_PACKETS] != int64_t(pc)) {
+    fatal("kernel packet not in the I-Buff");
+    return;
+  }
+  uint32_t slots[8];
+  for (int slot = 0; slot < 8; ++slot) {
+    uint32_t word = 0;
+    for (int byte = 0; byte < 4; ++byte)
+      word |= uint32_t(imem_[pc * 32 + 4 * slot + byte]) << (8 * byte);
+    slots[slot] = word;
+  }
+
+  stream_ = 1;
+  issue_ = cycle_;
+  issue_pc_ = pc;
+
+  uint32_t cause = kernel_cause(slots);
+  if (cause) {
+    raise_trap(true, cause, pc, 0);
+    stream_ = 0;
+    return;
+  }
+  if (size_t(packet_pops(slots)) > vis_.bcq.size()) {
+    while (!errors_.empty() && errors_.back().issue == issue_) errors_.pop_back();
+    seq_held_on_pop_ = true;
+    stream_ = 0;
+    return;
+  }
+
+  char text[16];
+  std::snprintf(text, sizeof text, "I 1 %03x", pc);
+  log(cycle_, text);
+  if (slots[4] || slots[5] || slots[6] || slots[7]) vector_issues_.push_back(cycle_);
+
+  precise_cause_ = 0;
+  precise_tval_ = 0;
+  for (auto &lane : packet_sticky_) lane = 0;
+  exec_kernel_ctl(slots[3]);
+  exec_vector(4, slots[4], slots);
+  exec_vector(5, slots[5], slots);
+  exec_vbfp(slots[4]);
+  exec_vbfp(slots[5]);
+  exec_vl(6, slots[6]);
+  exec_vl(7, slots[7]);
+  queue_packet_writes();
+  if (precise_cause_) raise_trap(false, precise_cause_, pc, precise_tval_);
+
+  // Sequencer loops, inner loop first
+  uint32_t next = (pc + 1) & PC_MASK;
+  bool branched = false;
+  for (int lid = 1; lid >= 0; --lid) {
+    Loop &loop = vis_.seq_loop[lid];
+    if (!loop.active || loop.end != pc) continue;
+    check_read(K_LOOP + 2 + lid);
+    Loop updated = loop;
+    if (loop.count > 1) {
+      updated.count = loop.count - 1;
+      next = loop.start;
+      branched = true;
+    } else {
+      updated.active = false;
+    }
+    loop = updated;
+    Write write;
+    write.issue = issue_;
+    write.vis = issue_;
+    write.commit = issue_ + 4;
+    write.ready = issue_;
+    write.vis_applied = true;
+    write.stream = 1;
+    write.apply = [lid, updated](Arch &state) { state.seq_loop[lid] = updated; };
+    pending_.push_back(std::move(write));
+    if (updated.active) break;
+  }
+
+  uint32_t last = (seq_.kernel.start + seq_.kernel.count - 1) & PC_MASK;
+  if (!branched && pc == last) seq_.busy = false;
+  seq_.pc = next;
+  seq_.next_issue = cycle_ + 1;
+  stream_ = 0;
+}
+
+// =============================================================================
+// Coupling operations of the scalar unit
+// =============================================================================
+
+void Model::exec_coupling(uint32_t word) {
+  uint32_t op = bits(word, 31, 26);
+  switch (op) {
+    case 0x09:
+      if (loose_) mode_changes_.push_back({issue_, false});
+      loose_ = false;
+      break;
+    case 0x0A:
+      start_kernel(kernel_of(word), issue_ + 2);
+      if (!loose_) mode_changes_.push_back({issue_, true});
+      loose_ = true;
+      break;
+    case 0x0B:
+      if (!loose_) mode_changes_.push_back({issue_, true});
+      loose_ = true;
+      break;
+    case 0x0C: request_prefetch(kernel_of(word)); break;
+    case 0x0F: write_va_addr(int(bits(word, 2, 0)), pop_bcq()); break;
+    default: break;
+  }
+}
+
+void Model::exec_rti() {
+  check_read(K_CSR + 0x001);
+  check_read(K_CSR + 0x002);
+  check_read(K_CSR + 0x003);
+  uint32_t restored = vis_.estatus;
+  uint32_t eseq = vis_.eseq;
+  Write write;
+  write.vis = issue_ + 1;
+  write.commit = issue_ + 4;
+  write.keys = {K_CSR + 0x000};
+  write.apply = [restored](Arch &s) { s.status = restored & 0x5; };
+  emit(std::move(write));
+  branch_taken_ = true;
+  branch_target_ = vis_.epc;
+
+  bool loose = (restored >> 1) & 1;
+  if (loose != loose_) mode_changes_.push_back({issue_, loose});
+  loose_ = loose;
+  if ((eseq >> 11) & 1) {
+    Kernel kernel;
+    kernel.start = bits(eseq, 29, 19);
+    kernel.count = bits(eseq, 18, 12);
+    if (kernel.count == 0) kernel.count = IBUF_PACKETS;
+    start_kernel(kernel, issue_ + 3);
+    seq_.pc = eseq & PC_MASK;
+    if (!resident(kernel)) {
+      seq_.refetch = true;
+      bool queued = false;
+      for (const PrefetchJob &job : prefetch_) queued |= job.kernel == kernel;
+      if (!queued) request_prefetch(kernel);
+    }
+  } else if (!((restored >> 2) & 1)) {
+    seq_.suspended = false;
+    seq_.busy = false;
+  }
+}
+
+uint32_t Model::status_value() const {
+  bool running = seq_.busy && !seq_.suspended;
+  return (vis_.status & 0x5) | (loose_ ? 2u : 0u) | (running ? 8u : 0u) |
+         (seq_.suspended ? 16u : 0u);
+}
+
+// =============================================================================
+// Loop program rules
+// =============================================================================
+
+// Fetch evaluates an END two cycles ahead of issue, so a loop rewritten that
+// late would still run its old END
+void Model::check_loop_rules(int lid, bool sequencer, uint32_t pc) {
+  const Loop &loop = sequencer ? vis_.seq_loop[lid] : vis_.loop[lid];
+  if (!loop.active) return;
+  if (loop.end == ((pc + 1) & PC_MASK) || loop.end == ((pc + 2) & PC_MASK)) {
+    char text[96];
+    std::snprintf(text, sizeof text, "loop rewrites active %s%d whose END is in the next two packets",
+                  sequencer ? "SLP" : "LP", lid);
+    error(text);
+  }
+}
+
+void Model::check_lp_csr_fetch(uint32_t pc) {
+  for (int lid = 0; lid < 2; ++lid) {
+    if (issue_ - lp_csr_issue_[lid] >= 8) continue;
+    if (pc != lp_csr_ends_[lid][0] && pc != lp_csr_ends_[lid][1]) continue;
+    char text[96];
+    std::snprintf(text, sizeof text,
+                  "csrw of LP%d fewer than 6 cycles before the END it affects is fetched", lid);
+    error(text);
+    lp_csr_issue_[lid] = -100;
+  }
+}
+
+}  // namespace mvd
