@@ -469,10 +469,24 @@ def valu(fn_name, suffixes, operands, vp):
                  grain, fn)
 
 
+FORM_OPERAND = {"vv": "v", "vs": "r", "vq": "bcq"}
+
+
 def vector_op(ctx, mnemonic, operands, vp):
     parts = mnemonic.split(".")
     base = parts[0]
     rest = parts[1:]
+
+    # An explicit .vv, .vs or .vq must match the last operand
+    forms = [part for part in rest if part in FORM_OPERAND]
+    if forms and base.startswith("v"):
+        last = operands[-1].strip().lower() if operands else ""
+        expected = FORM_OPERAND[forms[0]]
+        matched = last in ("bcq", "q") if expected == "bcq" else is_reg(last, expected)
+        if len(forms) > 1 or not matched:
+            raise AsmError("'%s' does not match its last operand" % mnemonic)
+        rest = [part for part in rest if part not in FORM_OPERAND]
+        mnemonic = ".".join([base] + rest)
 
     if base == "valu" and rest and rest[0] in VALU_FN:
         return "v", valu(rest[0], rest[1:], operands, vp)

@@ -732,9 +732,11 @@ module tb_top;
         end
       end
 
+      // Interrupt entry: cause 0x20 plus the line, EPC and ESEQ
       if (dut.trace_trap.valid) begin
         trace_before_run("T");
-        $fwrite(log_file, "%08d T %02h %03h %08h\n", rel_cycle(), dut.trace_trap.cause,
+        $fwrite(log_file, "%08d T %02h %03h %08h\n", rel_cycle(),
+                dut.trace_trap.irq ? 8'h20 + 8'(dut.trace_trap.line) : 8'(dut.trace_trap.cause),
                 dut.trace_trap.pc, dut.trace_trap.tval);
       end
 
