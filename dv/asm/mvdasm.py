@@ -63,6 +63,17 @@ CSR_NAMES = {
     "LP0_COUNT": 0x012, "LP1_START": 0x013, "LP1_END": 0x014,
     "LP1_COUNT": 0x015,
 }
+CSR_NAMES.update({
+    "IRQ_PENDING": 0x200, "IRQ_ENABLE": 0x201, "IRQ_SET": 0x202, "IRQ_NEXT": 0x203,
+    "IRQ_OUT_EN": 0x204, "IRQ_LINES": 0x205, "TRIG_ARMED": 0x208, "TRIG_ARM": 0x209,
+    "TRIG_DISARM": 0x20A, "TRIG_LATE": 0x20B,
+})
+for _n in range(8):
+    CSR_NAMES["TRIG_TIME_LO%d" % _n] = 0x210 + 4 * _n
+    CSR_NAMES["TRIG_TIME_HI%d" % _n] = 0x211 + 4 * _n
+    CSR_NAMES["TRIG_DESC%d" % _n] = 0x212 + 4 * _n
+    CSR_NAMES["TRIG_LATE_LO%d" % _n] = 0x230 + 2 * _n
+    CSR_NAMES["TRIG_LATE_HI%d" % _n] = 0x231 + 2 * _n
 for _n in range(8):
     CSR_NAMES["VA_ADDR%d" % _n] = 0x040 + _n
     CSR_NAMES["VA_STEP%d" % _n] = 0x048 + _n
@@ -397,6 +408,13 @@ def ctl_op(ctx, mnemonic, operands, pred):
             raise AsmError("trig.arm takes an entry, a time, a kernel and an optional count")
         if pred:
             raise AsmError("trig.arm is not predicated")
+        entry = reg(operands[0], "q", 8)
+        if not is_reg(operands[1], "r"):
+            # Literal time: the S0 and S1 words of the packet hold it
+            time = field(ctx.value(operands[1]), 64, False, "time")
+            word = (0x10 << 26) | (entry << 23) | kdesc(ctx, *operands[2:])
+            return "multi", [("raw.ctl", word), ("raw.s0", time & 0xFFFFFFFF),
+                             ("raw.s1", time >> 32)]
         pair = reg(operands[1], "r", 64)
         if pair % 2:
             raise AsmError("trig.arm time register must be even")
@@ -905,7 +923,10 @@ def second_pass(entries, program):
             if line.strip().lower() == "nop":
                 program.packets[pc] = [0] * 8
                 continue
-            ops = [encode_op(ctx, part) for part in line.split("||")]
+            ops = []
+            for part in line.split("||"):
+                kind, word = encode_op(ctx, part)
+                ops.extend(word if kind == "multi" else [(kind, word)])
             program.packets[pc] = place(ops)
             if any(kind.startswith("raw.") for kind, _ in ops):
                 program.raw_packets.add(pc)

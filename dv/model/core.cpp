@@ -424,7 +424,7 @@ int Model::run(int64_t max_cycles) {
     irq_decide();
     trigger_step();
     try_issue();
-    irq_pending_ |= irq_rising_;
+    tiu_end_cycle();
     if (fatal_) break;
   }
 
@@ -514,10 +514,17 @@ void Model::execute(const uint32_t *slots) {
   halt_request_ = false;
   for (auto &lane : packet_sticky_) lane = 0;
 
-  exec_scalar(0, slots[0]);
-  exec_scalar(1, slots[1]);
+  // The literal trig.arm carries its time in S0 and S1
+  bool literal = (slots[3] >> 26) == 0x10;
+  if (!literal) {
+    exec_scalar(0, slots[0]);
+    exec_scalar(1, slots[1]);
+  }
   exec_sls(slots[2]);
-  exec_ctl(slots[3]);
+  if (literal)
+    exec_trigger(slots[3], uint64_t(slots[0]) | (uint64_t(slots[1]) << 32));
+  else
+    exec_ctl(slots[3]);
   exec_vector(4, slots[4], slots);
   exec_vector(5, slots[5], slots);
   exec_vbfp(slots[4]);

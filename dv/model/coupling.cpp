@@ -173,7 +173,8 @@ bool Model::su_hold(const uint32_t *slots, int &reason) {
   reason = 0;
   uint32_t ctl = slots[3];
   uint32_t op = ctl >> 26;
-  bool ctl_true = ctl && op != 0x0D && slot_predicate(ctl);
+  bool literal = op == 0x10;
+  bool ctl_true = ctl && op != 0x0D && !literal && slot_predicate(ctl);
   bool sequencer_idle = !seq_busy_at_start_ || seq_.suspended;
 
   if (ctl_true && op == 0x09) {
@@ -198,7 +199,7 @@ bool Model::su_hold(const uint32_t *slots, int &reason) {
     }
   }
 
-  bool push = (slots[1] >> 26) == 0x0F && slot_predicate(slots[1]);
+  bool push = !literal && (slots[1] >> 26) == 0x0F && slot_predicate(slots[1]);
   push |= op == 0x06 && bits(ctl, 11, 0) == 0x00D && ctl_true;
   if (push) {
     int in_flight = 0;

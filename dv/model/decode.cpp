@@ -76,6 +76,7 @@ bool ctl_legal(uint32_t word) {
     case 0x0D: return true;
     case 0x0E: return bits(word, 21, 3) == 0;
     case 0x0F: return bits(word, 21, 3) == 0;
+    case 0x10: return bits(word, 22, 18) == 0;
     default: return false;
   }
 }
@@ -172,7 +173,9 @@ uint32_t Model::decode_cause(const uint32_t *slots) {
     if (candidate && (!cause || candidate < cause)) cause = candidate;
   };
 
-  for (int slot = 0; slot < 8; ++slot) keep(slot_cause(slot, slots[slot]));
+  // S0 and S1 of a literal trig.arm are its time, not operations
+  bool literal = (slots[3] >> 26) == 0x10;
+  for (int slot = literal ? 2 : 0; slot < 8; ++slot) keep(slot_cause(slot, slots[slot]));
 
   // Both VL slots reaching one VMEM half
   auto access = [](uint32_t word) {

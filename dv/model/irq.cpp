@@ -15,6 +15,16 @@ namespace {
 // IRQ window registers, CSR numbers
 constexpr uint32_t CSR_IRQ_PENDING = 0x200;
 constexpr uint32_t CSR_IRQ_ENABLE = 0x201;
+constexpr uint32_t CSR_IRQ_SET = 0x202;
+constexpr uint32_t CSR_IRQ_NEXT = 0x203;
+constexpr uint32_t CSR_IRQ_OUT_EN = 0x204;
+constexpr uint32_t CSR_IRQ_LINES = 0x205;
+constexpr uint32_t CSR_TRIG_ARMED = 0x208;
+constexpr uint32_t CSR_TRIG_ARM = 0x209;
+constexpr uint32_t CSR_TRIG_DISARM = 0x20A;
+constexpr uint32_t CSR_TRIG_LATE = 0x20B;
+constexpr uint32_t CSR_TRIG_ENTRY = 0x210;
+constexpr uint32_t CSR_TRIG_LATE_TIME = 0x230;
 
 }  // namespace
 
@@ -95,13 +105,45 @@ void Model::irq_finish_entry() {
 // =============================================================================
 
 uint32_t Model::read_irq_csr(uint32_t number) {
+  uint32_t ready = irq_pending_ & irq_enable_;
+  if (number >= CSR_TRIG_ENTRY && number < CSR_TRIG_ENTRY + 4 * TRIGGERS) {
+    const TriggerEntry &entry = trigger_[(number - CSR_TRIG_ENTRY) / 4];
+    switch ((number - CSR_TRIG_ENTRY) % 4) {
+      case 0: return uint32_t(entry.time);
+      case 1: return uint32_t(entry.time >> 32);
+      case 2: return entry.descriptor;
+      default: return 0;
+    }
+  }
+  if (number >= CSR_TRIG_LATE_TIME && number < CSR_TRIG_LATE_TIME + 2 * TRIGGERS) {
+    const TriggerEntry &entry = trigger_[(number - CSR_TRIG_LATE_TIME) / 2];
+    return (number - CSR_TRIG_LATE_TIME) % 2 ? uint32_t(entry.late_time >> 32)
+                                             : uint32_t(entry.late_time);
+  }
   switch (number) {
     case CSR_IRQ_PENDING: return irq_pending_;
     case CSR_IRQ_ENABLE: return irq_enable_;
+    case CSR_IRQ_NEXT: {
+      if (!ready) return 0;
+      uint32_t line = 0;
+      while (!((ready >> line) & 1u)) ++line;
+      return line | (1u << 31);
+    }
+    case CSR_IRQ_OUT_EN: return irq_out_enable_;
+    case CSR_IRQ_LINES: return irq_level_previous_;
+    case CSR_TRIG_ARMED: {
+      uint32_t armed = 0;
+      for (int index = 0; index < TRIGGERS; ++index)
+        if (trigger_[index].armed && trigger_[index].arm_cycle < cycle_) armed |= 1u << index;
+      return armed;
+    }
+    case CSR_TRIG_LATE: return trigger_late_;
     default: return 0;
   }
 }
 
+// Window writes take effect at the end of the commit cycle, so a csrr in that
+// cycle still reads the old value
 void Model::write_irq_csr(uint32_t number, uint32_t value) {
   Write write;
   write.vis = issue_ + 4;
@@ -109,8 +151,37 @@ void Model::write_irq_csr(uint32_t number, uint32_t value) {
   write.keys = {K_CSR + int(number)};
   write.apply = [this, number, value](Arch &state) {
     if (&state != &com_) return;
-    if (number == CSR_IRQ_PENDING) irq_pending_ &= ~value;
-    if (number == CSR_IRQ_ENABLE) irq_enable_ = value;
+    int64_t commit = cycle_;
+    tiu_writes_.push_back([this, number, value, commit]() {
+      if (number >= CSR_TRIG_ENTRY && number < CSR_TRIG_ENTRY + 4 * TRIGGERS) {
+        TriggerEntry &entry = trigger_[(number - CSR_TRIG_ENTRY) / 4];
+        if (entry.armed) return;
+        switch ((number - CSR_TRIG_ENTRY) % 4) {
+          case 0: entry.time = (entry.time & ~0xFFFFFFFFull) | value; break;
+          case 1: entry.time = (entry.time & 0xFFFFFFFFull) | (uint64_t(value) << 32); break;
+          case 2: entry.descriptor = value & 0x3FFFF; break;
+          default: break;
+        }
+        return;
+      }
+      switch (number) {
+        case CSR_IRQ_PENDING: irq_pending_ &= ~value; break;
+        case CSR_IRQ_ENABLE: irq_enable_ = value; break;
+        case CSR_IRQ_SET: irq_pending_ |= value; break;
+        case CSR_IRQ_OUT_EN: irq_out_enable_ = value & 0xE0000000u; break;
+        case CSR_TRIG_ARM:
+          for (int index = 0; index < TRIGGERS; ++index)
+            if (((value >> index) & 1u) && !trigger_[index].armed)
+              trigger_arm(index, trigger_[index].time, trigger_[index].descriptor, commit);
+          break;
+        case CSR_TRIG_DISARM:
+          for (int index = 0; index < TRIGGERS; ++index)
+            if ((value >> index) & 1u) trigger_[index].armed = false;
+          break;
+        case CSR_TRIG_LATE: trigger_late_ &= ~value; break;
+        default: break;
+      }
+    });
   };
   char text[32];
   std::snprintf(text, sizeof text, "C %03x %08x", number, value);
@@ -118,11 +189,30 @@ void Model::write_irq_csr(uint32_t number, uint32_t value) {
   emit(std::move(write));
 }
 
+// Edges and late events of the cycle win over a clear in the same cycle
+void Model::tiu_end_cycle() {
+  for (auto &change : tiu_writes_) change();
+  tiu_writes_.clear();
+  irq_pending_ |= irq_rising_;
+  irq_level_previous_ = irq_level_;
+}
+
 // =============================================================================
 // Trigger queue
 // =============================================================================
 
-void Model::exec_trigger(uint32_t word) {
+void Model::trigger_arm(int index, uint64_t time, uint32_t descriptor, int64_t cycle) {
+  TriggerEntry &entry = trigger_[index];
+  entry.armed = true;
+  entry.decided = false;
+  entry.prefetch = true;
+  entry.arm_cycle = cycle;
+  entry.time = time;
+  entry.descriptor = descriptor & 0x3FFFF;
+}
+
+// Both forms arm at the end of the commit cycle
+void Model::exec_trigger(uint32_t word, uint64_t literal) {
   uint32_t op = word >> 26;
   Write write;
   write.vis = issue_ + 4;
@@ -131,35 +221,34 @@ void Model::exec_trigger(uint32_t word) {
     if (!slot_predicate(word)) return;
     int index = int(word & 7);
     write.apply = [this, index](Arch &state) {
-      if (&state == &com_) trigger_[index].armed = false;
+      if (&state == &com_) tiu_writes_.push_back([this, index]() { trigger_[index].armed = false; });
     };
     emit(std::move(write));
     return;
   }
 
   int index = int((word >> 23) & 7);
-  int pair = int((word >> 18) & 31);
-  uint64_t time = uint64_t(read_sreg(2 * pair)) | (uint64_t(read_sreg(2 * pair + 1)) << 32);
-  Kernel kernel = kernel_of(word);
-  int64_t commit = issue_ + 4;
-  write.apply = [this, index, time, kernel, commit](Arch &state) {
+  uint64_t time = literal;
+  if (op == 0x0D) {
+    int pair = int((word >> 18) & 31);
+    time = uint64_t(read_sreg(2 * pair)) | (uint64_t(read_sreg(2 * pair + 1)) << 32);
+  }
+  uint32_t descriptor = word & 0x3FFFF;
+  write.apply = [this, index, time, descriptor](Arch &state) {
     if (&state != &com_) return;
-    TriggerEntry &entry = trigger_[index];
-    entry.armed = true;
-    entry.compared = false;
-    entry.arm_cycle = commit;
-    entry.time = time;
-    entry.kernel = kernel;
-    bool queued = false;
-    for (const PrefetchJob &job : prefetch_) queued |= job.kernel == kernel;
-    if (!resident(kernel) && !queued) request_prefetch(kernel);
+    int64_t commit = cycle_;
+    tiu_writes_.push_back([this, index, time, descriptor, commit]() {
+      trigger_arm(index, time, descriptor, commit);
+    });
   };
   emit(std::move(write));
 }
 
 void Model::trigger_late(int index) {
-  late_events_.push_back({index, trigger_[index].time});
-  trigger_[index].armed = false;
+  TriggerEntry &entry = trigger_[index];
+  entry.armed = false;
+  entry.late_time = entry.time;
+  trigger_late_ |= 1u << index;
   irq_rising_ |= 1u << 31;
 }
 
@@ -172,53 +261,64 @@ void Model::trigger_cancel() {
   }
   if (!(entry_.active || halt_issued_ || stop_issue_ || trap_.active)) return;
   seq_.busy = false;
-  late_events_.push_back({trigger_claim_, trigger_[trigger_claim_].time});
-  irq_rising_ |= 1u << 31;
+  trigger_late(trigger_claim_);
   trigger_claim_ = -1;
 }
 
-// The compare sees the registered time, so the entry falls due one cycle
-// after the port value reaches its time and is decided in the next
+// An entry armed at the end of C first decides in C + 3, against the port
+// time of D - 3 and D - 2
 void Model::trigger_step() {
-  time_older_ = time_previous_;
-  time_previous_ = time_now_;
-  time_now_ = time_base_ + uint64_t(time_step_ * (cycle_ - time_start_));
+  for (int age = 3; age > 0; --age) time_history_[age] = time_history_[age - 1];
+  time_history_[0] = time_base_ + uint64_t(time_step_ * (cycle_ - time_start_));
+  uint64_t current = time_history_[2];
+  uint64_t previous = time_history_[3];
 
   trigger_cancel();
 
-  if (due_mask_) {
-    int first = 0;
-    while (!((due_mask_ >> first) & 1u)) ++first;
-    bool in_flight = false;
-    for (int64_t cycle : vector_issues_) in_flight |= cycle_ < cycle + 6;
-    const TriggerEntry &entry = trigger_[first];
-    bool start_ok = loose_ && !seq_.busy && !seq_.suspended && !in_flight &&
-                    !(vis_.status & 4u) && resident(entry.kernel) && !entry_.active &&
-                    !halt_issued_ && !stop_issue_ && !trap_.active;
-    for (int index = 0; index < TRIGGERS; ++index) {
-      if (!((due_mask_ >> index) & 1u)) continue;
-      if (index == first && start_ok) {
-        start_kernel(entry.kernel, cycle_ + 2);
-        trigger_[index].armed = false;
-        trigger_claim_ = index;
-        trigger_first_ = cycle_ + 2;
-      } else {
-        trigger_late(index);
-      }
-    }
-    due_mask_ = 0;
-  }
-
+  // Prefetch requests of newly armed entries, one a cycle in index order
   for (int index = 0; index < TRIGGERS; ++index) {
     TriggerEntry &entry = trigger_[index];
-    if (!entry.armed || entry.arm_cycle >= cycle_) continue;
-    bool first = !entry.compared;
-    entry.compared = true;
-    if (first && time_older_ >= entry.time) {
+    if (!entry.armed || !entry.prefetch || entry.arm_cycle >= cycle_) continue;
+    entry.prefetch = false;
+    Kernel kernel = kernel_of(entry.descriptor);
+    bool queued = false;
+    for (const PrefetchJob &job : prefetch_) queued |= job.kernel == kernel;
+    if (!resident(kernel) && !queued) request_prefetch(kernel);
+    break;
+  }
+
+  uint32_t due = 0;
+  for (int index = 0; index < TRIGGERS; ++index) {
+    TriggerEntry &entry = trigger_[index];
+    if (!entry.armed || cycle_ < entry.arm_cycle + 3) continue;
+    bool first = !entry.decided;
+    entry.decided = true;
+    if (first && previous >= entry.time) {
       trigger_late(index);
       continue;
     }
-    if (time_older_ < entry.time && time_previous_ >= entry.time) due_mask_ |= 1u << index;
+    if (previous < entry.time && current >= entry.time) due |= 1u << index;
+  }
+  if (!due) return;
+
+  int first = 0;
+  while (!((due >> first) & 1u)) ++first;
+  bool in_flight = false;
+  for (int64_t cycle : vector_issues_) in_flight |= cycle_ < cycle + 6;
+  Kernel kernel = kernel_of(trigger_[first].descriptor);
+  bool start_ok = loose_ && !seq_.busy && !seq_.suspended && !in_flight &&
+                  !(vis_.status & 4u) && resident(kernel) && !entry_.active &&
+                  !halt_issued_ && !stop_issue_ && !trap_.active;
+  for (int index = 0; index < TRIGGERS; ++index) {
+    if (!((due >> index) & 1u)) continue;
+    if (index == first && start_ok) {
+      start_kernel(kernel, cycle_ + 2);
+      trigger_[index].armed = false;
+      trigger_claim_ = index;
+      trigger_first_ = cycle_ + 2;
+    } else {
+      trigger_late(index);
+    }
   }
 }
 

@@ -157,10 +157,12 @@ struct StimEvent {
 
 struct TriggerEntry {
   bool armed = false;
-  bool compared = false;
+  bool decided = false;
+  bool prefetch = false;
   int64_t arm_cycle = 0;
   uint64_t time = 0;
-  Kernel kernel;
+  uint32_t descriptor = 0;
+  uint64_t late_time = 0;
 };
 
 struct Entry {
@@ -311,8 +313,10 @@ class Model {
   void exec_kernel_ctl(uint32_t word);
   void exec_coupling(uint32_t word);
   void exec_rti();
-  void exec_trigger(uint32_t word);
+  void exec_trigger(uint32_t word, uint64_t literal = 0);
   void trigger_late(int index);
+  void trigger_arm(int index, uint64_t time, uint32_t descriptor, int64_t cycle);
+  void tiu_end_cycle();
   void trigger_cancel();
   uint32_t status_value() const;
   uint32_t read_irq_csr(uint32_t number);
@@ -357,13 +361,13 @@ class Model {
   uint64_t time_base_ = 0;
   int64_t time_step_ = 1;
   int64_t time_start_ = 0;
-  uint64_t time_now_ = 0;
-  uint64_t time_previous_ = 0;
-  uint64_t time_older_ = 0;
-  uint32_t due_mask_ = 0;
+  uint64_t time_history_[4] = {};
+  uint32_t trigger_late_ = 0;
   int trigger_claim_ = -1;
   int64_t trigger_first_ = 0;
-  std::vector<std::pair<int, uint64_t>> late_events_;
+  uint32_t irq_level_previous_ = 0;
+  uint32_t irq_out_enable_ = 0;
+  std::vector<std::function<void()>> tiu_writes_;
 
   // Loop program rules
   int64_t lp_csr_issue_[2] = {-100, -100};

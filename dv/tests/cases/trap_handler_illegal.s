@@ -22,7 +22,7 @@
     raw.sls 0x4c000000
     raw.sls 0x48000001
     raw.sls 0x34020804
-    raw.ctl 0x40000000
+    raw.ctl 0x44000000
     raw.ctl 0x04000800
     raw.ctl 0x1c000001
     raw.ctl 0x101000c1
