@@ -83,3 +83,25 @@ test-%_vl:
 	    > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,$*_vl,$$log)
+
+# ------------------------------------------------------------------------------
+# Interrupt and trigger latency
+# ------------------------------------------------------------------------------
+
+# Each seed holds 200 trials, and the checker reads the simulator's commit log
+# and stimulus of every run. The tests run first, and a failed comparison of
+# a run does not stop its latency from being measured.
+IRQ_LATENCY_SEEDS  := 1 2 3 4 5
+TRIG_LATENCY_SEEDS := 1 2 3 4 5
+LATENCY_WORK        = $(abspath $(BUILD_DIR))/tests
+
+.PHONY: irq-latency trig-latency
+irq-latency:
+	-@$(MAKE) --no-print-directory $(addprefix test-rand_irqlat_,$(IRQ_LATENCY_SEEDS))
+	python3 dv/check_latency.py irq --ivec 0x700 --min-trials 1000 \
+	  $(foreach seed,$(IRQ_LATENCY_SEEDS),--run $(LATENCY_WORK)/rand_irqlat_$(seed)/work/rand_irqlat_$(seed).stim:$(LATENCY_WORK)/rand_irqlat_$(seed)/work/sim_main.commit)
+
+trig-latency:
+	-@$(MAKE) --no-print-directory $(addprefix test-rand_triglat_,$(TRIG_LATENCY_SEEDS))
+	python3 dv/check_latency.py trig --min-trials 1000 \
+	  $(foreach seed,$(TRIG_LATENCY_SEEDS),--run $(LATENCY_WORK)/rand_triglat_$(seed)/work/rand_triglat_$(seed).stim:$(LATENCY_WORK)/rand_triglat_$(seed)/work/sim_main.commit:$(LATENCY_WORK)/rand_triglat_$(seed)/work/rand_triglat_$(seed).armed)

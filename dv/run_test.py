@@ -173,6 +173,8 @@ def main():
     args = parser.parse_args()
 
     result_name = args.result_name or args.test
+    # Generators that place stimulus on the model's timeline find it here
+    os.environ["MVD_MODEL"] = os.path.abspath(args.model)
     work = os.path.abspath(args.work or os.path.join(ROOT, "build", "tests", result_name))
     os.makedirs(work, exist_ok=True)
     os.makedirs(args.results, exist_ok=True)

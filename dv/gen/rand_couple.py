@@ -1,0 +1,209 @@
+#!/usr/bin/env python3
+# =============================================================================
+# rand_couple.py : random programs mixing tight and loose mode with interrupts
+# =============================================================================
+
+import argparse
+import random
+import sys
+
+FUNCTIONS = ["add", "sub", "adds", "subs", "and", "or", "xor", "min", "max", "minu", "maxu"]
+GRAINS = ["b", "h", "w"]
+SOURCES = ["v1", "v2", "v3", "v4"]
+TARGETS = ["v%d" % index for index in range(10, 30)]
+KERNEL_TARGETS = TARGETS[:10]
+TIGHT_TARGETS = TARGETS[10:]
+CONSTANTS = ["r%d" % index for index in range(10, 16)]
+SCRATCH = ["r%d" % index for index in range(20, 30)]
+KERNEL_BASE = 0x400
+KERNEL_SPACING = 0x20
+IVEC = 0x700
+LINES = 29
+
+
+class Generator:
+    def __init__(self, seed):
+        self.rng = random.Random(seed)
+        self.target = {"kernel": 0, "tight": 0}
+        self.pool = "tight"
+        self.scratch = 0
+        self.lines = []
+        self.kernels = []
+
+    # -------------------------------------------------------------------------
+    # Operations
+    # -------------------------------------------------------------------------
+
+    # Kernels and tight blocks write separate registers, so a kernel never
+    # rewrites a register that the SU's last vector packets still have in flight
+    def next_target(self):
+        pool = KERNEL_TARGETS if self.pool == "kernel" else TIGHT_TARGETS
+        name = pool[self.target[self.pool] % len(pool)]
+        self.target[self.pool] += 1
+        return name
+
+    def vector_op(self, second=None):
+        rng = self.rng
+        function = rng.choice(FUNCTIONS)
+        operand = second or rng.choice(SOURCES)
+        return "valu.%s.%s %s, %s, %s" % (function, rng.choice(GRAINS), self.next_target(),
+                                          rng.choice(SOURCES), operand)
+
+    def scalar_op(self):
+        rng = self.rng
+        name = SCRATCH[self.scratch % len(SCRATCH)]
+        self.scratch += 1
+        kind = rng.choice(["addi", "xori", "ori"])
+        return "%s %s, %s, %d" % (kind, name, rng.choice(CONSTANTS), rng.randint(-200, 200))
+
+    def emit(self, *ops):
+        self.lines.append("    " + (" || ".join(op for op in ops if op) or "nop"))
+
+    # -------------------------------------------------------------------------
+    # Kernels
+    # -------------------------------------------------------------------------
+
+    def make_kernel(self, index):
+        rng = self.rng
+        body = []
+        pops = 0
+        length = rng.randint(4, 10)
+        for _ in range(length):
+            if rng.random() < 0.3 and pops < 6:
+                body.append(self.vector_op("bcq"))
+                pops += 1
+            elif rng.random() < 0.8:
+                body.append(self.vector_op())
+            else:
+                body.append("nop")
+        looped = rng.random() < 0.5
+        name = "kb_%d" % index
+        lines = [".org 0x%03x" % (KERNEL_BASE + KERNEL_SPACING * index), ".kernel " + name]
+        if looped:
+            count = rng.randint(2, 4)
+            lines.append("    loop lp0, %d, %s_body, %s_end" % (count, name, name))
+            pops *= count
+        for position, op in enumerate(body):
+            label = ""
+            if looped and position == 0:
+                label = "%s_body:\n" % name
+            if looped and position == len(body) - 1:
+                label += "%s_end:\n" % name
+            lines.append(label + "    " + op)
+        lines.append(".endkernel")
+        self.kernels.append((name, pops, lines))
+
+    # -------------------------------------------------------------------------
+    # Blocks
+    # -------------------------------------------------------------------------
+
+    def tight_block(self):
+        rng = self.rng
+        for _ in range(rng.randint(2, 8)):
+            self.emit(self.vector_op() if rng.random() < 0.7 else "",
+                      self.scalar_op() if rng.random() < 0.6 else "")
+
+    def queue_block(self):
+        rng = self.rng
+        count = rng.randint(1, 3)
+        for _ in range(count):
+            self.emit(self.scalar_op(), "bpush %s" % rng.choice(CONSTANTS))
+        for _ in range(4):
+            self.emit(self.scalar_op())
+        for _ in range(count):
+            self.emit(self.vector_op("bcq"))
+
+    def kernel_block(self):
+        rng = self.rng
+        name, pops, _ = rng.choice(self.kernels)
+        early = rng.randint(0, pops)
+        for _ in range(early):
+            self.emit("bpush %s" % rng.choice(CONSTANTS))
+        self.emit("start_l " + name)
+        for _ in range(pops - early):
+            for _ in range(rng.randint(0, 2)):
+                self.emit(self.scalar_op())
+            self.emit("bpush %s" % rng.choice(CONSTANTS))
+
+        # Pushes in flight must land before wait, or a waiting pop traps
+        for _ in range(4 + rng.randint(0, 6)):
+            self.emit(self.scalar_op())
+        self.emit("wait")
+
+    def build(self):
+        rng = self.rng
+        self.pool = "kernel"
+        for index in range(4):
+            self.make_kernel(index)
+        self.pool = "tight"
+
+        head = [
+            "; generated by dv/gen/rand_couple.py",
+            "    movi r1, 0x%04x || movi r2, -1" % IVEC,
+            "    csrw IVEC, r1 || movhi r2, 0x1fff",
+            "    csrw IRQ_ENABLE, r2 || movi r3, 1",
+            "    csrw STATUS, r3 || movi r40, 0",
+            "    movi r5, 0x0800 || movi r6, 0x0100",
+            "    csrw VA_ADDR0, r5",
+        ]
+        for index, register in enumerate(CONSTANTS):
+            head.append("    movi %s, %d" % (register, rng.randint(-30000, 30000)))
+        for index, vector in enumerate(SOURCES):
+            head.append("    vmov.w %s, %s" % (vector, CONSTANTS[index]))
+        for register in SCRATCH:
+            head.append("    movi %s, 0" % register)
+        head += ["    nop"] * 3
+        for name, _, _ in self.kernels:
+            if rng.random() < 0.5:
+                head.append("    ibpf " + name)
+        self.lines = head
+
+        blocks = rng.randint(12, 20)
+        for _ in range(blocks):
+            choice = rng.random()
+            if choice < 0.5:
+                self.kernel_block()
+            elif choice < 0.75:
+                self.tight_block()
+            else:
+                self.queue_block()
+
+        # Everything written goes to memory
+        for _ in range(6):
+            self.emit()
+        for index, vector in enumerate(TARGETS):
+            self.emit("vst.w [va0+%d]" % (64 * (index % 8)) + ", " + vector)
+            if index % 8 == 7:
+                self.emit("vaadd va0, 512")
+        for index, register in enumerate(SCRATCH + ["r40"]):
+            self.emit("stw %s, [r6+%d]" % (register, 4 * index))
+        self.emit("halt")
+
+        # Interrupt handlers count their entries
+        for line in range(LINES):
+            self.lines += [".org 0x%03x" % (IVEC + 4 * line), "    addi r40, r40, 1", "    rti"]
+        for _, _, lines in self.kernels:
+            self.lines += lines
+
+        estimate = 40 * blocks
+        for _ in range(rng.randint(3, 8)):
+            cycle = rng.randint(20, estimate)
+            line = rng.randrange(LINES)
+            self.lines.append(".stim %d irq %d 1" % (cycle, line))
+            self.lines.append(".stim %d irq %d 0" % (cycle + rng.randint(1, 5), line))
+        self.lines += [".check 0x10100 48", ".check 0x40800 1536"]
+        return "\n".join(self.lines) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="random coupling programs")
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("-o", "--output", required=True)
+    args = parser.parse_args()
+    with open(args.output, "w") as out:
+        out.write(Generator(args.seed).build())
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
