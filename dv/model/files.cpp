@@ -116,12 +116,8 @@ bool Model::read_apb(const std::string &path) {
         trap_halt_ = (value >> 3) & 1;
         break;
       case 0x014: start_pc_ = uint32_t(value) & PC_MASK; break;
-      case 0x024:
-      case 0x028:
-        // Injected parity errors surface only as traps the model cannot predict
-        if (value)
-          std::fprintf(stderr, "mvd_model: warning: parity injection is not modelled\n");
-        break;
+      case 0x024: parity_inject_ = (parity_inject_ & ~0xFFFFFFFFull) | value; break;
+      case 0x028: parity_inject_ = (parity_inject_ & 0xFFFFFFFFull) | (value << 32); break;
       default: break;
     }
     return "";

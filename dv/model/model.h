@@ -369,6 +369,12 @@ class Model {
   uint32_t irq_out_enable_ = 0;
   std::vector<std::function<void()>> tiu_writes_;
 
+  // VMEM bytes written with injected parity, and the commit cycle of the
+  // last store of each byte
+  uint64_t parity_inject_ = 0;
+  std::vector<uint8_t> parity_bad_ = std::vector<uint8_t>(VMEM_BYTES, 0);
+  std::vector<int64_t> store_commit_ = std::vector<int64_t>(VMEM_BYTES, -100);
+
   // Loop program rules
   int64_t lp_csr_issue_[2] = {-100, -100};
   uint32_t lp_csr_ends_[2][2] = {};

@@ -208,6 +208,9 @@ void Model::write_csr(uint32_t number, uint32_t value) {
   }
   if (number == 0x00D) {
     push_bcq(value, 4);
+    char text[32];
+    std::snprintf(text, sizeof text, "C %03x %08x", number, value);
+    packet_writes_.back().event = text;
     return;
   }
   if (number >= 0x010 && number <= 0x015) {

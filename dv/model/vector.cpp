@@ -443,6 +443,21 @@ void Model::exec_vl(int slot, uint32_t word) {
       std::snprintf(text, sizeof text, "vld of undefined VMEM bytes at 0x%05x", half | offset);
       error(text);
     }
+
+    // Parity of the bytes in the access size that come from the RAM. A byte
+    // stored fewer than 9 cycles before is taken as still in the store buffer.
+    for (int k = 0; k < count; ++k) {
+      uint32_t where = byte_address(k);
+      bool buffered = store_commit_[where] > issue_ - 5;
+      for (const Write &older : pending_)
+        if (!buffered && std::find(older.keys.begin(), older.keys.end(), K_VMEM + int(where)) !=
+                             older.keys.end())
+          buffered = true;
+      if (parity_bad_[where] && !buffered && !precise_cause_) {
+        precise_cause_ = TRAP_VMEM_PARITY;
+        precise_tval_ = half | offset;
+      }
+    }
     write_vreg(vr, data, enable, 6);
   } else {
     const uint8_t *source = read_vreg(vr, enable);
@@ -453,12 +468,15 @@ void Model::exec_vl(int slot, uint32_t word) {
     write.commit = issue_ + 4;
     for (int k = 0; k < count; ++k)
       if (enable[k]) write.keys.push_back(K_VMEM + int(byte_address(k)));
-    write.apply = [data, enabled, half, offset, count](Arch &s) {
+    write.apply = [this, data, enabled, half, offset, count](Arch &s) {
       for (int k = 0; k < count; ++k) {
         if (!enabled[k]) continue;
         uint32_t where = half | ((offset + uint32_t(k)) & 0x1FFFF);
         s.vmem[where] = data[k];
         s.vmem_defined[where] = 1;
+        if (&s != &com_) continue;
+        parity_bad_[where] = (parity_inject_ >> (where % 64)) & 1;
+        store_commit_[where] = cycle_;
       }
     };
     uint64_t mask = 0;
