@@ -61,6 +61,10 @@ void Model::exec_vector(int slot, uint32_t word, const uint32_t *slots) {
 
   if (op == 0x12) return;
 
+  // Queue forms take the BCQ head in place of rs
+  bool queue = op == 0x03 || op == 0x06 || op == 0x0C || op == 0x0F;
+  if (queue) --op;
+
   bool mask[VLEN_MAX];
   vpred_mask(vp, mask);
   bool needed[VLEN_MAX];
@@ -75,7 +79,7 @@ void Model::exec_vector(int slot, uint32_t word, const uint32_t *slots) {
   bool complex_scalar = op == 0x0B || op == 0x0E || (op == 0x02 && is_complex_valu(fn));
   uint8_t broadcast[VLEN_MAX] = {};
   if (scalar_form) {
-    uint32_t scalar = read_sreg(b);
+    uint32_t scalar = queue ? pop_bcq() : read_sreg(b);
     int width = complex_scalar ? 4 : size;
     for (int index = 0; index < VLEN_MAX / width; ++index)
       put_element(broadcast, index, width, scalar);
@@ -439,6 +443,21 @@ void Model::exec_vl(int slot, uint32_t word) {
       std::snprintf(text, sizeof text, "vld of undefined VMEM bytes at 0x%05x", half | offset);
       error(text);
     }
+
+    // Parity of the bytes in the access size that come from the RAM. A byte
+    // stored fewer than 9 cycles before is taken as still in the store buffer.
+    for (int k = 0; k < count; ++k) {
+      uint32_t where = byte_address(k);
+      bool buffered = store_commit_[where] > issue_ - 5;
+      for (const Write &older : pending_)
+        if (!buffered && std::find(older.keys.begin(), older.keys.end(), K_VMEM + int(where)) !=
+                             older.keys.end())
+          buffered = true;
+      if (parity_bad_[where] && !buffered && !precise_cause_) {
+        precise_cause_ = TRAP_VMEM_PARITY;
+        precise_tval_ = half | offset;
+      }
+    }
     write_vreg(vr, data, enable, 6);
   } else {
     const uint8_t *source = read_vreg(vr, enable);
@@ -449,12 +468,15 @@ void Model::exec_vl(int slot, uint32_t word) {
     write.commit = issue_ + 4;
     for (int k = 0; k < count; ++k)
       if (enable[k]) write.keys.push_back(K_VMEM + int(byte_address(k)));
-    write.apply = [data, enabled, half, offset, count](Arch &s) {
+    write.apply = [this, data, enabled, half, offset, count](Arch &s) {
       for (int k = 0; k < count; ++k) {
         if (!enabled[k]) continue;
         uint32_t where = half | ((offset + uint32_t(k)) & 0x1FFFF);
         s.vmem[where] = data[k];
         s.vmem_defined[where] = 1;
+        if (&s != &com_) continue;
+        parity_bad_[where] = (parity_inject_ >> (where % 64)) & 1;
+        store_commit_[where] = cycle_;
       }
     };
     uint64_t mask = 0;

@@ -1,0 +1,325 @@
+// -----------------------------------------------------------------------------
+// irq.cpp : interrupt entry, TIU registers and the trigger queue
+// -----------------------------------------------------------------------------
+
+#include <cstdio>
+
+#include "keys.h"
+#include "model.h"
+#include "units.h"
+
+namespace mvd {
+
+namespace {
+
+// IRQ window registers, CSR numbers
+constexpr uint32_t CSR_IRQ_PENDING = 0x200;
+constexpr uint32_t CSR_IRQ_ENABLE = 0x201;
+constexpr uint32_t CSR_IRQ_SET = 0x202;
+constexpr uint32_t CSR_IRQ_NEXT = 0x203;
+constexpr uint32_t CSR_IRQ_OUT_EN = 0x204;
+constexpr uint32_t CSR_IRQ_LINES = 0x205;
+constexpr uint32_t CSR_TRIG_ARMED = 0x208;
+constexpr uint32_t CSR_TRIG_ARM = 0x209;
+constexpr uint32_t CSR_TRIG_DISARM = 0x20A;
+constexpr uint32_t CSR_TRIG_LATE = 0x20B;
+constexpr uint32_t CSR_TRIG_ENTRY = 0x210;
+constexpr uint32_t CSR_TRIG_LATE_TIME = 0x230;
+
+}  // namespace
+
+// =============================================================================
+// Interrupt lines
+// =============================================================================
+
+void Model::irq_sample() {
+  uint32_t previous = irq_level_;
+  while (stim_next_ < stim_.size() && stim_[stim_next_].cycle <= cycle_) {
+    const StimEvent &event = stim_[stim_next_++];
+    if (event.is_time) {
+      time_base_ = event.value;
+      time_step_ = event.step;
+      time_start_ = event.cycle;
+    } else if (event.level) {
+      irq_level_ |= 1u << event.line;
+    } else {
+      irq_level_ &= ~(1u << event.line);
+    }
+  }
+  irq_rising_ = irq_level_ & ~previous;
+}
+
+// The streams stop in the cycle after the line is sampled, and the entry
+// state is written once every older CSR write has committed
+void Model::irq_decide() {
+  if (entry_.active || trap_.active || halt_issued_ || stop_issue_) return;
+  if (!(com_.status & 1u)) return;
+  uint32_t ready = irq_pending_ & irq_enable_;
+  if (!ready) return;
+  int line = 0;
+  while (!((ready >> line) & 1u)) ++line;
+  if (trigger_claim_ >= 0 && cycle_ < trigger_first_) {
+    entry_.active = true;
+    trigger_cancel();
+    entry_.active = false;
+  }
+
+  entry_ = {};
+  entry_.active = true;
+  entry_.cycle = cycle_;
+  entry_.line = line;
+  entry_.epc = pc_ & PC_MASK;
+  entry_.estatus = status_value();
+  bool running = seq_.busy && !seq_.suspended;
+  if (running) {
+    uint32_t count = seq_.kernel.count & 0x7F;
+    entry_.eseq = (seq_.pc & PC_MASK) | (1u << 11) |
+                  (((seq_.kernel.start & PC_MASK) << 7 | count) << 12);
+    seq_.suspended = true;
+  }
+  irq_pending_ &= ~(1u << line);
+  if (loose_) mode_changes_.push_back({cycle_, false});
+  loose_ = false;
+
+  char text[32];
+  std::snprintf(text, sizeof text, "T %02x %03x %08x", 0x20 + line, entry_.epc, entry_.eseq);
+  log(cycle_ + 2, text);
+}
+
+void Model::irq_finish_entry() {
+  for (Arch *state : {&vis_, &com_}) {
+    state->epc = entry_.epc;
+    state->estatus = entry_.estatus;
+    state->eseq = entry_.eseq;
+    state->cause = 0x80000000u | uint32_t(entry_.line);
+    state->status = (state->status & ~1u) | 4u;
+  }
+  handler_floor_ = entry_.cycle;
+  pc_ = (com_.ivec + 4 * uint32_t(entry_.line)) & PC_MASK;
+  next_issue_ = entry_.cycle + 5;
+  entry_.active = false;
+}
+
+// =============================================================================
+// IRQ window
+// =============================================================================
+
+uint32_t Model::read_irq_csr(uint32_t number) {
+  uint32_t ready = irq_pending_ & irq_enable_;
+  if (number >= CSR_TRIG_ENTRY && number < CSR_TRIG_ENTRY + 4 * TRIGGERS) {
+    const TriggerEntry &entry = trigger_[(number - CSR_TRIG_ENTRY) / 4];
+    switch ((number - CSR_TRIG_ENTRY) % 4) {
+      case 0: return uint32_t(entry.time);
+      case 1: return uint32_t(entry.time >> 32);
+      case 2: return entry.descriptor;
+      default: return 0;
+    }
+  }
+  if (number >= CSR_TRIG_LATE_TIME && number < CSR_TRIG_LATE_TIME + 2 * TRIGGERS) {
+    const TriggerEntry &entry = trigger_[(number - CSR_TRIG_LATE_TIME) / 2];
+    return (number - CSR_TRIG_LATE_TIME) % 2 ? uint32_t(entry.late_time >> 32)
+                                             : uint32_t(entry.late_time);
+  }
+  switch (number) {
+    case CSR_IRQ_PENDING: return irq_pending_;
+    case CSR_IRQ_ENABLE: return irq_enable_;
+    case CSR_IRQ_NEXT: {
+      if (!ready) return 0;
+      uint32_t line = 0;
+      while (!((ready >> line) & 1u)) ++line;
+      return line | (1u << 31);
+    }
+    case CSR_IRQ_OUT_EN: return irq_out_enable_;
+    case CSR_IRQ_LINES: return irq_level_previous_;
+    case CSR_TRIG_ARMED: {
+      uint32_t armed = 0;
+      for (int index = 0; index < TRIGGERS; ++index)
+        if (trigger_[index].armed && trigger_[index].arm_cycle < cycle_) armed |= 1u << index;
+      return armed;
+    }
+    case CSR_TRIG_LATE: return trigger_late_;
+    default: return 0;
+  }
+}
+
+// Window writes take effect at the end of the commit cycle, so a csrr in that
+// cycle still reads the old value
+void Model::write_irq_csr(uint32_t number, uint32_t value) {
+  Write write;
+  write.vis = issue_ + 4;
+  write.commit = issue_ + 4;
+  write.keys = {K_CSR + int(number)};
+  write.apply = [this, number, value](Arch &state) {
+    if (&state != &com_) return;
+    int64_t commit = cycle_;
+    tiu_writes_.push_back([this, number, value, commit]() {
+      if (number >= CSR_TRIG_ENTRY && number < CSR_TRIG_ENTRY + 4 * TRIGGERS) {
+        TriggerEntry &entry = trigger_[(number - CSR_TRIG_ENTRY) / 4];
+        if (entry.armed) return;
+        switch ((number - CSR_TRIG_ENTRY) % 4) {
+          case 0: entry.time = (entry.time & ~0xFFFFFFFFull) | value; break;
+          case 1: entry.time = (entry.time & 0xFFFFFFFFull) | (uint64_t(value) << 32); break;
+          case 2: entry.descriptor = value & 0x3FFFF; break;
+          default: break;
+        }
+        return;
+      }
+      switch (number) {
+        case CSR_IRQ_PENDING: irq_pending_ &= ~value; break;
+        case CSR_IRQ_ENABLE: irq_enable_ = value; break;
+        case CSR_IRQ_SET: irq_pending_ |= value; break;
+        case CSR_IRQ_OUT_EN: irq_out_enable_ = value & 0xE0000000u; break;
+        case CSR_TRIG_ARM:
+          for (int index = 0; index < TRIGGERS; ++index)
+            if (((value >> index) & 1u) && !trigger_[index].armed)
+              trigger_arm(index, trigger_[index].time, trigger_[index].descriptor, commit);
+          break;
+        case CSR_TRIG_DISARM:
+          for (int index = 0; index < TRIGGERS; ++index)
+            if ((value >> index) & 1u) trigger_[index].armed = false;
+          break;
+        case CSR_TRIG_LATE: trigger_late_ &= ~value; break;
+        default: break;
+      }
+    });
+  };
+  char text[32];
+  std::snprintf(text, sizeof text, "C %03x %08x", number, value);
+  write.event = text;
+  emit(std::move(write));
+}
+
+// Edges and late events of the cycle win over a clear in the same cycle
+void Model::tiu_end_cycle() {
+  for (auto &change : tiu_writes_) change();
+  tiu_writes_.clear();
+  irq_pending_ |= irq_rising_;
+  irq_level_previous_ = irq_level_;
+}
+
+// =============================================================================
+// Trigger queue
+// =============================================================================
+
+void Model::trigger_arm(int index, uint64_t time, uint32_t descriptor, int64_t cycle) {
+  TriggerEntry &entry = trigger_[index];
+  entry.armed = true;
+  entry.decided = false;
+  entry.prefetch = true;
+  entry.arm_cycle = cycle;
+  entry.time = time;
+  entry.descriptor = descriptor & 0x3FFFF;
+}
+
+// Both forms arm at the end of the commit cycle
+void Model::exec_trigger(uint32_t word, uint64_t literal) {
+  uint32_t op = word >> 26;
+  Write write;
+  write.vis = issue_ + 4;
+  write.commit = issue_ + 4;
+  if (op == 0x0E) {
+    if (!slot_predicate(word)) return;
+    int index = int(word & 7);
+    write.apply = [this, index](Arch &state) {
+      if (&state == &com_) tiu_writes_.push_back([this, index]() { trigger_[index].armed = false; });
+    };
+    emit(std::move(write));
+    return;
+  }
+
+  int index = int((word >> 23) & 7);
+  uint64_t time = literal;
+  if (op == 0x0D) {
+    int pair = int((word >> 18) & 31);
+    time = uint64_t(read_sreg(2 * pair)) | (uint64_t(read_sreg(2 * pair + 1)) << 32);
+  }
+  uint32_t descriptor = word & 0x3FFFF;
+  write.apply = [this, index, time, descriptor](Arch &state) {
+    if (&state != &com_) return;
+    int64_t commit = cycle_;
+    tiu_writes_.push_back([this, index, time, descriptor, commit]() {
+      trigger_arm(index, time, descriptor, commit);
+    });
+  };
+  emit(std::move(write));
+}
+
+void Model::trigger_late(int index) {
+  TriggerEntry &entry = trigger_[index];
+  entry.armed = false;
+  entry.late_time = entry.time;
+  trigger_late_ |= 1u << index;
+  irq_rising_ |= 1u << 31;
+}
+
+// A claimed start that an interrupt, halt or trap overtakes is late
+void Model::trigger_cancel() {
+  if (trigger_claim_ < 0) return;
+  if (cycle_ >= trigger_first_) {
+    trigger_claim_ = -1;
+    return;
+  }
+  if (!(entry_.active || halt_issued_ || stop_issue_ || trap_.active)) return;
+  seq_.busy = false;
+  trigger_late(trigger_claim_);
+  trigger_claim_ = -1;
+}
+
+// An entry armed at the end of C first decides in C + 3, against the port
+// time of D - 3 and D - 2
+void Model::trigger_step() {
+  for (int age = 3; age > 0; --age) time_history_[age] = time_history_[age - 1];
+  time_history_[0] = time_base_ + uint64_t(time_step_ * (cycle_ - time_start_));
+  uint64_t current = time_history_[2];
+  uint64_t previous = time_history_[3];
+
+  trigger_cancel();
+
+  // Prefetch requests of newly armed entries, one a cycle in index order
+  for (int index = 0; index < TRIGGERS; ++index) {
+    TriggerEntry &entry = trigger_[index];
+    if (!entry.armed || !entry.prefetch || entry.arm_cycle >= cycle_) continue;
+    entry.prefetch = false;
+    Kernel kernel = kernel_of(entry.descriptor);
+    bool queued = false;
+    for (const PrefetchJob &job : prefetch_) queued |= job.kernel == kernel;
+    if (!resident(kernel) && !queued) request_prefetch(kernel);
+    break;
+  }
+
+  uint32_t due = 0;
+  for (int index = 0; index < TRIGGERS; ++index) {
+    TriggerEntry &entry = trigger_[index];
+    if (!entry.armed || cycle_ < entry.arm_cycle + 3) continue;
+    bool first = !entry.decided;
+    entry.decided = true;
+    if (first && previous >= entry.time) {
+      trigger_late(index);
+      continue;
+    }
+    if (previous < entry.time && current >= entry.time) due |= 1u << index;
+  }
+  if (!due) return;
+
+  int first = 0;
+  while (!((due >> first) & 1u)) ++first;
+  bool in_flight = false;
+  for (int64_t cycle : vector_issues_) in_flight |= cycle_ < cycle + 6;
+  Kernel kernel = kernel_of(trigger_[first].descriptor);
+  bool start_ok = loose_ && !seq_.busy && !seq_.suspended && !in_flight &&
+                  !(vis_.status & 4u) && resident(kernel) && !entry_.active &&
+                  !halt_issued_ && !stop_issue_ && !trap_.active;
+  for (int index = 0; index < TRIGGERS; ++index) {
+    if (!((due >> index) & 1u)) continue;
+    if (index == first && start_ok) {
+      start_kernel(kernel, cycle_ + 2);
+      trigger_[index].armed = false;
+      trigger_claim_ = index;
+      trigger_first_ = cycle_ + 2;
+    } else {
+      trigger_late(index);
+    }
+  }
+}
+
+}  // namespace mvd
