@@ -55,6 +55,7 @@ Port                    Dir    Type                Description
 ``i_csr_wr``            in     ``csr_wr_t``        CSR write in its commit cycle
 ``i_apb_req``           in     ``apb_win_req_t``   APB access phase inside the window
 ``o_apb_rsp``           out    ``apb_win_rsp_t``   read data and error of that access
+``o_late_count``        out    4 bits              late events of the cycle, for the debug counters
 ======================  =====  ==================  =================================================
 
 3 Interrupts
@@ -85,7 +86,9 @@ is in cycle *T* is requested from cycle *T* + 1. The global enable STATUS.IE and
 the entry itself belong to ``mvd_csr``. When the entry is taken, ``i_irq_ack``
 names the line with ``i_irq_ack_line``, and the pending bit is cleared at the
 end of that cycle. A trap that takes precedence gives no acknowledge, and the
-line stays pending. IRQ_NEXT reads the values of ``o_irq_req`` and
+line stays pending. The entry window of ``mvd_csr`` holds the line it sampled,
+so a write that clears the pending bit while the entry is under way does not
+stop the entry. IRQ_NEXT reads the values of ``o_irq_req`` and
 ``o_irq_line``.
 
 3.3 Request to the SoC
