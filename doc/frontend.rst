@@ -30,8 +30,10 @@ Module            Parts                               Contents
 F1 presents a packet address to the IMEM block selected by address bits [10:8].
 The block's read data is the F2 packet one cycle later, and it is registered into
 DI. DI takes a new packet in every cycle in which it is empty or its packet
-issues. When DI holds its packet, F1 repeats its access and the F2 packet is kept
-in a skid register, so a hold of any length resumes without a bubble.
+issues. F1 reads the IMEM once for each address it presents. When DI holds its
+packet, the F2 packet is kept in a skid register and F1's packet, read in the
+first held cycle, in a second register, so a hold of any length reads no further
+block and resumes without a bubble.
 
 A redirect is registered at the end of the cycle that decides it, which squashes
 F2 and DI and places the target in F1. The sources and the cycle of their target
@@ -80,8 +82,10 @@ so the byte enables are handled as follows:
   one cycle later and writes the merged packet in the next cycle that fetch
   leaves the block free. No other request is granted until that write is done.
 
-A prefetch engine, when built, is placed between fetch and the external port in
-the per-block priority.
+The prefetch port of the coupling control comes after fetch and before the
+pending merged write and the external port in the per-block priority. It is
+granted whenever fetch does not read the requested block, and its data returns
+registered 2 cycles after the grant.
 
 3 Dispatch
 ==========
@@ -105,15 +109,20 @@ Code   Name                 Condition in dispatch
 2      HALF_CONFLICT        VL0 and VL1 both memory accesses, equal ``i_va_half``
 3      MMRF_DOUBLE          two of ``mwr``, ``vld.m`` in one packet
 4      ACC_DOUBLE           ``vcmac`` in V0 and V1 with equal vd[1:0]
-5      LOOSE_VECTOR         a vector slot in loose mode
-6      BCQ_EMPTY            a ``.vq`` form in tight mode with the queue empty
+5      LOOSE_VECTOR         a vector slot, ``bpop`` or ``csrr`` of BCQ_DATA in loose
+                            mode
+6      BCQ_EMPTY            the packet's pops exceed the words in the queue
+7      COUPLING             deadlock reported by the coupling control
+8      KERNEL_OVERWRITE     ``ibpf``, or ``start_l`` of a kernel not resident, over
+                            the running or suspended kernel
+9      HANDLER_COUPLING     ``start_l`` or ``vrel`` with a suspended kernel
 =====  ===================  =====================================================
 
-Until their units are built, the following operations are ILLEGAL: ``start_l``,
-``vrel``, ``ibpf``, ``trig.arm``, ``trig.dis``, ``bpop``, ``vshuf``, ``vtm.wr``,
-``mcfg``, ``mrd``, ``mwr``, ``vld.m`` and ``vst.m``. The list is kept in one
-section of ``mvd_decode``. The core stays in tight mode and the queue counts as
-empty, which is set in one section of ``mvd_dispatch``.
+Until their units are built, the following operations are ILLEGAL: ``vshuf``,
+``vtm.wr``, ``mcfg``, ``mrd``, ``mwr``, ``vld.m`` and ``vst.m``. The list is kept
+in one section of ``mvd_decode``. Codes 7 to 9 and the holds of ``start_l``,
+``wait`` and a full push come from the coupling control, which also gives the
+mode and the queue words (Meilen-VDSP Coupling Control, section 6).
 
 3.2 Legality
 ------------
@@ -154,8 +163,10 @@ as does the link of ``jal``. A ``csrw`` goes out on ``o_csr_wr_spec`` at age 1
 and on ``o_csr_wr`` at age 4, and ``rti`` restores STATUS at age 4. Both are
 dropped by a kill.
 
-A ``wait`` in tight mode holds until no packet with a vector slot has issued in
-the last five cycles.
+In loose mode the V0 and V1 read ports serve the ``.vs`` operands of the
+sequencer's kernel packet. The literal ``trig.arm`` sends NOP in S0 and S1 to the
+scalar unit and its time, {S1, S0}, to the trigger unit. A ``bpop`` goes out on
+the CSR write port as a write of VA_ADDR with the popped word.
 
 4 Trap Control
 ==============
@@ -163,8 +174,13 @@ the last five cycles.
 4.1 Boundaries
 --------------
 
-A precise trap is accepted from ``i_trap_su`` or ``i_trap_vmem`` when the packet
-of age 3 is still valid. The scalar report is taken when both units report.
+A precise trap is accepted from ``i_trap_su`` when the SU packet of age 3 is still
+valid and from ``i_trap_vmem`` when the vector operation of age 3, from either
+stream, is still valid. The scalar report is taken when both units report. A
+decode trap of the sequencer's kernel packet opens the same window as one of an
+SU packet, and the SU's trap is taken when both occur in one cycle. Only a
+precise trap pulses ``kill``, because a decode trap leaves nothing of its own in
+flight.
 A decode trap, a ``halt``, an interrupt request and a debug halt request each
 open a window of three cycles in which nothing issues, and the boundary is taken
 at the end of its last cycle. A precise trap taken during a window closes it.
@@ -173,8 +189,9 @@ The timing of each boundary is given in the following table.
 ===========================  =====================  ==============================================
 Event                        Boundary taken         Result
 ===========================  =====================  ==============================================
-Precise or decode trap       end of *t* + 3         kill in *t* + 4, handler issues in *t* + 6,
-                                                    or ``o_halted`` from *t* + 7 with TRAP_HALT
+Precise or decode trap       end of *t* + 3         kill in *t* + 4 (precise), handler issues in
+                                                    *t* + 6, or ``o_halted`` from *t* + 7 with
+                                                    TRAP_HALT
 ``halt`` issued in *t*       end of *t* + 3         ``o_halted`` from *t* + 7
 Interrupt, line high in *T*  end of *T* + 3         ``o_irq_ack`` in *T* + 3, handler in *T* + 6
 Debug halt in cycle *H*      end of *H* + 2         ``o_halted`` from *H* + 6
@@ -188,16 +205,19 @@ after the trap entry, so the core halts with START_PC at the handler.
 --------------------
 
 A trap writes CAUSE, TVAL (0 for a decode trap), EPC (the faulting packet),
-ESTATUS and clears IE, and it sets HANDLER when the handler is entered. An
-interrupt writes CAUSE (bit 31 and the line), EPC (the next unissued packet),
-ESTATUS and ESEQ (0 while no sequencer exists), clears IE and sets HANDLER. A
+ESTATUS with the faulting packet's mode and clears IE, and it sets HANDLER when
+the handler is entered. An interrupt writes CAUSE (bit 31 and the line), EPC
+(the next unissued packet), ESTATUS and ESEQ (from the coupling control), clears
+IE and sets HANDLER. Both entries pulse ``o_flush`` or ``o_suspend`` to the
+coupling control, and an interrupt entry drives ``o_trace_trap`` with ``irq``
+set, EPC as its PC and ESEQ as its TVAL. A
 boundary taken in the cycle of an older commit is applied after that commit.
 A ``csrw`` in its commit cycle is forwarded to ``csrr``, to the EPC that ``rti``
 reads, to IE for interrupt acceptance and to TVEC and IVEC for an entry taken at
 the end of that cycle.
 
 The core CSRs held in ``mvd_csr`` are listed in the following table. MODE,
-SEQ_BUSY and SUSPENDED of STATUS read as 0 until the sequencer exists.
+SEQ_BUSY and SUSPENDED of STATUS come from the coupling control.
 
 =======  ==========  =====================================  ==========
 Number   Name        Fields held                            Reset
@@ -257,6 +277,11 @@ Port                     Dir  Type            Description
 ``i_csr_rd_addr``        in   ``csr_addr_t``  CSR read number
 ``o_csr_rd_data``        out  32 bits         LP0 and LP1 registers, else 0
 ``i_csr_wr``             in   ``csr_wr_t``    CSR write at commit
+``i_pf_valid``           in   logic           prefetch read request
+``i_pf_pc``              in   ``pc_t``        its packet address
+``o_pf_grant``           out  logic           granted when F1 leaves the block free
+``o_pf_rvalid``          out  logic           prefetch data valid, 2 cycles after the grant
+``o_pf_rdata``           out  256 bits        prefetch data
 ``i_imem_req``           in   ``imem_req_t``  external port request
 ``o_imem_grant``         out  logic           request taken this cycle
 ``o_imem_rvalid``        out  logic           read data valid, 2 cycles after the grant
@@ -299,8 +324,16 @@ Port                            Dir  Type               Description
 ``i_loop_csr_rd_data``          in   32 bits            read data of ``mvd_fetch``
 ``o_csr_wr_spec``               out  ``csr_wr_t``       ``csrw`` at age 1
 ``o_csr_wr``                    out  ``csr_wr_t``       ``csrw`` at age 4, dropped by a kill
+``o_di_clean``, ``o_op_*``      out  logic              DI packet's coupling operations
+``o_di_kernel``                 out  ``kdesc_t``        its descriptor field
+``o_di_pushes``, ``o_di_pops``  out  2, 3 bits          its pushes and pops
+``i_loose``, ``i_cpl_hold``     in   logic              mode and coupling hold
+``i_bcq_short``, ``i_*_trap``   in   logic              BCQ_EMPTY and codes 7 to 9
+``i_bcq_word[4]``               in   32 bits            queue words from the head
+``i_seq_rd_idx[2]``             in   6 bits             V-port read index of the kernel packet
+``o_trig_cmd``                  out  ``trig_cmd_t``     ``trig.arm``, ``trig.dis`` at age 4
 ``o_trace_issue``               out  ``trace_issue_t``  SU stream issue trace
-``o_trace_csr0``                out  ``trace_csr_t``    ``csrw`` trace
+``o_trace_csr0``                out  ``trace_csr_t``    ``csrw`` and SU ``bpop`` trace
 ==============================  ===  =================  ============================================
 
 5.3 Trap control
@@ -336,7 +369,16 @@ Port                                Dir  Type               Description
 ``i_irq_req``, ``i_irq_line``       in   logic, 5 bits      interrupt request from the TIU, held
                                                             until ``o_irq_ack``
 ``o_irq_ack``                       out  logic              interrupt entry taken
-``o_trace_trap``                    out  ``trace_trap_t``   trap taken
+``o_irq_ack_line``                  out  5 bits             line of that entry
+``i_seq_dec_trap_*``                in   valid, cause       decode trap of a kernel packet
+``i_vec_issue``                     in   logic              vector issue from either stream
+``i_mode``, ``i_seq_busy``,         in   logic              STATUS.MODE, SEQ_BUSY, SUSPENDED
+``i_suspended``
+``i_eseq_now``                      in   30 bits            ESEQ value for an interrupt entry
+``o_flush``, ``o_suspend``          out  logic              trap and interrupt boundary
+``o_handler``                       out  logic              STATUS.HANDLER
+``o_estatus_mode``, ``o_eseq``      out  logic, 30 bits     ESTATUS.MODE and ESEQ for ``rti``
+``o_trace_trap``                    out  ``trace_trap_t``   trap or interrupt entry taken
 ==================================  ===  =================  ========================================
 
 6 Known Limitations
@@ -344,17 +386,14 @@ Port                                Dir  Type               Description
 
 The following behaviour is known and not yet covered by the design:
 
-* A ``loop`` that rewrites a loop whose previous END lies in the next two
-  packets lets fetch evaluate that END with the old state.
 * A ``csrw`` to an LP register overwrites the changes of up to three younger
-  packets in the issue and fetch copies, and F1 sees it up to two packets late.
+  packets in the issue and fetch copies. F1 sees it up to two packets late,
+  which the program rules of the programming model, section 4.5, exclude.
 * A packet rewritten through the external port while fetch reads it may be
   fetched with its old contents.
 * A partial external write takes the block for two accesses and stops grants
   until it is written.
-* A full ``bpush`` is never held and BCQ_COUNT, BCQ_DATA are not answered,
-  because the broadcast queue is not built.
-* Trace stream 1 is not driven.
+* The debug-halt hold cause of the event counters is not driven.
 
 7 Verification
 ==============

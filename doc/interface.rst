@@ -432,6 +432,13 @@ to the same entry in one cycle                   to that entry's time, descripto
                                                  DISARM bit is lost
 interrupt or late event and a write that         the event wins and the bit stays set
 clears its pending or late bit in one cycle
+kernel ``bpop`` and an SU ``csrw`` of a VAGU     the ``bpop`` takes the VAGU's write port, the
+register committing in one cycle                 ``csrw`` is lost
+``bpush`` and ``csrw`` of BCQ_DATA in a packet   both are pushed, the ``bpush`` word first
+prefetch and the AXI subordinate on one IMEM     the prefetch is served, the AXI request waits
+block
+AXI write to a packet while the prefetch engine  the I-Buff holds the packet as read, old or
+copies it                                        new, and a later ``ibpf`` copies it again
 APB write of RUN while the core runs             no effect
 APB write of HALT while the core is halted       no effect
 ===============================================  ==============================================

@@ -20,7 +20,10 @@ Trap control      ``mvd_csr``                     core CSRs, trap and interrupt 
 Scalar unit       ``mvd_scalar``, ``mvd_srf``,    SRF and predicates with bypass, ALUs in S0 and S1,
                   ``mvd_salu``, ``mvd_smac``,     MAC, SAGU, result pipeline, DMEM and its
                   ``mvd_dmem``                    delayed-store buffer
-Vector issue      ``mvd_vissue``                  register stage from dispatch (or sequencer) to lanes
+Coupling control  ``mvd_couple``, ``mvd_seq``,    mode, holds and coupling traps, sequencer with
+                  ``mvd_ibuf``, ``mvd_bcq``       SLP0 and SLP1, I-Buff, prefetch engine, resident
+                                                  table, broadcast queue, trigger start decision
+Vector issue      ``mvd_vissue``                  register stage from dispatch or sequencer to lanes
 Lane array        ``mvd_lane_array``,             ``LANES`` lanes, VRF, ALU, CMACs, accumulators,
                   ``mvd_lane`` and its parts      compare-select, BFP, reductions
 Vector memory     ``mvd_vagu``, ``mvd_vmem``      VAGU registers, two halves, rotators, parity,
@@ -65,20 +68,24 @@ Age                         Work
 2.2 Kill
 --------
 
-``mvd_csr`` takes a trap at the end of cycle *t* + 3 and pulses ``kill`` in cycle
-*t* + 4. During a kill cycle every unit drops every operation of age 0 to 4,
+``mvd_csr`` takes a trap at the end of cycle *t* + 3 and, for a precise trap,
+pulses ``kill`` in cycle *t* + 4. A decode trap leaves nothing of its own in
+flight and pulses no kill. During a kill cycle every unit drops every operation of age 0 to 4,
 including the commits of age 4 in that cycle, and keeps operations of age 5 and
 6. State that younger packets see before the commit point (loop counters, VAGU
-registers, the BCQ pointers) is kept as a committed copy and a speculative copy,
-and a kill restores the speculative copy from the committed one. Units report a
+registers, the BCQ pointers, SLP0 and SLP1) is kept as a committed copy and a
+speculative copy, and a kill restores the speculative copy from the committed
+one. The kill is common to both streams, so a precise trap also cancels the
+other stream's packet of the faulting packet's issue cycle. Units report a
 precise trap in the cycle in which the faulting operation has age 3.
 
 2.3 Holds
 ---------
 
 Dispatch holds issue for ``wait``, ``start_l``, a full ``bpush``, a debug halt and
-the interrupt or trap window. A held cycle issues nothing, and F1 and F2 keep
-their packets. Operations in flight are never held.
+the interrupt or trap window. The sequencer holds on an empty pop, on the
+re-prefetch after ``rti`` and in the same windows. A held cycle issues nothing,
+and F1 and F2 keep their packets. Operations in flight are never held.
 
 3 Interfaces
 ============
@@ -122,8 +129,10 @@ Net                     Type                   Content
 ``trace_vpred[2]``      ``trace_vpred_t``      vector predicate writes of V0 and V1
 ``trace_acc[2]``        ``trace_acc_t``        accumulator writes of V0 and V1
 ``trace_vmem[2]``       ``trace_vmem_t``       committed vector stores of VL0 and VL1
-``trace_csr[4]``        ``trace_csr_t``        ``csrw``, VAGU updates of VL0 and VL1, ``vbfp``
-``trace_trap``          ``trace_trap_t``       trap taken: cause, PC, TVAL
+``trace_csr[7]``        ``trace_csr_t``        ``csrw`` and SU ``bpop``, VAGU updates of VL0 and
+                                               VL1, ``vbfp``, BEXP, ``mcfg``, kernel ``bpop``
+``trace_trap``          ``trace_trap_t``       trap taken: cause, PC, TVAL, or interrupt entry:
+                                               line, EPC, ESEQ
 ======================  =====================  ===================================================
 
 A VRF write that a predicate masks completely is not traced. The byte mask of

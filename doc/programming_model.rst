@@ -171,7 +171,9 @@ that a precise trap cancels is undone.
 Fetch evaluates a loop END two cycles ahead of issue, so two program rules
 apply. A ``loop`` must not rewrite an active loop whose END lies in the next two
 packets, and a ``csrw`` of an LP register must issue 6 or more cycles before the
-END it affects is fetched. The model does not check either rule.
+END it affects is fetched. Both rules apply to SLP0 and SLP1 in a kernel, whose
+sequencer evaluates its loop ENDs two cycles ahead of issue in the same way. The
+model does not check either rule.
 
 5 Coupling
 ==========
@@ -195,8 +197,11 @@ flight, so it issues 6 or more cycles after the last packet that carried a vecto
 slot.
 
 A kernel packet has NOP in S0, S1 and SLS. Its CTL slot may hold only ``loop``
-(for SLP0 and SLP1) and ``bpop``. Any other CTL operation in a kernel packet is an
-illegal encoding.
+(for SLP0 and SLP1) with an immediate count and ``bpop``, both with the predicate
+p0. V0 and V1 must not hold ``vmov.s`` or ``vred``. Any other kernel packet is an
+illegal encoding. A ``.vs`` operand of a kernel packet reads the SRF in the
+packet's issue cycle with the same bypass as an SU packet issued then, so the
+scalar latencies of section 4.2 hold from SU producers to kernel packets.
 
 5.2 I-Buff and prefetch
 -----------------------
@@ -209,15 +214,21 @@ kernels are wholly resident. When a prefetch is accepted, every completed
 descriptor whose entries it will overwrite is removed at once, so a kernel is
 never started while its packets are being replaced. A prefetch that would
 overwrite a packet of the running or suspended kernel is a decode trap. Prefetch
-requests queue in order, up to four. An AXI write to the IMEM does not update the
-I-Buff.
+requests queue in order, up to four, and a request that finds four queued is
+dropped. The prefetch engine reads one packet per cycle in the IMEM blocks that
+fetch does not read in that cycle. Fetch reads a block only for a packet that it
+has not read yet, so while the SU is held it leaves the IMEM to the engine after
+the first held cycle. A kernel becomes resident 3 cycles after the read of its
+last packet. The exact timing is given in the Meilen-VDSP Coupling Control
+datasheet, section 3. An AXI write to the IMEM does not update the I-Buff.
 
 5.3 Start_L, Wait and holds
 ---------------------------
 
 ``start_l`` takes a kernel descriptor. It queues a prefetch unless the kernel is
 resident, holds at issue until the sequencer is idle and the kernel is resident,
-and its first kernel packet issues exactly 2 cycles after ``start_l`` issues.
+and its first kernel packet issues exactly 2 cycles after ``start_l`` issues. A
+``start_l`` issues 1 cycle or more after the last packet of the previous kernel.
 
 The SU is held only by ``wait``, by ``start_l``, by a broadcast push with the
 queue full and by a debug halt. The sequencer is held only by a ``bpop`` or a
@@ -225,9 +236,10 @@ vector operation that pops an empty queue, and after ``rti`` by a suspended kern
 that must be prefetched again.
 
 Neither side can move again when the SU is held on ``wait`` or ``start_l`` while
-the sequencer is held on an empty pop, or when the SU is held on a full push while
-the sequencer is idle or suspended and no trigger entry is armed. The core then
-raises the coupling trap in the cycle in which the condition first holds. A full
+the sequencer is held on an empty pop that no push already issued will serve, or
+when the SU is held on a full push while the sequencer is idle or suspended and
+no trigger entry is armed. The core then raises the coupling trap for the held SU
+packet in the cycle in which the condition first holds. A full
 push in loose mode with the sequencer idle is held, not trapped, while any
 trigger entry is armed, because that trigger may start a kernel that drains the
 queue.
@@ -240,11 +252,17 @@ The broadcast queue (BCQ) carries up to 16 words from the SU to the SIMD side.
 pops the head as its scalar operand, and ``bpop`` in the CTL slot pops the head
 into a VAGU address register. A pop with the queue empty is a decode trap in tight
 mode and holds the sequencer in loose mode. The queue keeps its words across
-kernels. A push and a pop in one cycle are both served.
+kernels. A push and a pop in one cycle are both served, and a pop issued in the
+commit cycle of a push takes the pushed word. The pops of one packet take
+successive words in the order CTL, V0, V1. A full queue holds a push while the
+words present and the pushes in flight reach 16.
 
 The CSRs BCQ_COUNT and BCQ_DATA give a handler access to the queue. Reading
 BCQ_DATA pops the head and writing it pushes, so a handler that broadcasts saves
-and empties the queue first and refills it before ``rti``.
+and empties the queue first and refills it before ``rti``. A read of BCQ_DATA
+with the queue empty is a BCQ_EMPTY decode trap. In loose mode the head belongs
+to the sequencer, so a ``bpop`` or a read of BCQ_DATA in an SU packet is a
+LOOSE_VECTOR decode trap like a vector slot.
 
 6 Traps and Interrupts
 ======================
@@ -286,8 +304,15 @@ takes the PC of the faulting packet (the SU PC, or for a kernel packet the SU's
 next unissued PC), ESTATUS takes STATUS, and IE is cleared. If CTRL.TRAP_HALT is
 set (its reset value) the core halts at that boundary instead of entering the
 handler, and START_PC takes the PC of the faulting packet. Otherwise the trap handler at TVEC issues its first packet in cycle
-*t* + 6. A trap raised in a kernel packet ends the kernel, and the sequencer is
-idle in the handler.
+*t* + 6. A trap ends the running kernel, and the sequencer is idle in the
+handler, while a suspended kernel stays suspended. ESTATUS.MODE holds the mode in
+which the faulting packet issued.
+
+A decode trap cancels nothing but its own packet, so a packet that the other
+stream issued in the same cycle completes. A precise trap cancels the packets of
+both streams issued in cycle *t* and later. For a kernel packet EPC is the SU's
+next unissued PC, taken at the boundary for a decode trap and in cycle *t* for a
+precise trap, so that the cancelled SU packet of cycle *t* is the one named.
 
 6.2 Interrupts
 --------------
@@ -311,6 +336,13 @@ decode trap. A handler saves EPC, ESTATUS and ESEQ before it sets IE, after whic
 a higher-priority line can preempt it. ``rti`` restores PC, STATUS and the
 suspended kernel, which resumes at its saved packet. If the kernel is no longer
 resident, the sequencer prefetches it again and holds until it arrives.
+
+The kernel resumes when ESTATUS.MODE is loose and the valid bit of ESEQ is set.
+Its resume packet then issues 3 cycles after ``rti``, together with the SU's
+target, or 2 cycles after it becomes resident again. SLP0 and SLP1 keep their
+state while the kernel is suspended. With ESTATUS.MODE loose and the valid bit
+clear, a suspended kernel is dropped, and with ESTATUS.MODE tight it stays
+suspended, which is the case of an ``rti`` from a nested handler.
 
 7 Triggers
 ==========
@@ -341,7 +373,8 @@ reset. Writing 1 to CTRL.RUN starts the core at START_PC. If the APB access
 phase of that write is in cycle *E*, the first packet issues in cycle *E* + 3.
 
 The ``halt`` operation stops both streams after its own packet, and no later
-packet issues. ``o_halted`` is asserted from cycle *t* + 7, when every operation
+packet issues. A halt keeps the sequencer's state, so RUN resumes a running
+kernel together with the SU. ``o_halted`` is asserted from cycle *t* + 7, when every operation
 in flight has landed, and the delayed-store buffers then drain in idle cycles.
 A write of 1 to CTRL.HALT whose access phase is in cycle *H* stops issue from
 cycle *H* + 1, and ``o_halted`` is asserted from cycle *H* + 7.

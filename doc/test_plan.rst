@@ -43,9 +43,12 @@ Vector memory             every offset 0 to 63, wrap at the end of each half, si
 Random vector             generated legal vector programs on fixed seeds                      built
 MMRF                      row write and column read in every configuration                    planned
 Shuffle                   every grain, template rewritten between two shuffles                planned
-Coupling                  ``start_l`` latency (resident, partial, absent), ``wait``,          planned
+Coupling                  ``start_l`` latency (resident, partial, absent), ``wait``,          built
                           deadlock traps, interrupt in the ``start_l`` cycle, prefetch
                           overlap, BCQ save in a handler, push held by an armed trigger
+                          (programs of ``dv/tests/lists/couple.txt``), the issue-order
+                          proof ``couple_order`` and ``unit_couple``, which runs kernels,
+                          queue pops and prefetches through the coupling control alone
 DMA                       3-D descriptors, full-rate AXI, errors, ``wait`` while the DMA      planned
                           writes the other half
 Triggers and interrupts   4-cycle trigger and 6-cycle interrupt latency over 1,000            planned

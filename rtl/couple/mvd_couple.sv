@@ -74,7 +74,10 @@ module mvd_couple
     input  trig_req_t i_trig_req,
     output trig_rsp_t o_trig_rsp,
     input  logic      i_trig_armed,
-    input  trig_req_t i_trig_prefetch
+    input  trig_req_t i_trig_prefetch,
+
+    // Hold causes for the event counters
+    output logic [HOLD_CAUSES-1:0] o_hold_cause
 );
 
   // ===========================================================================
@@ -94,6 +97,8 @@ module mvd_couple
   kdesc_t                   seq_kernel;
   pc_t                      seq_next_pc;
   logic                     starved;
+  logic                     seq_pop_hold;
+  logic                     seq_refill;
   logic                     seq_issue;
   logic [              2:0] seq_pops;
 
@@ -244,6 +249,8 @@ module mvd_couple
       .o_kernel        (seq_kernel),
       .o_next_pc       (seq_next_pc),
       .o_starved       (starved),
+      .o_pop_hold      (seq_pop_hold),
+      .o_refill        (seq_refill),
       .o_trig_started  (o_trig_rsp.started),
       .o_trig_cancelled(o_trig_rsp.cancelled)
   );
@@ -268,12 +275,32 @@ module mvd_couple
   assign req_valid[PF_DISPATCH]    = (i_su_issue && i_op_ibpf) || start_l_request;
   assign req_kernel[PF_DISPATCH]   = i_di_kernel;
   assign req_kernel[PF_SEQUENCER]  = seq_kernel;
-  assign req_valid[PF_TRIGGER]     = i_trig_prefetch.valid;
+  // An armed kernel that is resident or on its way is not copied again
+  assign lookup[LOOKUP_PREFETCH]   = i_trig_prefetch.kernel;
+  assign req_valid[PF_TRIGGER]     = i_trig_prefetch.valid && !resident[LOOKUP_PREFETCH]
+      && !queued[LOOKUP_PREFETCH];
   assign req_kernel[PF_TRIGGER]    = i_trig_prefetch.kernel;
   assign lookup[LOOKUP_SEQUENCER]  = seq_kernel;
   assign unused_accept = ^{req_accept[PF_DISPATCH], req_accept[PF_SEQUENCER],
                            req_accept[PF_TRIGGER], queued[LOOKUP_TRIGGER],
                            i_trig_req.entry, i_trig_prefetch.entry};
+
+  // ===========================================================================
+  // Hold causes
+  // ===========================================================================
+
+  logic su_held;
+
+  assign su_held = i_di_clean && !o_coupling_trap && !o_overwrite_trap && !o_handler_trap;
+
+  always_comb begin
+    o_hold_cause               = '0;
+    o_hold_cause[HOLD_WAIT]    = su_held && wait_hold;
+    o_hold_cause[HOLD_START_L] = su_held && start_hold;
+    o_hold_cause[HOLD_PUSH]    = su_held && push_full;
+    o_hold_cause[HOLD_POP]     = seq_pop_hold;
+    o_hold_cause[HOLD_REFILL]  = seq_refill;
+  end
 
   mvd_ibuf u_ibuf (
       .i_clk        (i_clk),
@@ -311,7 +338,7 @@ module mvd_couple
   assign push_data[1]  = i_csr_wr.data;
 
   // SU pops occur in tight mode and kernel pops in loose mode only
-  assign pop_count = i_su_issue ? i_di_pops : seq_pops;
+  assign pop_count = (i_su_issue ? i_di_pops : 3'd0) | seq_pops;
 
   mvd_bcq u_bcq (
       .i_clk       (i_clk),

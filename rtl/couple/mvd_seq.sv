@@ -59,6 +59,8 @@ module mvd_seq
     output kdesc_t o_kernel,
     output pc_t    o_next_pc,
     output logic   o_starved,
+    output logic   o_pop_hold,
+    output logic   o_refill,
     output logic   o_trig_started,
     output logic   o_trig_cancelled
 );
@@ -361,6 +363,9 @@ module mvd_seq
   assign kernel_end       = issue && sdi_pc_r == last_r && di_next_pc == sdi_pc_r + PC_W'(1);
   assign o_issue          = issue;
   assign o_pop_count      = issue ? pops : 3'd0;
+
+  assign o_pop_hold = live && cause == TRAP_NONE && pop_hold;
+  assign o_refill   = state_r == SEQ_RUN && need_resident_r;
 
   // No push in flight can serve the pop
   assign o_starved = sdi_valid_r && state_r == SEQ_RUN && cause == TRAP_NONE && pops_wide > i_fill;

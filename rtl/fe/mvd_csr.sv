@@ -145,6 +145,7 @@ module mvd_csr
   pc_t                            window_pc_r;
   logic        [TRAP_CAUSE_W-1:0] window_line_r;
   logic                           window_mode_r;
+  logic                           window_seq_r;
   logic                           trap_mode;
   logic                           halt_pending_r;
   logic                           decide;
@@ -166,7 +167,9 @@ module mvd_csr
   assign decide = window_active_r && (window_count_r == 2'(WINDOW_LAST));
   assign take_trap = precise || (decide && window_kind_r == WIN_DECODE);
   assign trap_cause = precise ? precise_cause : window_cause_r;
-  assign trap_pc = precise ? age_pc_r[TRAP_PIPE_AGE] : window_pc_r;
+  // A kernel decode trap names the SU's next unissued packet at the boundary,
+  // after any SU packet that issued beside the kernel packet
+  assign trap_pc = precise ? age_pc_r[TRAP_PIPE_AGE] : window_seq_r ? i_next_pc : window_pc_r;
   assign trap_tval = precise ? precise_tval : '0;
   assign trap_mode = precise ? age_mode_r[TRAP_PIPE_AGE] : window_mode_r;
   assign trap_halt_now = take_trap && i_trap_halt;
@@ -318,6 +321,7 @@ module mvd_csr
       window_pc_r     <= '0;
       window_line_r   <= '0;
       window_mode_r   <= 1'b0;
+      window_seq_r    <= 1'b0;
     end else if (take_trap || halt_now || irq_now) begin
       window_active_r <= 1'b0;
     end else if (window_active_r) begin
@@ -338,6 +342,7 @@ module mvd_csr
       window_cause_r  <= i_dec_trap_valid ? i_dec_trap_cause : i_seq_dec_trap_cause;
       window_pc_r     <= i_dec_trap_valid ? i_issue_pc : i_next_pc;
       window_mode_r   <= i_mode;
+      window_seq_r    <= !i_dec_trap_valid;
     end else if (i_halt_op) begin
       window_active_r <= 1'b1;
       window_count_r  <= 2'd0;
@@ -413,9 +418,12 @@ module mvd_csr
   assign o_flush        = take_trap;
   assign o_suspend      = irq_now;
 
+  // A decode trap leaves nothing of its own in flight, and the packet that
+  // the other stream issued in the trap cycle is older, so only a precise
+  // trap kills
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) kill_r <= 1'b0;
-    else kill_r <= take_trap;
+    else kill_r <= precise;
   end
 
   assign o_kill = kill_r;

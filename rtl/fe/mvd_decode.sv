@@ -78,6 +78,7 @@ module mvd_decode
       CTL_HALT, CTL_RTI, CTL_WAIT, CTL_VREL: return word[21:0] == '0;
       CTL_START_L, CTL_IBPF: return word[21:18] == '0;
       CTL_TRIG_ARM: return 1'b1;
+      CTL_TRIG_ARM_LIT: return word[22:18] == '0;
       CTL_TRIG_DIS, CTL_BPOP: return word[21:3] == '0;
       default: return 1'b0;
     endcase
@@ -180,8 +181,12 @@ module mvd_decode
     assign slot[n] = i_packet[n*SLOT_W+:SLOT_W];
   end
 
-  assign legal[SLOT_S0]      = s_legal(slot[SLOT_S0], 1'b1);
-  assign legal[SLOT_S1]      = s_legal(slot[SLOT_S1], 1'b0);
+  // The literal trig.arm carries its time in S0 and S1 as data
+  logic time_literal;
+
+  assign time_literal        = ctl_op_e'(slot[SLOT_CTL][31:26]) == CTL_TRIG_ARM_LIT;
+  assign legal[SLOT_S0]      = time_literal || s_legal(slot[SLOT_S0], 1'b1);
+  assign legal[SLOT_S1]      = time_literal || s_legal(slot[SLOT_S1], 1'b0);
   assign legal[SLOT_SLS]     = sls_legal(slot[SLOT_SLS]);
   assign legal[SLOT_CTL]     = ctl_legal(slot[SLOT_CTL]);
   assign legal[SLOT_V0]      = v_legal(slot[SLOT_V0]);

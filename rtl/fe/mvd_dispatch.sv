@@ -101,6 +101,7 @@ module mvd_dispatch
   // verilator lint_on UNUSEDSIGNAL
   logic          ctl_true;
   logic          s1_true;
+  logic          time_literal;
 
   for (genvar n = 0; n < SLOTS; n++) begin : g_slot
     assign slot[n] = i_di_packet[n*SLOT_W+:SLOT_W];
@@ -112,6 +113,7 @@ module mvd_dispatch
   assign ctl_trig       = ctl_trig_fmt_t'(ctl);
   assign ctl_true       = i_pred[ctl[24:22]] ^ ctl[25];
   assign s1_true        = i_pred[slot[SLOT_S1][24:22]] ^ slot[SLOT_S1][25];
+  assign time_literal   = ctl_op == CTL_TRIG_ARM_LIT;
 
   // ===========================================================================
   // Decode traps
@@ -193,7 +195,7 @@ module mvd_dispatch
   assign o_op_ibpf    = ctl_true && ctl_op == CTL_IBPF;
   assign o_op_rti     = ctl_true && ctl_op == CTL_RTI;
   assign o_di_kernel  = kdesc_t'(ctl[KDESC_W-1:0]);
-  assign o_di_pushes  = 2'(s1_true && s_op_e'(slot[SLOT_S1][31:26]) == S_BPUSH)
+  assign o_di_pushes  = 2'(!time_literal && s1_true && s_op_e'(slot[SLOT_S1][31:26]) == S_BPUSH)
       + 2'(ctl_true && ctl_op == CTL_CSRW && ctl[CSR_ADDR_W-1:0] == CSR_BCQ_DATA);
   assign o_di_pops    = 3'(ctl_pop) + 3'(vq[0]) + 3'(vq[1]);
 
@@ -274,16 +276,25 @@ module mvd_dispatch
 
   always_comb begin
     commit_nxt          = '0;
-    commit_nxt.wr.valid = ctl_go && (ctl_op == CTL_CSRW);
+    commit_nxt.wr.valid = ctl_go && (ctl_op == CTL_CSRW || ctl_op == CTL_BPOP);
     commit_nxt.wr.addr  = ctl[CSR_ADDR_W-1:0];
     commit_nxt.wr.data  = i_rd_data[RD_CTL];
+
+    // A bpop of an SU packet writes the popped head to VA_ADDR like a csrw
+    if (ctl_op == CTL_BPOP) begin
+      commit_nxt.wr.addr = CSR_VA_ADDR + csr_addr_t'(ctl[VA_IDX_W-1:0]);
+      commit_nxt.wr.data = i_bcq_word[0];
+    end
     commit_nxt.rti      = ctl_go && (ctl_op == CTL_RTI);
 
-    // trig.arm is not predicated, and its bits [25:23] name the entry
-    commit_nxt.trig.valid  = (issue && ctl_op == CTL_TRIG_ARM) || (ctl_go && ctl_op == CTL_TRIG_DIS);
-    commit_nxt.trig.arm    = ctl_op == CTL_TRIG_ARM;
-    commit_nxt.trig.entry  = (ctl_op == CTL_TRIG_ARM) ? ctl_trig.entry : ctl[TRIG_IDX_W-1:0];
-    commit_nxt.trig.at     = {i_rd_data[RD_CTL_PAIR], i_rd_data[RD_CTL]};
+    // trig.arm is not predicated, and its bits [25:23] name the entry. The
+    // literal form takes the time from its own S1 and S0 words.
+    commit_nxt.trig.valid  = (issue && (ctl_op == CTL_TRIG_ARM || time_literal))
+        || (ctl_go && ctl_op == CTL_TRIG_DIS);
+    commit_nxt.trig.arm    = ctl_op == CTL_TRIG_ARM || time_literal;
+    commit_nxt.trig.entry  = (ctl_op == CTL_TRIG_DIS) ? ctl[TRIG_IDX_W-1:0] : ctl_trig.entry;
+    commit_nxt.trig.at     = time_literal ? {slot[SLOT_S1], slot[SLOT_S0]} :
+        {i_rd_data[RD_CTL_PAIR], i_rd_data[RD_CTL]};
     commit_nxt.trig.kernel = ctl_trig.kernel;
   end
 
@@ -323,8 +334,8 @@ module mvd_dispatch
 
   assign o_su_valid   = issue;
   assign o_su_pc      = i_di_pc;
-  assign o_su_s0      = slot[SLOT_S0];
-  assign o_su_s1      = slot[SLOT_S1];
+  assign o_su_s0      = time_literal ? '0 : slot[SLOT_S0];
+  assign o_su_s1      = time_literal ? '0 : slot[SLOT_S1];
   assign o_su_sls     = slot[SLOT_SLS];
 
   always_comb begin

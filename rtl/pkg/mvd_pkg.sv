@@ -620,10 +620,11 @@ package mvd_pkg;
   localparam int PF_DISPATCH    = 0;
   localparam int PF_SEQUENCER   = 1;
   localparam int PF_TRIGGER     = 2;
-  localparam int IBUF_LOOKUPS   = 3;
+  localparam int IBUF_LOOKUPS   = 4;
   localparam int LOOKUP_DISPATCH = 0;
   localparam int LOOKUP_SEQUENCER = 1;
   localparam int LOOKUP_TRIGGER = 2;
+  localparam int LOOKUP_PREFETCH = 3;
 
   // Packets of a kernel, where a count of 0 means 128
   function automatic logic [KERNEL_SIZE_W-1:0] kernel_size(logic [6:0] count);

@@ -2,7 +2,7 @@
 
 CTL_BR, CTL_JAL, CTL_JR, CTL_LOOP, CTL_CSRR, CTL_CSRW = 1, 2, 3, 4, 5, 6
 CTL_HALT, CTL_RTI, CTL_WAIT = 7, 8, 9
-CTL_UNLISTED_FIRST = 0x10
+CTL_UNLISTED_FIRST = 0x11
 CSR_STATUS, CSR_EPC, CSR_ESTATUS, CSR_CAUSE = 0x000, 0x001, 0x002, 0x004
 CSR_IVEC, CSR_TVEC, CSR_LP0_START = 0x006, 0x007, 0x010
 TRAP_ILLEGAL = 1
@@ -188,9 +188,11 @@ def reference(prog, cfg, max_cycles=3000):
 
         # end of cycle: trap first, then the other boundaries
         if trap is not None and trap[0] == c:
-            _, cause, pc, tval, t, _ = trap
+            _, cause, pc, tval, t, decode = trap
             log.append(f"{c:08d} T {cause:02x} {pc:03x} {tval:08x}")
-            log.append(f"{c + 1:08d} K")
+            # only a precise trap has packets of its own in flight to kill
+            if not decode:
+                log.append(f"{c + 1:08d} K")
             snapshot = [x for x in flight if x[0] >= t]
             if snapshot:
                 loops = snapshot[0][1]

@@ -73,6 +73,8 @@ def ctl_ok(w):
         return True
     if op in (0x0E, 0x0F):
         return bits(w, 21, 3) == 0
+    if op == 0x10:
+        return bits(w, 22, 18) == 0
     return False
 
 
@@ -133,7 +135,9 @@ def vl_ok(w):
 
 def expected(p):
     s = [bits(p, 32 * n + 31, 32 * n) for n in range(8)]
-    legal = (s_ok(s[0], True) and s_ok(s[1], False) and sls_ok(s[2]) and ctl_ok(s[3])
+    # the literal trig.arm carries its time in S0 and S1
+    literal = s[3] >> 26 == 0x10
+    legal = ((literal or (s_ok(s[0], True) and s_ok(s[1], False))) and sls_ok(s[2]) and ctl_ok(s[3])
              and v_ok(s[4]) and v_ok(s[5]) and vl_ok(s[6]) and vl_ok(s[7]))
     vq = any(w >> 26 in (3, 6, 0x0C, 0x0F) for w in s[4:6])
     mem = [w >> 26 in (1, 2, 3, 4) for w in s[6:8]]

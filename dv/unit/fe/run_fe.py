@@ -110,7 +110,7 @@ def tests():
     p.update({k: v for k, v in straight(3, base=0x100).items()})
     t["decode_trap_handler"] = (p, {"trap_halt": 0, "regs": {5: 0x100}})
     p = straight(8)
-    p[5] = packet(c=ctl(0x10))
+    p[5] = packet(c=ctl(0x11))
     t["illegal_ctl_opcode"] = (p, {})
     p = straight(12)
     p[0] = packet(c=csrw(5, 0x007))

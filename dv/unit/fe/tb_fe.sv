@@ -106,6 +106,7 @@ module tb_fe;
   trig_rsp_t trig_rsp;
   logic [WORD_W-1:0] couple_csr_rd_data;
   logic pf_valid, pf_grant, pf_rvalid;
+  logic [HOLD_CAUSES-1:0] hold_cause;
   pc_t pf_pc;
   logic [PACKET_W-1:0] pf_rdata;
 
@@ -318,7 +319,8 @@ module tb_fe;
       .i_trig_req          ('0),
       .o_trig_rsp          (trig_rsp),
       .i_trig_armed        (1'b0),
-      .i_trig_prefetch     ('0)
+      .i_trig_prefetch     ('0),
+      .o_hold_cause        (hold_cause)
   );
 
   assign seq_rd_data[0] = rd_data[2];

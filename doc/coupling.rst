@@ -1,0 +1,441 @@
+===============================
+Meilen-VDSP Coupling Control
+===============================
+
+1 Design
+========
+
+The coupling control lets the SIMD side run from either of two streams. In
+tight mode the vector slots of each SU packet go to vector issue. In loose mode
+the micro-control sequencer issues kernel packets from the instruction buffer
+(I-Buff), and the SU runs scalar packets beside it. The scheme follows the
+Start_L and Wait coordination of "FT-Matrix: A Coordination-Aware Architecture
+for Signal Processing", section "Dynamic coupling execution". A ``start_l`` hands a kernel to the
+sequencer, ``wait`` takes the SIMD side back, and a broadcast queue carries
+scalar values from the SU to the kernel.
+
+The control is built from the modules of the following table. ``mvd_couple``
+is instantiated once in ``mvd_top`` beside dispatch and trap control.
+
+================  ========================================================================
+Module            Contents
+================  ========================================================================
+``mvd_couple``    mode register, hold and coupling-trap decisions for dispatch, trigger
+                  start decision, vector activity window, instances below
+``mvd_seq``       sequencer state, its fetch stages SF1, SF2 and SDI, SLP0 and SLP1 (an
+                  ``mvd_loop_ctl`` without CSRs), kernel-packet decode (``mvd_decode``),
+                  ``bpop`` write pipeline, trigger start confirmation
+``mvd_ibuf``      I-Buff data (``mvd_ram_1r1w``, 128 x 256), valid bit and tag per entry,
+                  prefetch queue of four requests, resident table of four kernels
+``mvd_bcq``       broadcast queue of 16 words with committed and speculative pointers
+================  ========================================================================
+
+Fetch gives the prefetch engine an IMEM port of its own, and vector issue
+(``mvd_vissue``) takes the sequencer's packet in place of dispatch's. Both
+streams pass through the one vector issue register, so every latency of the
+Meilen-VDSP Programming Model, section 4.2, holds in both modes. Trap control
+(``mvd_csr``) blocks both streams with one signal and takes every boundary for
+both.
+
+2 Modes and Coupling Operations
+===============================
+
+2.1 Mode changes
+----------------
+
+The mode register changes at the end of the issue cycle of the operation that
+changes it, so the next SU packet is checked against the new mode. The changes
+are listed in the following table, where *t* is the issue cycle.
+
+=======================  ==================  =============================================
+Event                    New mode            Notes
+=======================  ==================  =============================================
+``start_l`` issues       loose from *t* + 1  kernel's first packet issues in *t* + 2
+``vrel`` issues          loose from *t* + 1  sequencer stays idle
+``wait`` issues          tight from *t* + 1  issues only with the SIMD side idle
+``rti`` issues           ESTATUS.MODE        resumes a suspended kernel, section 6.3
+trap or interrupt entry  tight               at the boundary, for the handler
+=======================  ==================  =============================================
+
+A kernel that ends leaves the core in loose mode with the sequencer idle. A
+trap that cancels one of these operations enters the handler in tight mode, so
+no mode change needs undoing.
+
+2.2 Start_L
+-----------
+
+A ``start_l`` in DI holds while the sequencer is running or suspended, while a
+trigger start claims the sequencer in the same cycle, or while its kernel is not
+resident. It issues in the first cycle in which none of these holds, and the
+sequencer presents the kernel's start packet to the I-Buff in that same cycle,
+so the first kernel packet issues exactly 2 cycles later. A kernel whose last
+packet issues in cycle *k* leaves the sequencer idle from *k* + 1, so a held
+``start_l`` issues in *k* + 1 at the earliest and the next kernel starts in
+*k* + 3.
+
+While it is held and its kernel is neither resident nor queued, the ``start_l``
+presents a prefetch request in every cycle (section 3.2). A ``start_l`` whose
+kernel is not resident and overlaps the running or suspended kernel is a
+KERNEL_OVERWRITE decode trap, and a ``start_l`` with a suspended kernel is a
+HANDLER_COUPLING decode trap.
+
+2.3 Wait and Vrel
+-----------------
+
+A ``wait`` holds while the sequencer is running (or claimed by a trigger in the
+same cycle) and while a packet with a vector slot issued, from either stream, in
+any of the 5 previous cycles. It therefore issues 6 or more cycles after the
+last packet with a vector slot and 1 or more cycles after the last kernel
+packet. A kernel packet that carries only ``loop`` or ``bpop`` has no vector
+slot. A suspended kernel does not hold ``wait``, so in a handler ``wait``
+completes once the handler's own vector operations drain.
+
+``vrel`` enters loose mode and is a HANDLER_COUPLING decode trap while a kernel
+is suspended.
+
+2.4 Vector-side operations of the SU in loose mode
+--------------------------------------------------
+
+In loose mode an SU packet with a vector slot, a ``bpop`` or a ``csrr`` of
+BCQ_DATA is a LOOSE_VECTOR decode trap, because the vector side and the queue
+head belong to the sequencer. A ``csrw`` of a VAGU register by the SU while a
+kernel runs is a program error. When it commits in the same cycle as a kernel
+``bpop``, the ``bpop`` takes the VAGU's write port and the ``csrw`` is lost.
+
+3 I-Buff and Prefetch
+=====================
+
+3.1 I-Buff
+----------
+
+The I-Buff holds 128 packets, direct-mapped by IMEM packet address modulo 128.
+Each entry has a valid bit and the tag (address bits [10:7]) in flip-flops, and
+the data sits in a 1R1W RAM with one cycle of read latency. The sequencer reads
+one entry per cycle. The prefetch engine writes one entry per cycle through the
+other port. An AXI write to the IMEM does not update the I-Buff.
+
+3.2 Requests and the queue
+--------------------------
+
+Requests come from three sources, served in this order in one cycle:
+
+* dispatch: an ``ibpf`` in its issue cycle, or a held ``start_l`` (section 2.2),
+* the sequencer: a resumed kernel that is not resident (section 6.3),
+* the trigger unit: ``trig_prefetch``, unless the kernel is resident or queued.
+
+A request is accepted in the cycle in which it is presented if the queue held
+fewer than four requests at the start of that cycle, counting the one being
+copied. A request that finds the queue full is dropped. For an ``ibpf`` this is
+a program error, since four requests must not be outstanding when it issues.
+The ``start_l``, the sequencer and the trigger unit present their requests
+again in later cycles, except that a trigger prefetch is a single pulse.
+
+A ``start_l`` or resumed kernel counts as queued from acceptance until its
+descriptor enters the resident table or is refused (section 3.4). An ``ibpf``
+always copies its kernel, even when it is resident, so that a kernel can be
+refreshed after an AXI write to the IMEM.
+
+3.3 Copy timing
+---------------
+
+The engine copies the requests in order, one packet per cycle, from the start
+packet upwards. Packet *p* is read from the IMEM in a cycle *g* in which fetch
+does not read the IMEM block of *p* (address bits [10:8]), and it is written
+into the I-Buff in *g* + 2. The engine's first read of a request is in the
+cycle after its acceptance at the earliest, and the next request follows in the
+cycle after the last read of the one before. Fetch reads a block in every cycle
+in which F1 presents an address that it has not read before, which is
+every cycle of straight-line issue, the cycle of a redirect target and the
+first cycle of a hold. While DI holds its packet, F1 keeps its own packet in a
+register and reads no further block until DI issues.
+
+A trigger prefetch that overlaps the running or suspended kernel waits at the
+head of the queue until that kernel has ended. It then blocks the requests
+behind it.
+
+3.4 Resident table
+------------------
+
+The table holds up to four descriptors, oldest first. A descriptor enters the
+table at the end of cycle *g* + 2 of its last packet, so it is resident from
+*g* + 3, unless a request that is queued or accepted in that cycle overlaps it.
+With four descriptors held, the oldest leaves. When a request is accepted,
+every table entry that it overlaps leaves at the end of that cycle. Two kernels
+overlap when they share an I-Buff entry, counted modulo 128.
+
+A kernel is resident when a table entry holds exactly its descriptor, start
+and count. A held ``start_l`` whose last packet is read in cycle *g* therefore
+issues in *g* + 3 at the earliest, and its first packet in *g* + 5.
+
+4 Sequencer
+===========
+
+4.1 Stages
+----------
+
+The sequencer has three stages like fetch. SF1 presents an I-Buff address, SF2
+receives the packet and SDI decodes and issues it. SF1 starts at the kernel's
+start packet in the claim cycle itself and steps through the kernel with SLP0
+and SLP1 applied, and it stops after presenting the last packet when no loop
+branches back from it. A kernel packet in SDI holds on an empty pop and while
+trap control blocks issue. SF1 repeats its access during a hold, and a skid
+register keeps the SF2 packet, so a hold ends without a bubble.
+
+The sequencer states are listed in the following table.
+
+=========  ==========================================================================
+State      Meaning
+=========  ==========================================================================
+idle       no kernel
+running    a kernel claimed by ``start_l``, a trigger or ``rti``, including its holds
+           and the wait for a re-prefetch (STATUS.SEQ_BUSY)
+suspended  a kernel interrupted at a boundary, kept for ``rti`` (STATUS.SUSPENDED)
+=========  ==========================================================================
+
+4.2 Kernel packets
+------------------
+
+A kernel packet is checked by the decode of an SU packet and by the rules
+below, and a failure is a decode trap with the lowest cause code. ILLEGAL is
+raised when
+
+* S0, S1 or SLS is not NOP,
+* the CTL slot holds an operation other than ``loop`` with an immediate count
+  or ``bpop``, or either carries a predicate other than p0,
+* V0 or V1 holds ``vmov.s`` or ``vred``.
+
+HALF_CONFLICT, MMRF_DOUBLE and ACC_DOUBLE apply as in an SU packet. A pop of
+an empty queue holds the sequencer instead of trapping. The register count of
+``loop`` is not available to a kernel, because the CTL read ports belong to the
+SU.
+
+4.3 Operands and bpop
+---------------------
+
+A ``.vs`` operand of a kernel packet is read in its issue cycle through the V0
+and V1 SRF read ports of dispatch, which SU packets leave unused in loose mode.
+The read sees the SRF with the bypass of an SU packet issued in the same cycle,
+so the scalar latencies of section 4.2 of the programming model hold between
+the SU and the kernel.
+
+A ``bpop`` writes the popped word to VA_ADDR[va] as a CSR write, speculatively
+at age 1 and committed at age 4, so it has the latency of a VAGU register write
+and a kill undoes it. It is logged as a C event of VA_ADDR.
+
+4.4 Kernel end
+--------------
+
+A kernel ends when its last packet (start + count - 1) issues and no sequencer
+loop branches back from it. The loops SLP0 and SLP1 follow the rules of LP0 and
+LP1, including the two program rules of the programming model, section 4.5: a
+``loop`` must not rewrite an active loop whose END lies in the next two
+packets. A loop must lie inside its kernel.
+
+5 Broadcast Queue
+=================
+
+The queue holds 16 words. A ``bpush`` (S1) and a ``csrw`` of BCQ_DATA (CTL) push
+at their commit point *t* + 4, in that order when one packet has both. A push is
+forwarded, so a pop issued in the commit cycle already takes the word. A pop
+takes the head at the issue of the popping packet, and the pops of one packet
+take successive words in the order CTL (``bpop`` or ``csrr`` of BCQ_DATA), V0,
+V1. A ``csrr`` of BCQ_DATA returns the head and pops it, and a ``csrr`` of
+BCQ_COUNT returns the words present for a pop.
+
+The pointers and counts are listed in the following table.
+
+===============  ===================================================================
+Count            Meaning
+===============  ===================================================================
+present          words pushed at commit, less the pops issued (BCQ_COUNT)
+fill             present plus the pushes issued and not yet committed
+committed        words pushed, less the pops committed at age 4
+===============  ===================================================================
+
+A packet whose pops exceed the present count holds the sequencer in loose mode
+and is a BCQ_EMPTY decode trap in tight mode. A packet whose pushes would raise
+the fill count above 16 holds the SU. A kill restores the head and the present
+and fill counts from the committed copy, so the pops and pushes of cancelled
+packets are undone.
+
+6 Traps, Interrupts and Rti
+===========================
+
+6.1 Holds and coupling traps
+----------------------------
+
+The SU is held by ``start_l``, ``wait`` and a full push, and the sequencer by
+an empty pop and by the re-prefetch after ``rti``. The coupling trap is raised
+as a decode trap of the SU packet in DI in the first cycle in which one of the
+conditions of the following table holds.
+
+=====================================  =============================================
+SU held on                             Sequencer
+=====================================  =============================================
+``start_l`` or ``wait``                held on a pop that no push in flight can
+                                       serve (pops above the fill count)
+a full push                            idle or suspended, and not (loose mode, idle
+                                       and ``trig_armed``)
+=====================================  =============================================
+
+A pop that a push already issued will serve is not a deadlock, so the trap
+waits until that push has committed and the pop has either issued or still
+lacks words.
+
+6.2 Trap entry
+--------------
+
+A trap is taken at the end of *t* + 3 for a packet of either stream. The kill in
+*t* + 4 cancels every packet of both streams issued in *t* to *t* + 4. For a
+kernel packet this includes the SU packet of the same cycle, which is younger
+by convention, and EPC names the SU's next unissued packet of cycle *t*, which
+is that SU packet when one issued. Of an SU trap and a kernel trap in one cycle
+the SU trap is taken. ESTATUS.MODE takes the mode in which the faulting packet
+issued. A trap ends the running kernel, so the sequencer is idle in the handler
+and the core is in tight mode, with or without CTRL.TRAP_HALT. A suspended
+kernel stays suspended. A debug or ``halt`` boundary keeps the sequencer's
+state, and RUN resumes both streams.
+
+6.3 Interrupt entry and rti
+---------------------------
+
+An interrupt request blocks both streams from its first cycle *T* + 1, and the
+entry is taken at the end of *T* + 3 with the handler's first packet in *T* + 6,
+whatever either stream was doing. At the entry the running kernel is suspended
+at its next unissued packet, which is its start packet if ``start_l`` issued
+in *T* or *T* + 1. ESEQ takes the resume packet, the valid bit and the
+descriptor of the running or suspended kernel, or 0 when there is none. The
+entry is logged as a T event with cause 0x20 plus the line, EPC as its PC and
+ESEQ as its TVAL, and ``o_irq_ack`` with ``o_irq_ack_line`` names the line. A
+trap taken at the end of *T* + 3 or earlier takes precedence, and the line stays
+pending.
+
+``rti`` restores MODE from ESTATUS in its issue cycle *t*. With ESTATUS.MODE
+loose and the ESEQ valid bit set, the sequencer resumes the ESEQ kernel at the
+ESEQ packet, keeping SLP0 and SLP1 as the suspension left them. A resident
+kernel issues its resume packet in *t* + 3, together with the SU's first packet
+after ``rti``. Otherwise the sequencer requests the kernel from *t* + 1 and
+issues the resume packet 2 cycles after the kernel becomes resident. With
+ESTATUS.MODE loose and the valid bit clear, a suspended kernel is dropped. With
+ESTATUS.MODE tight, as after a nested entry from a handler, a suspended kernel
+stays suspended. A trap that cancels the ``rti`` leaves the kernel suspended.
+
+A handler nests once it has saved EPC, ESTATUS and ESEQ and set IE. A nested
+entry writes the suspended kernel into ESEQ again and ESTATUS.MODE tight.
+
+7 Trigger Starts
+================
+
+The trigger unit presents ``trig_req`` in its decision cycle *D*. ``start_ok``
+is combinational in *D* and true when all of the following hold:
+
+* the core is in loose mode with the sequencer idle,
+* no packet with a vector slot issued in the 5 previous cycles,
+* STATUS.HANDLER is clear,
+* the kernel is resident,
+* trap control blocks no issue in *D* and takes no trap boundary at its end.
+
+The start claims the sequencer in *D*, so a ``start_l`` or ``wait`` in DI holds.
+The first packet is due in *D* + 2. ``trig_rsp.started`` pulses in *D* + 2 when
+that packet is not blocked, and otherwise ``trig_rsp.cancelled`` pulses and the
+sequencer returns to idle. A trap boundary at the end of *D* or *D* + 1 also
+cancels the start.
+
+8 Ports
+=======
+
+The ports of ``mvd_couple`` are listed in the following table.
+
+==============================  ===  ===================  ==============================================
+Port                            Dir  Type                 Description
+==============================  ===  ===================  ==============================================
+``i_clk``, ``i_rst_n``          in   logic                clock, reset
+``i_di_clean``                  in   logic                DI packet eligible, no decode cause up to 6
+``i_op_*``                      in   logic                ``start_l``, ``wait``, ``vrel``, ``ibpf``,
+                                                          ``rti`` in DI with a true predicate
+``i_di_kernel``                 in   ``kdesc_t``          descriptor field of the DI packet
+``i_di_pushes``, ``i_di_pops``  in   2, 3 bits            pushes and pops of the DI packet
+``i_su_issue``                  in   logic                SU packet issues
+``i_su_vec_issue``              in   logic                SU packet with a vector slot issues
+``o_loose``                     out  logic                mode (STATUS.MODE, APB STATUS.MODE)
+``o_hold``                      out  logic                SU hold for ``start_l``, ``wait``, full push
+``o_bcq_short``                 out  logic                DI pops exceed the present count
+``o_coupling_trap``             out  logic                COUPLING for the DI packet
+``o_overwrite_trap``            out  logic                KERNEL_OVERWRITE for the DI packet
+``o_handler_trap``              out  logic                HANDLER_COUPLING for the DI packet
+``o_bcq_word[4]``               out  32 bits              queue words from the head
+``o_seq_rd_idx[2]``             out  6 bits               SRF index of the V0 and V1 ``.vs`` operands
+``i_seq_rd_data[2]``            in   32 bits              their data from ports 2 and 3
+``i_va_half``, ``i_mcfg``       in   see dispatch         decode inputs of kernel packets
+``i_bpush_valid``, ``_data``    in   logic, 32 bits       ``bpush`` at commit
+``i_csr_wr``                    in   ``csr_wr_t``         ``csrw`` at commit (BCQ_DATA push)
+``i_csr_rd_addr``               in   ``csr_addr_t``       CSR read number
+``o_csr_rd_data``               out  32 bits              BCQ_COUNT and BCQ_DATA
+``i_block``                     in   logic                trap control blocks issue
+``i_flush``, ``i_suspend``      in   logic                trap and interrupt boundary
+``i_kill``, ``i_rti_commit``    in   logic                kill pulse, ``rti`` at age 4
+``i_handler``                   in   logic                STATUS.HANDLER
+``i_estatus_mode``, ``i_eseq``  in   logic, 30 bits       ESTATUS.MODE and ESEQ for ``rti``
+``o_seq_dec_trap_*``            out  valid, cause         decode trap of the SDI kernel packet
+``o_running``, ``o_suspended``  out  logic                STATUS.SEQ_BUSY and STATUS.SUSPENDED
+``o_eseq_now``                  out  30 bits              ESEQ value for an interrupt entry
+``o_seq_vec``                   out  ``vec_issue_t``      kernel packet to vector issue, stream 1
+``o_bpop_wr_spec``, ``_wr``     out  ``csr_wr_t``         ``bpop`` at age 1 and age 4
+``o_trace_issue``               out  ``trace_issue_t``    ``trace_issue[1]``
+``o_imem_*``, ``i_imem_*``      --   see fetch            prefetch port of ``mvd_fetch``
+``i_trig_req``                  in   ``trig_req_t``       due trigger entry in *D*
+``o_trig_rsp``                  out  ``trig_rsp_t``       ``start_ok``, ``started``, ``cancelled``
+``i_trig_armed``                in   logic                an entry is armed
+``i_trig_prefetch``             in   ``trig_req_t``       prefetch pulse of an armed entry
+``o_hold_cause``                out  6 bits               hold causes for the counters
+==============================  ===  ===================  ==============================================
+
+The prefetch port of ``mvd_fetch`` is listed in the following table.
+
+================  ===  ==========  ===============================================
+Port              Dir  Type        Description
+================  ===  ==========  ===============================================
+``i_pf_valid``    in   logic       the engine asks for packet ``i_pf_pc``
+``i_pf_pc``       in   ``pc_t``    packet address
+``o_pf_grant``    out  logic       granted when F1 does not read that block
+``o_pf_rvalid``   out  logic       registered data, 2 cycles after the grant
+``o_pf_rdata``    out  256 bits    packet
+================  ===  ==========  ===============================================
+
+9 Verification
+==============
+
+The checks of the coupling control are listed in the following table.
+
+===============================  ==================================================================
+Check                            Content
+===============================  ==================================================================
+``make prove`` (couple_order)    bounded proof of the front end and coupling control: every SU
+                                 packet and every kernel packet issues exactly once and in order
+                                 across ``start_l``, ``wait``, ``vrel``, ``ibpf``, interrupts and
+                                 ``rti``, with ``start_l`` to first kernel packet 2 cycles and
+                                 interrupt entry to handler 3 cycles; depth given in the proof's
+                                 file
+``make test``, coupling list     programs of the coupling, interrupt and queue cases against the
+                                 reference model
+``test-unit_fe``                 front end with the coupling control in tight mode
+===============================  ==================================================================
+
+The proof uses a program of a fixed shape whose packets are free constants: a
+prologue that sets IVEC and IE, 38 packets chosen among NOP, ``start_l``,
+``wait``, ``vrel``, ``ibpf`` and a vector packet, a spin branch, a handler of
+seven packets and ``rti``, and a kernel of 1 to 8 vector packets. Programs
+whose packets trap are excluded by an assumption, and so are the queue, the
+trigger unit and sequencer loops. The lane array and the memories are left out
+because they take no part in issue.
+
+10 Known Limitations
+====================
+
+The following behaviour is known and not yet covered by the design:
+
+* A ``loop`` with a register count is illegal in a kernel packet.
+* An ``ibpf`` that finds four requests queued is dropped without a trap.
+* A trigger prefetch that overlaps the running kernel blocks the requests
+  behind it until that kernel ends.
+* The debug-halt hold cause of the event counters is not driven.
