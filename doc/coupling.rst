@@ -414,20 +414,31 @@ Check                            Content
                                  packet and every kernel packet issues exactly once and in order
                                  across ``start_l``, ``wait``, ``vrel``, ``ibpf``, interrupts and
                                  ``rti``, with ``start_l`` to first kernel packet 2 cycles and
-                                 interrupt entry to handler 3 cycles; depth given in the proof's
-                                 file
+                                 interrupt entry to handler 3 cycles, bounded at 18 cycles
 ``make test``, coupling list     programs of the coupling, interrupt and queue cases against the
                                  reference model
+``mvd_issue_order_check``        the proof's property as concurrent assertions, bound into
+                                 ``mvd_top`` in every top-level simulation: kernel packets in
+                                 order from the claim up to a kernel's first sequencer loop, the
+                                 resume packet after ``rti``, ``start_l`` to first packet 2 cycles,
+                                 and the SU's return to EPC
+``unit_couple``                  the coupling control alone against a reference of sections 3 to 6
+                                 (prefetch addresses and residency every cycle, kernel order,
+                                 queue words, suspend and resume), three seeds
 ``test-unit_fe``                 front end with the coupling control in tight mode
 ===============================  ==================================================================
 
-The proof uses a program of a fixed shape whose packets are free constants: a
-prologue that sets IVEC and IE, 38 packets chosen among NOP, ``start_l``,
-``wait``, ``vrel``, ``ibpf`` and a vector packet, a spin branch, a handler of
-seven packets and ``rti``, and a kernel of 1 to 8 vector packets. Programs
-whose packets trap are excluded by an assumption, and so are the queue, the
-trigger unit and sequencer loops. The lane array and the memories are left out
-because they take no part in issue.
+The proof uses a program of a fixed shape whose packets are free constants. A
+first packet at START_PC sets IE, and 15 packets follow, each chosen among NOP,
+``start_l``, ``wait``, ``vrel``, ``ibpf`` and a vector packet, before a spin
+branch. The handler at IVEC is a single ``rti``, and the kernel has 1 to 8
+vector packets in an IMEM block that the program does not use. The interrupt
+line is free in every cycle. Programs whose packets trap are excluded by an
+assumption, and so are the queue, the trigger unit and sequencer loops. The
+lane array and the memories are left out because they take no part in issue.
+The depth of 18 cycles from reset is the least that holds a ``start_l`` of a
+kernel that must first be copied, an interrupt that suspends it and its resume
+after ``rti``.
 
 10 Known Limitations
 ====================

@@ -3,7 +3,7 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 22
+bmc: depth 18
 multiclock off
 
 [engines]

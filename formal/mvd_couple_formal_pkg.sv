@@ -10,13 +10,13 @@ package mvd_couple_formal_pkg;
   // Layout
   // ===========================================================================
 
-  // The handler sits at IVEC = 0 and the program starts at START_PC
+  // The handler at IVEC = 0 is a single rti, and the program starts at
+  // START_PC, so that an interrupt and the kernel's resume fit in the depth
   localparam int HANDLER_PC = 0;
-  localparam int HANDLER_LAST = 1;
-  localparam int RTI_PC = 2;
+  localparam int RTI_PC = 0;
   localparam int START_PC = 8;
-  localparam int MAIN_LAST = 39;
-  localparam int SPIN_PC = 40;
+  localparam int MAIN_LAST = 23;
+  localparam int SPIN_PC = 24;
   localparam int KERNEL_BASE = 64;
   localparam int KERNEL_LAST = 127;
   localparam int KERNEL_BLOCK_PC = 256;
@@ -57,18 +57,11 @@ package mvd_couple_formal_pkg;
     return kernel;
   endfunction
 
-  // Rows are the same in every block. The first main row enables interrupts.
-  // The other main rows choose among NOP, start_l, wait, vrel, ibpf and a
-  // vector packet, and handler rows among NOP, wait and a vector packet.
+  // Rows are the same in every block. The first main row enables interrupts,
+  // and the other main rows choose among NOP, start_l, wait, vrel, ibpf and a
+  // vector packet.
   function automatic logic [PACKET_W-1:0] program_packet(
       int unsigned row, logic [CHOICE_W-1:0] choice, kdesc_t kernel);
-    if (row <= HANDLER_LAST) begin
-      case (choice)
-        3'd1:    return with_ctl(ctl_word(CTL_WAIT, '0));
-        3'd2:    return vector_packet();
-        default: return '0;
-      endcase
-    end
     if (row == RTI_PC) return with_ctl(ctl_word(CTL_RTI, '0));
     if (row == START_PC) return with_ctl(ctl_word(CTL_CSRW, {6'(REG_ONE), 4'd0, CSR_STATUS}));
     if (row > START_PC && row <= MAIN_LAST) begin

@@ -1,5 +1,6 @@
 // mvd_top with the simulation models of the SRAM and register file macros
 -F mvd_top.f
+couple/mvd_issue_order_check.sv
 macros/mvd_macro_sp_model.sv
 macros/mvd_macro_1r1w_model.sv
 macros/fakeram7_128x64.sv

@@ -1,0 +1,147 @@
+// -----------------------------------------------------------------------------
+// mvd_issue_order_check.sv
+// Simulation check of kernel and SU issue order
+// -----------------------------------------------------------------------------
+
+// The property of the issue-order proof, checked on every simulated program.
+// A kernel whose packets set up sequencer loops is followed only to its first
+// loop, because the reference steps one packet at a time.
+module mvd_issue_order_check
+  import mvd_pkg::*;
+(
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input trace_issue_t i_seq,
+    input logic         i_seq_loop,
+    input logic         i_start_l,
+    input kdesc_t       i_start_kernel,
+    input logic         i_trig_start,
+    input kdesc_t       i_trig_kernel,
+    input logic         i_resume,
+    input pc_t          i_resume_pc,
+    input logic         i_flush,
+    input logic         i_running,
+    input logic         i_block,
+    input logic         i_seq_held,
+    input logic         i_su_issue,
+    input pc_t          i_su_pc,
+    input logic         i_irq_entry,
+    input pc_t          i_epc,
+    input logic         i_rti,
+    input pc_t          i_rti_target,
+    input logic         i_epc_written
+);
+
+  // ===========================================================================
+  // Kernel stream
+  // ===========================================================================
+
+  logic                         following_r;
+  pc_t                          expect_r;
+  pc_t                          last_r;
+  logic [START_L_LATENCY-1:0]   claim_age_r;
+  logic                         claim;
+  kdesc_t                       claim_kernel;
+
+  assign claim        = i_start_l || i_trig_start;
+  assign claim_kernel = i_trig_start ? i_trig_kernel : i_start_kernel;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      following_r <= 1'b0;
+      expect_r    <= '0;
+      last_r      <= '0;
+      claim_age_r <= '0;
+    end else begin
+      claim_age_r <= {claim_age_r[START_L_LATENCY-2:0], claim};
+      if (claim) begin
+        following_r <= 1'b1;
+        expect_r    <= claim_kernel.start;
+        last_r      <= claim_kernel.start + PC_W'(kernel_size(claim_kernel.count)) - PC_W'(1);
+      end else if (i_flush && i_running) begin
+        following_r <= 1'b0;
+      end else if (i_seq.valid) begin
+        expect_r <= i_seq.pc + PC_W'(1);
+        if (i_seq_loop || i_seq.pc == last_r) following_r <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // SU stream across an interrupt
+  // ===========================================================================
+
+  logic saved_r;
+  pc_t  saved_epc_r;
+  logic returning_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      saved_r     <= 1'b0;
+      saved_epc_r <= '0;
+      returning_r <= 1'b0;
+    end else begin
+      if (i_irq_entry) begin
+        saved_r     <= 1'b1;
+        saved_epc_r <= i_epc;
+      end else if (i_epc_written || i_rti || i_flush) begin
+        saved_r <= 1'b0;
+      end
+      if (i_rti) returning_r <= saved_r && i_rti_target == saved_epc_r;
+      else if (i_su_issue || i_flush || i_irq_entry) returning_r <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_kernel_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_seq.valid && following_r && !claim |-> i_seq.pc == expect_r);
+
+  a_kernel_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_seq.valid && following_r |-> i_seq.pc <= last_r);
+
+  a_resume_at_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_resume && following_r |-> i_resume_pc == expect_r);
+
+  a_start_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      claim_age_r[START_L_LATENCY-1] && !i_block && !i_flush && !i_seq_held |-> i_seq.valid);
+
+  a_rti_returns_to_epc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rti && saved_r |-> i_rti_target == saved_epc_r);
+
+  a_first_after_rti :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      returning_r && i_su_issue |-> i_su_pc == saved_epc_r);
+
+endmodule
+
+bind mvd_top mvd_issue_order_check u_issue_order_check (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_seq         (trace_issue[1]),
+    .i_seq_loop    (u_couple.u_seq.issue && u_couple.u_seq.is_loop),
+    .i_start_l     (issue && op_start_l),
+    .i_start_kernel(di_kernel),
+    .i_trig_start  (trig_rsp.start_ok),
+    .i_trig_kernel (trig_req.kernel),
+    .i_resume      (u_couple.resume),
+    .i_resume_pc   (u_couple.eseq_pc),
+    .i_flush       (flush),
+    .i_running     (seq_busy),
+    .i_block       (block),
+    .i_seq_held    (u_couple.seq_pop_hold || seq_dec_trap_valid),
+    .i_su_issue    (issue),
+    .i_su_pc       (di_pc),
+    .i_irq_entry   (irq_ack),
+    .i_epc         (trace_trap.pc),
+    .i_rti         (issue && op_rti),
+    .i_rti_target  (branch_pc),
+    .i_epc_written (csr_wr.valid && csr_wr.addr == mvd_pkg::CSR_EPC)
+);
