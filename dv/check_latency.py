@@ -122,16 +122,19 @@ def trig_trials(stim, log, armed):
 
 
 def read_armed(path):
+    """Reads the '; armed TIME PC CYCLE' notes that the trial generator writes."""
     armed = []
     with open(path) as source:
         for number, line in enumerate(source, 1):
             fields = line.split()
-            if not fields:
+            if fields[:2] != [";", "armed"]:
                 continue
             try:
-                armed.append((int(fields[0], 16), int(fields[1], 16), int(fields[2])))
+                armed.append((int(fields[2], 16), int(fields[3], 16), int(fields[4])))
             except (IndexError, ValueError):
                 raise CheckError("%s:%d: unparsed line" % (path, number))
+    if not armed:
+        raise CheckError("%s holds no armed trials" % path)
     return armed
 
 
@@ -143,7 +146,7 @@ def main():
     parser = argparse.ArgumentParser(description="latency of interrupt or trigger trials")
     parser.add_argument("kind", choices=["irq", "trig"])
     parser.add_argument("--run", action="append", default=[], required=True,
-                        help="STIM:LOG for irq, STIM:LOG:ARMED for trig")
+                        help="STIM:LOG for irq, STIM:LOG:SOURCE for trig")
     parser.add_argument("--ivec", type=lambda text: int(text, 0), default=0x700)
     parser.add_argument("--min-trials", type=int, default=1)
     args = parser.parse_args()

@@ -58,7 +58,7 @@ void Model::irq_decide() {
   if (!ready) return;
   int line = 0;
   while (!((ready >> line) & 1u)) ++line;
-  if (trigger_claim_ >= 0 && cycle_ < trigger_first_) {
+  if (trigger_claim_ >= 0 && cycle_ <= trigger_first_) {
     entry_.active = true;
     trigger_cancel();
     entry_.active = false;
@@ -255,7 +255,7 @@ void Model::trigger_late(int index) {
 // A claimed start that an interrupt, halt or trap overtakes is late
 void Model::trigger_cancel() {
   if (trigger_claim_ < 0) return;
-  if (cycle_ >= trigger_first_) {
+  if (cycle_ > trigger_first_) {
     trigger_claim_ = -1;
     return;
   }
