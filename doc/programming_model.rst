@@ -171,7 +171,9 @@ that a precise trap cancels is undone.
 Fetch evaluates a loop END two cycles ahead of issue, so two program rules
 apply. A ``loop`` must not rewrite an active loop whose END lies in the next two
 packets, and a ``csrw`` of an LP register must issue 6 or more cycles before the
-END it affects is fetched. The model does not check either rule.
+END it affects is fetched, which is 8 or more cycles before that END issues.
+The sequencer's loops SLP0 and SLP1 follow the first rule in the same way. The
+model reports a breach of either rule as a program error.
 
 5 Coupling
 ==========

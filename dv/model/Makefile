@@ -29,6 +29,7 @@ $(MODEL_DIR):
 
 check: $(MODEL_DIR)/mvd_model
 	python3 $(ROOT)/dv/model/check_numeric.py --model $(MODEL_DIR)/mvd_model
+	python3 $(ROOT)/dv/model/check_rules.py --model $(MODEL_DIR)/mvd_model
 
 clean:
 	rm -rf $(MODEL_DIR)/*.o $(MODEL_DIR)/mvd_model
