@@ -43,24 +43,28 @@ Vector memory             every offset 0 to 63, wrap at the end of each half, si
 Random vector             generated legal vector programs on fixed seeds                      built
 MMRF                      row write and column read in every configuration                    planned
 Shuffle                   every grain, template rewritten between two shuffles                planned
-Coupling                  ``start_l`` latency (resident, partial, absent), ``wait``,          planned
-                          deadlock traps, interrupt in the ``start_l`` cycle, prefetch
-                          overlap, BCQ save in a handler, push held by an armed trigger
+Coupling                  ``start_l`` to first packet with the kernel resident, partly        built
+                          resident and absent, prefetch eviction on accept, ``wait`` and
+                          ``vrel`` in both modes, sequencer loops, queue pushes, pops,
+                          ``bpop`` and CSRs in both modes, an empty pop in each mode, every
+                          coupling trap (deadlock on ``start_l`` and ``wait``, full push in
+                          tight and loose mode, KERNEL_OVERWRITE, HANDLER_COUPLING,
+                          LOOSE_VECTOR), the software pipeline, random programs
+                          (``rand_couple``)
+Interrupts                entry state, priority, nesting, a line rising from 3 cycles before  built
+                          to 3 after ``start_l``, a kernel suspended and resumed, re-prefetch
+                          after ``rti``, a handler that saves and refills the queue, parity
+                          traps in the interrupt window in both modes, SC0, SC1 and BEXP
+                          writes cancelled by a trap, 6-cycle latency over 1,000 trials in
+                          five states (``rand_irqlat``)
 DMA                       3-D descriptors, full-rate AXI, errors, ``wait`` while the DMA      planned
                           writes the other half
-Triggers and interrupts   4-cycle trigger and 6-cycle interrupt latency over 1,000            planned
-                          randomized trials, a trigger armed for a past time, steps of 2
-TIU unit                  edges, priority, enables, acknowledge, IRQ_SET, ``o_irq``, time     built
-                          stepping by 1, by random steps, holding and moving back, entries
-                          armed in the past, several due at once, start refused, start
-                          cancelled, crossing of 2^32, APB and CSR writes to one register
-                          and a command with an APB write to its entry in one cycle, reset
-                          in mid-operation and an access in the first cycle after reset,
-                          each against a reference of the datasheet (``unit_tiu_s1`` to
-                          ``_s3``, ``unit_tiu_vl``)
-APB windows               every access in the DMA and TIU windows reaches its unit alone      built
-                          with its offset, data and strobes, and returns its data and error
-                          (``unit_sys_ctrl``)
+Triggers                  start 4 cycles after the time is reached, literal and register      built
+                          time, armed in the past, due in tight mode, with the sequencer
+                          busy, in a handler, with the kernel not resident, overtaken by an
+                          interrupt, several due at once, time stepping by 2, holding and
+                          jumping, a full push held by an armed entry, 4-cycle latency over
+                          1,000 trials (``rand_triglat``)
 Debug                     halt, step, breakpoints, watchpoints, counters                      planned
 Benchmarks                ``fft4096`` cycles and SQNR over 30 seeds, chained demap            planned
 ========================  ==================================================================  ========

@@ -101,3 +101,48 @@ zero above the store's size. Writes to r0 and p0 are not events.
 
 The memory image has the format of the load image and holds every checked region
 in address order.
+
+3 Test Programs
+===============
+
+A test program is written for the test assembler ``dv/asm/mvdasm.py``. Beside
+packets, one per line with the slots joined by ``||``, it takes the directives
+of the following table.
+
+========================  ==============================================================
+Directive                 Meaning
+========================  ==============================================================
+``.org A``                the next packet is placed at packet address A
+``.equ NAME V``           NAME stands for the value V
+``.kernel NAME``          NAME labels the next packet and opens a kernel
+``.endkernel``            closes the kernel, whose count is the number of packets since
+                          ``.kernel``
+``.data A``               the next ``.word``, ``.half``, ``.byte`` or ``.space`` is
+                          placed at AXI subordinate byte address A
+``.check A L``            region of L bytes at A in the check list and the memory image
+``.apb OFFSET V``         APB set-up write
+``.stim C EVENT ...``     stimulus event of section 2.4 at cycle C
+========================  ==============================================================
+
+A kernel named without a count in ``start_l``, ``ibpf`` or ``trig.arm`` takes
+the count of its ``.kernel`` block. A vector operation may name its form as
+``.vv``, ``.vs`` or ``.vq``, and the assembler then checks it against the last
+operand, where ``bcq`` stands for the broadcast queue.
+
+4 Latency Trials
+================
+
+The interrupt and trigger latencies are measured on the simulator's commit log,
+not on the model's. ``make irq-latency`` runs the programs ``rand_irqlat_1`` to
+``rand_irqlat_5``, 200 trials each, in which a random line rises at a random
+offset into one of five states: tight mode, a kernel running, ``wait`` held, a
+``start_l`` held and a kernel held on an empty pop. For every rising edge of the
+stimulus the checker ``dv/check_latency.py`` finds the first packet that issues
+after the rise and requires it to be the handler of that line, 6 cycles after
+the rise, with the interrupt entry logged between. ``make trig-latency`` runs
+``rand_triglat_1`` to ``rand_triglat_5`` in the same way. Their system time steps
+by one, by a fixed step of 2 to 5, or in segments of mixed steps and holds, and
+the checker requires every armed kernel's first packet 4 cycles after the cycle
+in which ``i_sys_time`` first reaches the armed value. Both generators place each
+trial on the model's timeline, so they need the model built. Either target fails
+when fewer than 1,000 trials are found or any trial is off.
