@@ -118,7 +118,11 @@ bool Model::read_apb(const std::string &path) {
       case 0x014: start_pc_ = uint32_t(value) & PC_MASK; break;
       case 0x024: parity_inject_ = (parity_inject_ & ~0xFFFFFFFFull) | value; break;
       case 0x028: parity_inject_ = (parity_inject_ & 0xFFFFFFFFull) | (value << 32); break;
-      default: break;
+      default:
+        // IRQ window: the writes land well before the run cycle
+        if (offset >= 0x800 && offset < 0x900)
+          tiu_write(0x200 + uint32_t(offset - 0x800) / 4, uint32_t(value), -10);
+        break;
     }
     return "";
   });

@@ -152,41 +152,45 @@ void Model::write_irq_csr(uint32_t number, uint32_t value) {
   write.apply = [this, number, value](Arch &state) {
     if (&state != &com_) return;
     int64_t commit = cycle_;
-    tiu_writes_.push_back([this, number, value, commit]() {
-      if (number >= CSR_TRIG_ENTRY && number < CSR_TRIG_ENTRY + 4 * TRIGGERS) {
-        TriggerEntry &entry = trigger_[(number - CSR_TRIG_ENTRY) / 4];
-        if (entry.armed) return;
-        switch ((number - CSR_TRIG_ENTRY) % 4) {
-          case 0: entry.time = (entry.time & ~0xFFFFFFFFull) | value; break;
-          case 1: entry.time = (entry.time & 0xFFFFFFFFull) | (uint64_t(value) << 32); break;
-          case 2: entry.descriptor = value & 0x3FFFF; break;
-          default: break;
-        }
-        return;
-      }
-      switch (number) {
-        case CSR_IRQ_PENDING: irq_pending_ &= ~value; break;
-        case CSR_IRQ_ENABLE: irq_enable_ = value; break;
-        case CSR_IRQ_SET: irq_pending_ |= value; break;
-        case CSR_IRQ_OUT_EN: irq_out_enable_ = value & 0xE0000000u; break;
-        case CSR_TRIG_ARM:
-          for (int index = 0; index < TRIGGERS; ++index)
-            if (((value >> index) & 1u) && !trigger_[index].armed)
-              trigger_arm(index, trigger_[index].time, trigger_[index].descriptor, commit);
-          break;
-        case CSR_TRIG_DISARM:
-          for (int index = 0; index < TRIGGERS; ++index)
-            if ((value >> index) & 1u) trigger_[index].armed = false;
-          break;
-        case CSR_TRIG_LATE: trigger_late_ &= ~value; break;
-        default: break;
-      }
-    });
+    tiu_writes_.push_back([this, number, value, commit]() { tiu_write(number, value, commit); });
   };
   char text[32];
   std::snprintf(text, sizeof text, "C %03x %08x", number, value);
   write.event = text;
   emit(std::move(write));
+}
+
+// A write of the IRQ window, from a csrw at the end of its commit cycle or
+// from the APB set-up before the run
+void Model::tiu_write(uint32_t number, uint32_t value, int64_t commit) {
+  if (number >= CSR_TRIG_ENTRY && number < CSR_TRIG_ENTRY + 4 * TRIGGERS) {
+    TriggerEntry &entry = trigger_[(number - CSR_TRIG_ENTRY) / 4];
+    if (entry.armed) return;
+    switch ((number - CSR_TRIG_ENTRY) % 4) {
+      case 0: entry.time = (entry.time & ~0xFFFFFFFFull) | value; break;
+      case 1: entry.time = (entry.time & 0xFFFFFFFFull) | (uint64_t(value) << 32); break;
+      case 2: entry.descriptor = value & 0x3FFFF; break;
+      default: break;
+    }
+    return;
+  }
+  switch (number) {
+    case CSR_IRQ_PENDING: irq_pending_ &= ~value; break;
+    case CSR_IRQ_ENABLE: irq_enable_ = value; break;
+    case CSR_IRQ_SET: irq_pending_ |= value; break;
+    case CSR_IRQ_OUT_EN: irq_out_enable_ = value & 0xE0000000u; break;
+    case CSR_TRIG_ARM:
+      for (int index = 0; index < TRIGGERS; ++index)
+        if (((value >> index) & 1u) && !trigger_[index].armed)
+          trigger_arm(index, trigger_[index].time, trigger_[index].descriptor, commit);
+      break;
+    case CSR_TRIG_DISARM:
+      for (int index = 0; index < TRIGGERS; ++index)
+        if ((value >> index) & 1u) trigger_[index].armed = false;
+      break;
+    case CSR_TRIG_LATE: trigger_late_ &= ~value; break;
+    default: break;
+  }
 }
 
 // Edges and late events of the cycle win over a clear in the same cycle

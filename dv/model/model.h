@@ -317,6 +317,7 @@ class Model {
   void trigger_late(int index);
   void trigger_arm(int index, uint64_t time, uint32_t descriptor, int64_t cycle);
   void tiu_end_cycle();
+  void tiu_write(uint32_t number, uint32_t value, int64_t commit);
   void trigger_cancel();
   uint32_t status_value() const;
   uint32_t read_irq_csr(uint32_t number);
