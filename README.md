@@ -116,13 +116,14 @@ or a weakness that a test, a probe or reasoning found.
 - The DMEM takes 256 `fakeram7_256x32` macros, four times its capacity, because
   each byte column of 1024 x 8 bits is tiled from macros without a write mask.
 - A load that takes a byte from a VMEM delayed-store buffer does not check its
-  parity, and the model does not model parity injection, so the parity trap is
-  compared with the model only where no trap is expected; the trap itself is
-  checked in the vector memory unit testbench.
+  parity. The model does not track the buffer, so it checks a byte's parity only
+  once the store that wrote it is 9 or more cycles old, and takes a newer byte as
+  buffered. A test whose load meets a younger injected byte that the hardware
+  has already drained would differ from the model in its trap.
 - The front end evaluates a loop END two cycles ahead of issue. A `loop` that
   rewrites an active loop whose END is in the next two packets, or an LP CSR
   write fewer than 6 cycles before the END is fetched, takes effect late. The
-  model does not report either case.
+  model reports both as program errors, for the sequencer's loops as well.
 - An IMEM packet written over AXI while it is being fetched may be fetched with
   its old contents. Partial-packet IMEM writes take a read-merge-write, so their
   throughput is below one beat per cycle.
