@@ -65,6 +65,20 @@ Triggers                  start 4 cycles after the time is reached, literal and 
                           interrupt, several due at once, time stepping by 2, holding and
                           jumping, a full push held by an armed entry, 4-cycle latency over
                           1,000 trials (``rand_triglat``)
+TIU unit                  edges, priority, enables, acknowledge, IRQ_SET, ``o_irq``, time     built
+                          stepping by 1, by random steps, holding and moving back, entries
+                          armed in the past, several due at once, start refused, start
+                          cancelled, crossing of 2^32, APB and CSR writes to one register
+                          and a command with an APB write to its entry in one cycle, reset
+                          in mid-operation and an access in the first cycle after reset,
+                          each against a reference of the datasheet (``unit_tiu_s1`` to
+                          ``_s3``, ``unit_tiu_vl``)
+APB windows               every access in the DMA, TIU and counter windows reaches its unit   built
+                          alone with its offset, data and strobes, and returns its data and
+                          error (``unit_sys_ctrl``)
+Debug counters unit       every counter against a reference with random events, RUN and       built
+                          CLEAR from both ports in one cycle, reset in mid-run
+                          (``unit_counters_s1``, ``unit_counters_vl``)
 Debug                     halt, step, breakpoints, watchpoints, counters                      planned
 Benchmarks                ``fft4096`` cycles and SQNR over 30 seeds, chained demap            planned
 ========================  ==================================================================  ========

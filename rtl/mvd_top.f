@@ -13,6 +13,10 @@ fe/mvd_decode.sv
 fe/mvd_dispatch.sv
 fe/mvd_fetch.sv
 fe/mvd_loop_ctl.sv
+couple/mvd_bcq.sv
+couple/mvd_ibuf.sv
+couple/mvd_seq.sv
+couple/mvd_couple.sv
 su/mvd_dmem.sv
 su/mvd_sagu.sv
 su/mvd_salu.sv
@@ -40,5 +44,6 @@ tiu/mvd_tiu_irq.sv
 tiu/mvd_tiu_trig.sv
 tiu/mvd_tiu.sv
 sys/mvd_ctrl.sv
+sys/mvd_counters.sv
 sys/mvd_axi_sub.sv
 top/mvd_top.sv
