@@ -25,11 +25,11 @@ The findings of the first review are listed in the following table.
      it, and the core may not stall.                           merge. Loads and stores use the port at one
                                                                pipeline offset.
 2    A trigger falls due while the SU issues vector  high      A trigger starts only in loose mode with the        refusal and late event in
-     slots in tight mode, so two packets claim                 sequencer idle, nothing in flight and no handler    ``unit_tiu_s1``; planned:
+     slots in tight mode, so two packets claim                 sequencer idle, nothing in flight and no handler    ``unit_tiu_s1``;
      vector issue.                                             active, else it is late.                            ``trig_tight_late``
 3    An interrupt between a load and a reader of     high      In-flight rule, reported by the model. The          in-flight check of every program
-     the old value changes what the reader sees                interrupted streams stop issuing from the cycle     test; interrupt trials planned
-     after ``rti``.                                            after the line is sampled, so every result lands
+     the old value changes what the reader sees                interrupted streams stop issuing from the cycle     test; ``irq_startl_window``,
+     after ``rti``.                                            after the line is sampled, so every result lands    ``rand_irqlat``
                                                                before the handler.
 4    The scalar demap reads vector memory that the   high      The SU reaches only DMEM, in two halves. The DMA    planned: ``bench_fft_demap``
      FFT keeps busy, so the chained pair takes                 moves blocks between VMEM and DMEM in idle cycles.
@@ -37,22 +37,24 @@ The findings of the first review are listed in the following table.
 5    Producers of different latency meet on one SRF  medium    One SRF write port per producer. Every MMRF write   ``vec_mixed_latency``,
      or MMRF write port.                                       lands at issue + 6, and two MMRF writes in one      ``unit_su_s1``; MMRF planned
                                                                packet trap.
-6    A kernel's parity trap lands after the          high      Traps of the interrupted context are raised by the  planned: ``irq_parity_window``
-     handler's first packets and cancels them, or              end of *t* + 3, before the handler issues, and
+6    A kernel's parity trap lands after the          high      Traps of the interrupted context are raised by the  ``irq_parity_tight``,
+     handler's first packets and cancels them, or              end of *t* + 3, before the handler issues, and      ``irq_parity_loose``
      skips the faulting packet.                                take precedence.
-7    ``start_l`` and an empty pop, or a full push    high      Coupling trap when neither side can move.           planned: ``coupling_deadlock``
-     with nothing to pop, hang the core.                       ``start_l`` and ``vrel`` in a handler with a
-                                                               suspended kernel trap.
+7    ``start_l`` and an empty pop, or a full push    high      Coupling trap when neither side can move.           ``couple_trap_deadlock_startl``,
+     with nothing to pop, hang the core.                       ``start_l`` and ``vrel`` in a handler with a        ``couple_trap_deadlock_wait``,
+                                                               suspended kernel trap.                              ``couple_trap_full_*``,
+                                                                                                                   ``couple_trap_handler_*``
 8    ``i_sys_time`` holds or steps by more than      medium    An entry is due on a crossing, and an entry         ``unit_tiu_s1`` at the unit;
-     one, so an entry armed just after its time                already past at its first comparison is late.       planned: ``trig_time_steps``
+     one, so an entry armed just after its time                already past at its first comparison is late.       ``trig_time_steps``
      starts late silently.
 9    The FFT's use of both halves leaves the DMA no  high      Per-half slot budget, FFT scheduled at about 1.45   planned: ``bench_fft4096``
      slots.                                                    accesses per cycle, DMA writes whole lines.
 10   One block floating point shift for both         medium    Two scale registers, one per layer, with one        ``vec_bfly``; SQNR over 30 seeds
      radix-2 layers misses 60 dB SQNR on some                  rounding.                                           planned
      seeds.
-11   ``start_l`` of a kernel that is not resident    medium    ``start_l`` holds at issue until the kernel is      planned: ``startl_latency``
-     cannot issue its first packet 2 cycles later.             resident.
+11   ``start_l`` of a kernel that is not resident    medium    ``start_l`` holds at issue until the kernel is      ``couple_startl_resident``,
+     cannot issue its first packet 2 cycles later.             resident.                                           ``couple_startl_partial``,
+                                                                                                                   ``couple_startl_absent``
 ===  ==============================================  ========  ==================================================  ==================================
 
 Four further leads were settled without a worked case. A single set of shadow
@@ -73,14 +75,14 @@ The cases of the second reading are listed in the following table.
      accumulators, at most one ``vcmac`` per lane              ``vcmac`` may follow ``vcmac`` on one accumulator
      issues per cycle, which halves the MAC rate.              in the next cycle. The chain is exempt from the
                                                                in-flight rule.
-2    A prefetch accepted before ``start_l``          high      Accepting a prefetch removes every completed        planned: ``ibuf_prefetch_overlap``
+2    A prefetch accepted before ``start_l``          high      Accepting a prefetch removes every completed        ``couple_prefetch_overlap``
      overwrites a resident kernel while it runs.               descriptor whose entries it will overwrite.
 3    An interrupt between a template write or        medium    Templates and the MMRF configuration are in the     planned: ``shuf_template_rewrite``
      ``mcfg`` and a use within its latency changes             in-flight rule, so such a use is a program error
      the result.                                               that the model reports.
-4    A handler that broadcasts takes the suspended   medium    BCQ_COUNT and BCQ_DATA let a handler save, empty    planned: ``irq_bcq_save``
+4    A handler that broadcasts takes the suspended   medium    BCQ_COUNT and BCQ_DATA let a handler save, empty    ``irq_bcq_save``
      kernel's queue words.                                     and refill the queue.
-5    A full push traps as a deadlock although an     medium    A full push in loose mode with the sequencer idle   planned: ``coupling_push_trigger``
+5    A full push traps as a deadlock although an     medium    A full push in loose mode with the sequencer idle   ``trig_push_held``
      armed trigger would start a kernel that drains            is held while any trigger entry is armed.
      the queue.
 ===  ==============================================  ========  ==================================================  ==================================
