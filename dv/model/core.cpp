@@ -443,9 +443,12 @@ void Model::try_issue() {
   bool su_held = false;
   int reason = 0;
   uint32_t held_pc = pc_;
-  if (!stream_blocked() && cycle_ >= next_issue_) su_issue(su_held, reason);
+
+  // A halt or trap of this cycle's SU packet stops only later packets
+  bool blocked = stream_blocked();
+  if (!blocked && cycle_ >= next_issue_) su_issue(su_held, reason);
   if (fatal_) return;
-  if (!stream_blocked()) sequencer_issue();
+  if (!blocked) sequencer_issue();
 
   // Neither side can move again
   bool deadlock = su_held && (reason == 1 || reason == 2) && seq_held_on_pop_;
