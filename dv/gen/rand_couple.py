@@ -116,7 +116,8 @@ class Generator:
     def kernel_block(self):
         rng = self.rng
         name, pops, _ = rng.choice(self.kernels)
-        early = rng.randint(0, pops)
+        # Words pushed before start_l stay below the queue's 16
+        early = rng.randint(0, min(pops, 12))
         for _ in range(early):
             self.emit("bpush %s" % rng.choice(CONSTANTS))
         self.emit("start_l " + name)
