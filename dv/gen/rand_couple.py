@@ -153,6 +153,8 @@ class Generator:
             head.append("    vmov.w %s, %s" % (vector, CONSTANTS[index]))
         for register in SCRATCH:
             head.append("    movi %s, 0" % register)
+        for index in range(0, len(TARGETS), 2):
+            head.append("    vmov.w %s, r0 || vmov.w %s, r0" % (TARGETS[index], TARGETS[index + 1]))
         head += ["    nop"] * 3
         for name, _, _ in self.kernels:
             if rng.random() < 0.5:
