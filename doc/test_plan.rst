@@ -57,6 +57,9 @@ Interrupts                entry state, priority, nesting, a line rising from 3 c
                           traps in the interrupt window in both modes, SC0, SC1 and BEXP
                           writes cancelled by a trap, 6-cycle latency over 1,000 trials in
                           five states (``rand_irqlat``)
+Coupling unit             the issue-order proof ``couple_order`` and ``unit_couple``, which    built
+                          runs kernels, queue pops and prefetches through the coupling
+                          control alone
 DMA                       3-D descriptors, full-rate AXI, errors, ``wait`` while the DMA      planned
                           writes the other half
 Triggers                  start 4 cycles after the time is reached, literal and register      built
