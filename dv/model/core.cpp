@@ -282,10 +282,12 @@ void Model::write_va_addr(int index, uint32_t value) {
 // =============================================================================
 
 void Model::kill_younger() {
+  // A precise trap cancels every packet of both streams from its own cycle. A
+  // decode trap cancels nothing, because its packet never issued.
   int64_t fault = trap_.cycle;
-  int stream = trap_.stream;
-  auto younger = [fault, stream](int64_t issue, int owner) {
-    return issue > fault || (issue == fault && owner == stream);
+  bool precise = !trap_.decode;
+  auto younger = [fault, precise](int64_t issue, int) {
+    return issue > fault || (issue == fault && precise);
   };
   std::vector<Write> kept;
   for (Write &write : pending_)
@@ -299,7 +301,7 @@ void Model::kill_younger() {
 
   std::vector<int64_t> issues;
   for (int64_t cycle : vector_issues_)
-    if (cycle < fault) issues.push_back(cycle);
+    if (!younger(cycle, 0)) issues.push_back(cycle);
   vector_issues_.swap(issues);
 
   // A cancelled write of SC0, SC1 or BEXP no longer delays a csrr
@@ -343,7 +345,8 @@ void Model::raise_trap(bool decode, uint32_t cause, uint32_t pc, uint32_t tval) 
 }
 
 void Model::take_trap() {
-  uint32_t pc = trap_.stream == 0 ? trap_.pc : su_resume_pc(trap_.cycle);
+  uint32_t pc = trap_.stream == 0 ? trap_.pc
+                                  : su_resume_pc(trap_.decode ? trap_.cycle : trap_.cycle - 1);
   char text[32];
   std::snprintf(text, sizeof text, "T %02x %03x %08x", trap_.cause, pc, trap_.tval);
   log(trap_.cycle + 3, text);
@@ -370,6 +373,10 @@ void Model::take_trap() {
     state->status = (state->status & ~1u) | 4u;
   }
   if (!seq_.suspended) seq_.busy = false;
+  if (trigger_claim_ >= 0 && cycle_ <= trigger_first_) {
+    trigger_late(trigger_claim_);
+    trigger_claim_ = -1;
+  }
   if (loose_) mode_changes_.push_back({cycle_, false});
   loose_ = false;
 
@@ -419,11 +426,16 @@ int Model::run(int64_t max_cycles) {
       break;
     }
 
+    if (entry_.active && cycle_ == entry_.cycle + 3)
+      pc_ = (com_.ivec + 4 * uint32_t(entry_.line)) & PC_MASK;
+
     irq_sample();
-    prefetch_step();
     irq_decide();
     trigger_step();
     try_issue();
+    fetch_step();
+    trigger_prefetch_step();
+    prefetch_step();
     tiu_end_cycle();
     if (fatal_) break;
   }
@@ -440,6 +452,7 @@ bool Model::stream_blocked() const {
 
 void Model::try_issue() {
   seq_busy_at_start_ = seq_.busy && !seq_.suspended;
+  su_issued_ = false;
   bool su_held = false;
   int reason = 0;
   uint32_t held_pc = pc_;
@@ -453,8 +466,10 @@ void Model::try_issue() {
   // Neither side can move again
   bool deadlock = su_held && (reason == 1 || reason == 2) && seq_held_on_pop_;
   bool armed = false;
-  for (const TriggerEntry &entry : trigger_) armed |= entry.armed;
-  deadlock |= su_held && reason == 3 && (!seq_busy_at_start_ || seq_.suspended) && !armed;
+  for (const TriggerEntry &entry : trigger_) armed |= entry.armed && entry.arm_cycle < cycle_;
+  armed |= trigger_claim_ >= 0;
+  bool idle = !seq_busy_at_start_;
+  deadlock |= su_held && reason == 3 && (idle || seq_.suspended) && !(loose_ && idle && armed);
   if (deadlock && !trap_.active) {
     issue_ = cycle_;
     issue_pc_ = held_pc;
@@ -501,6 +516,7 @@ void Model::su_issue(bool &held, int &reason) {
   char text[16];
   std::snprintf(text, sizeof text, "I 0 %03x", pc_);
   log(cycle_, text);
+  su_issued_ = true;
   su_issues_.push_back({cycle_, pc_ & PC_MASK});
   if (su_issues_.size() > 8) su_issues_.erase(su_issues_.begin());
   if (slots[4] || slots[5] || slots[6] || slots[7]) vector_issues_.push_back(cycle_);

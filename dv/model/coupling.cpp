@@ -54,33 +54,88 @@ bool Model::overwrites_live_kernel(const Kernel &kernel) const {
   return (seq_.busy || seq_.suspended) && overlaps(kernel, seq_.kernel);
 }
 
-// Accepting a request drops every resident kernel that it will overwrite
-void Model::request_prefetch(const Kernel &kernel) {
+bool Model::queued(const Kernel &kernel) const {
+  for (const PrefetchJob &job : prefetch_)
+    if (job.kernel == kernel) return true;
+  for (const PrefetchJob &job : writing_)
+    if (job.kernel == kernel) return true;
+  return false;
+}
+
+// A request is accepted when fewer than four were queued at the start of the
+// cycle, and every resident kernel that it overlaps leaves the table
+bool Model::request_prefetch(const Kernel &kernel) {
+  if (prefetch_start_count_ >= PREFETCH_QUEUE) return false;
   std::deque<Kernel> kept;
   for (const Kernel &entry : resident_)
     if (!overlaps(entry, kernel)) kept.push_back(entry);
   resident_.swap(kept);
-  if (prefetch_.size() >= PREFETCH_QUEUE) error("prefetch queue holds more than four requests");
-  prefetch_.push_back({kernel, 0});
+  PrefetchJob job;
+  job.kernel = kernel;
+  job.accept = cycle_;
+  prefetch_.push_back(job);
+  return true;
 }
 
-// One packet a cycle, and the descriptor joins the table in the cycle after
-// its last packet is copied
+// Fetch reads the IMEM block of F1's address in every cycle of straight-line
+// issue and of a redirect, and in the first cycle of a hold. From then until
+// the cycle after DI issues again it reads nothing.
+void Model::fetch_step() {
+  FetchState state;
+  if (cycle_ == 0 || stop_issue_ || (halt_issued_ && !su_issued_)) {
+    state = FETCH_HALTED;
+  } else if (entry_.active) {
+    state = cycle_ >= entry_.cycle + 3 ? FETCH_BUBBLE : FETCH_HOLD;
+  } else if (su_issued_) {
+    state = FETCH_ISSUE;
+  } else if (cycle_ < next_issue_) {
+    state = FETCH_BUBBLE;
+  } else {
+    state = FETCH_HOLD;
+  }
+  bool reads = state != FETCH_HALTED &&
+               !((state == FETCH_HOLD || state == FETCH_ISSUE) && fetch_previous_ == FETCH_HOLD);
+  fetch_block_ = reads ? int((pc_ & PC_MASK) >> 8) : -1;
+  fetch_previous_ = state;
+  fetch_state_ = state;
+}
+
+// One packet a cycle in a cycle that fetch leaves its block free. A packet
+// read in g is written in g + 2, and the kernel is resident from g + 3 of its
+// last packet.
 void Model::prefetch_step() {
-  if (prefetch_.empty()) return;
-  PrefetchJob &job = prefetch_.front();
-  if (job.copied == job.kernel.count) {
+  std::vector<PrefetchJob> still;
+  for (PrefetchJob &job : writing_) {
+    if (job.enter > cycle_) {
+      still.push_back(job);
+      continue;
+    }
+    bool refused = false;
+    for (const PrefetchJob &other : prefetch_)
+      refused |= overlaps(other.kernel, job.kernel);
+    if (refused) continue;
     auto same = std::find(resident_.begin(), resident_.end(), job.kernel);
     if (same != resident_.end()) resident_.erase(same);
     resident_.push_back(job.kernel);
     while (resident_.size() > RESIDENT_KERNELS) resident_.pop_front();
-    prefetch_.pop_front();
-    if (prefetch_.empty()) return;
   }
-  PrefetchJob &current = prefetch_.front();
-  uint32_t address = (current.kernel.start + current.copied) & PC_MASK;
-  ibuf_tag_[address % IBUF_PACKETS] = address;
-  ++current.copied;
+  writing_.swap(still);
+
+  if (!prefetch_.empty()) {
+    PrefetchJob &job = prefetch_.front();
+    uint32_t address = (job.kernel.start + job.copied) & PC_MASK;
+    if (cycle_ > job.accept && cycle_ >= prefetch_free_ && int(address >> 8) != fetch_block_) {
+      ibuf_tag_[address % IBUF_PACKETS] = address;
+      ++job.copied;
+      if (job.copied == job.kernel.count) {
+        job.enter = cycle_ + 2;
+        writing_.push_back(job);
+        prefetch_.pop_front();
+        prefetch_free_ = cycle_ + 1;
+      }
+    }
+  }
+  prefetch_start_count_ = prefetch_.size();
 }
 
 // =============================================================================
@@ -117,12 +172,21 @@ void Model::push_bcq(uint32_t value, int latency) {
   emit(std::move(write));
 }
 
+// Words present plus the pushes issued and not yet committed
+size_t Model::bcq_fill() const {
+  size_t in_flight = 0;
+  for (const Write &write : pending_)
+    if (write.ready == -2 && write.commit > cycle_) ++in_flight;
+  return vis_.bcq.size() + in_flight;
+}
+
 int Model::packet_pops(const uint32_t *slots) {
   int pops = 0;
   if (queue_form(slots[4]) && slots[4]) ++pops;
   if (queue_form(slots[5]) && slots[5]) ++pops;
   uint32_t ctl = slots[3];
-  if ((ctl >> 26) == 0x0F && slot_predicate(ctl)) ++pops;
+  bool queue_read = (ctl >> 26) == 0x05 && bits(ctl, 11, 0) == 0x00D;
+  if (((ctl >> 26) == 0x0F || queue_read) && slot_predicate(ctl)) ++pops;
   return pops;
 }
 
@@ -137,7 +201,9 @@ uint32_t Model::coupling_cause(const uint32_t *slots) {
   };
 
   bool vector = slots[4] || slots[5] || slots[6] || slots[7];
-  if (vector && loose_) keep(TRAP_LOOSE_VECTOR);
+  uint32_t head = slots[3] >> 26;
+  bool queue_ctl = head == 0x0F || (head == 0x05 && bits(slots[3], 11, 0) == 0x00D);
+  if ((vector || (queue_ctl && slot_predicate(slots[3]))) && loose_) keep(TRAP_LOOSE_VECTOR);
   if (!loose_ && size_t(packet_pops(slots)) > vis_.bcq.size()) keep(TRAP_BCQ_EMPTY);
 
   uint32_t ctl = slots[3];
@@ -156,6 +222,8 @@ uint32_t Model::kernel_cause(const uint32_t *slots) {
   bool illegal = slots[0] || slots[1] || slots[2];
   uint32_t ctl_op = slots[3] >> 26;
   if (slots[3] && ctl_op != 0x04 && ctl_op != 0x0F) illegal = true;
+  if (slots[3] && bits(slots[3], 25, 22) != 0) illegal = true;
+  if (ctl_op == 0x04 && !bits(slots[3], 20, 20)) illegal = true;
   for (int slot = 4; slot <= 5; ++slot) {
     uint32_t op = slots[slot] >> 26;
     if (op == 0x13 || op == 0x14) illegal = true;
@@ -190,25 +258,18 @@ bool Model::su_hold(const uint32_t *slots, int &reason) {
 
   if (ctl_true && op == 0x0A) {
     Kernel kernel = kernel_of(ctl);
-    bool queued = false;
-    for (const PrefetchJob &job : prefetch_) queued |= job.kernel == kernel;
-    if (!resident(kernel) && !queued) request_prefetch(kernel);
+    if (!resident(kernel) && !queued(kernel)) request_prefetch(kernel);
     if (seq_busy_at_start_ || seq_.busy || !resident(kernel)) {
       reason = 2;
       return true;
     }
   }
 
-  bool push = !literal && (slots[1] >> 26) == 0x0F && slot_predicate(slots[1]);
-  push |= op == 0x06 && bits(ctl, 11, 0) == 0x00D && ctl_true;
-  if (push) {
-    int in_flight = 0;
-    for (const Write &write : pending_)
-      if (write.ready == -2 && write.commit > cycle_) ++in_flight;
-    if (vis_.bcq.size() + size_t(in_flight) >= BCQ_WORDS) {
-      reason = 3;
-      return true;
-    }
+  int pushes = (!literal && (slots[1] >> 26) == 0x0F && slot_predicate(slots[1])) ? 1 : 0;
+  pushes += (op == 0x06 && bits(ctl, 11, 0) == 0x00D && ctl_true) ? 1 : 0;
+  if (pushes && bcq_fill() + size_t(pushes) > BCQ_WORDS) {
+    reason = 3;
+    return true;
   }
   return false;
 }
@@ -254,11 +315,20 @@ void Model::exec_kernel_ctl(uint32_t word) {
 
 void Model::sequencer_issue() {
   seq_held_on_pop_ = false;
-  if (!seq_.busy || seq_.suspended || cycle_ < seq_.next_issue) return;
+  if (!seq_.busy || seq_.suspended) return;
+
+  // A resumed kernel that is not resident is requested from the cycle after
+  // rti and issues 2 cycles after it arrives
   if (seq_.refetch) {
-    if (!resident(seq_.kernel)) return;
+    if (cycle_ <= seq_.claim) return;
+    if (!resident(seq_.kernel)) {
+      if (!queued(seq_.kernel)) request_prefetch(seq_.kernel);
+      return;
+    }
     seq_.refetch = false;
+    seq_.next_issue = std::max(seq_.next_issue, cycle_ + 2);
   }
+  if (cycle_ < seq_.next_issue) return;
 
   uint32_t pc = seq_.pc & PC_MASK;
   if (ibuf_tag_[pc % IBUF_PACKETS] != int64_t(pc)) {
@@ -285,7 +355,7 @@ void Model::sequencer_issue() {
   }
   if (size_t(packet_pops(slots)) > vis_.bcq.size()) {
     while (!errors_.empty() && errors_.back().issue == issue_) errors_.pop_back();
-    seq_held_on_pop_ = true;
+    seq_held_on_pop_ = size_t(packet_pops(slots)) > bcq_fill();
     stream_ = 0;
     return;
   }
@@ -363,7 +433,9 @@ void Model::exec_coupling(uint32_t word) {
       if (!loose_) mode_changes_.push_back({issue_, true});
       loose_ = true;
       break;
-    case 0x0C: request_prefetch(kernel_of(word)); break;
+    case 0x0C:
+      if (!request_prefetch(kernel_of(word))) error("ibpf finds four prefetch requests queued");
+      break;
     case 0x0F: write_va_addr(int(bits(word, 2, 0)), pop_bcq()); break;
     default: break;
   }
@@ -387,6 +459,7 @@ void Model::exec_rti() {
   bool loose = (restored >> 1) & 1;
   if (loose != loose_) mode_changes_.push_back({issue_, loose});
   loose_ = loose;
+  if (!loose) return;
   if ((eseq >> 11) & 1) {
     Kernel kernel;
     kernel.start = bits(eseq, 29, 19);
@@ -394,13 +467,8 @@ void Model::exec_rti() {
     if (kernel.count == 0) kernel.count = IBUF_PACKETS;
     start_kernel(kernel, issue_ + 3);
     seq_.pc = eseq & PC_MASK;
-    if (!resident(kernel)) {
-      seq_.refetch = true;
-      bool queued = false;
-      for (const PrefetchJob &job : prefetch_) queued |= job.kernel == kernel;
-      if (!queued) request_prefetch(kernel);
-    }
-  } else if (!((restored >> 2) & 1)) {
+    seq_.refetch = !resident(kernel);
+  } else {
     seq_.suspended = false;
     seq_.busy = false;
   }

@@ -70,8 +70,8 @@ void Model::irq_decide() {
   entry_.line = line;
   entry_.epc = pc_ & PC_MASK;
   entry_.estatus = status_value();
-  bool running = seq_.busy && !seq_.suspended;
-  if (running) {
+  // ESEQ names the running or the already suspended kernel
+  if (seq_.busy) {
     uint32_t count = seq_.kernel.count & 0x7F;
     entry_.eseq = (seq_.pc & PC_MASK) | (1u << 11) |
                   (((seq_.kernel.start & PC_MASK) << 7 | count) << 12);
@@ -248,6 +248,19 @@ void Model::exec_trigger(uint32_t word, uint64_t literal) {
   emit(std::move(write));
 }
 
+// Prefetch requests of newly armed entries, one a cycle in index order, after
+// those of dispatch and the sequencer
+void Model::trigger_prefetch_step() {
+  for (int index = 0; index < TRIGGERS; ++index) {
+    TriggerEntry &entry = trigger_[index];
+    if (!entry.armed || !entry.prefetch || entry.arm_cycle >= cycle_) continue;
+    entry.prefetch = false;
+    Kernel kernel = kernel_of(entry.descriptor);
+    if (!resident(kernel) && !queued(kernel)) request_prefetch(kernel);
+    break;
+  }
+}
+
 void Model::trigger_late(int index) {
   TriggerEntry &entry = trigger_[index];
   entry.armed = false;
@@ -263,7 +276,12 @@ void Model::trigger_cancel() {
     trigger_claim_ = -1;
     return;
   }
-  if (!(entry_.active || halt_issued_ || stop_issue_ || trap_.active)) return;
+  bool cancel = entry_.active || halt_issued_ || stop_issue_;
+  if (trap_.active) {
+    cancel |= trap_.cycle + 3 <= trigger_first_ - 1;
+    cancel |= trap_.decode && cycle_ == trigger_first_;
+  }
+  if (!cancel) return;
   seq_.busy = false;
   trigger_late(trigger_claim_);
   trigger_claim_ = -1;
@@ -278,18 +296,6 @@ void Model::trigger_step() {
   uint64_t previous = time_history_[3];
 
   trigger_cancel();
-
-  // Prefetch requests of newly armed entries, one a cycle in index order
-  for (int index = 0; index < TRIGGERS; ++index) {
-    TriggerEntry &entry = trigger_[index];
-    if (!entry.armed || !entry.prefetch || entry.arm_cycle >= cycle_) continue;
-    entry.prefetch = false;
-    Kernel kernel = kernel_of(entry.descriptor);
-    bool queued = false;
-    for (const PrefetchJob &job : prefetch_) queued |= job.kernel == kernel;
-    if (!resident(kernel) && !queued) request_prefetch(kernel);
-    break;
-  }
 
   uint32_t due = 0;
   for (int index = 0; index < TRIGGERS; ++index) {
@@ -310,9 +316,10 @@ void Model::trigger_step() {
   bool in_flight = false;
   for (int64_t cycle : vector_issues_) in_flight |= cycle_ < cycle + 6;
   Kernel kernel = kernel_of(trigger_[first].descriptor);
+  bool trap_now = trap_.active && (trap_.decode || trap_.cycle + 3 == cycle_);
   bool start_ok = loose_ && !seq_.busy && !seq_.suspended && !in_flight &&
                   !(vis_.status & 4u) && resident(kernel) && !entry_.active &&
-                  !halt_issued_ && !stop_issue_ && !trap_.active;
+                  !halt_issued_ && !stop_issue_ && !trap_now;
   for (int index = 0; index < TRIGGERS; ++index) {
     if (!((due >> index) & 1u)) continue;
     if (index == first && start_ok) {

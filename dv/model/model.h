@@ -144,7 +144,13 @@ struct Sequencer {
 struct PrefetchJob {
   Kernel kernel;
   uint32_t copied = 0;
+  int64_t accept = 0;
+  int64_t enter = 0;
 };
+
+// State of the SU's DI stage in one cycle, which decides whether fetch reads
+// the IMEM in that cycle
+enum FetchState { FETCH_HALTED, FETCH_BUBBLE, FETCH_ISSUE, FETCH_HOLD };
 
 struct StimEvent {
   int64_t cycle = 0;
@@ -299,11 +305,15 @@ class Model {
   uint32_t coupling_cause(const uint32_t *slots);
   uint32_t kernel_cause(const uint32_t *slots);
   int packet_pops(const uint32_t *slots);
+  size_t bcq_fill() const;
   bool su_hold(const uint32_t *slots, int &reason);
   bool resident(const Kernel &kernel) const;
+  bool queued(const Kernel &kernel) const;
+  void fetch_step();
+  void trigger_prefetch_step();
   bool overlaps(const Kernel &first, const Kernel &second) const;
   bool overwrites_live_kernel(const Kernel &kernel) const;
-  void request_prefetch(const Kernel &kernel);
+  bool request_prefetch(const Kernel &kernel);
   Kernel kernel_of(uint32_t word) const;
 
   // Operations
@@ -341,6 +351,13 @@ class Model {
   int64_t ibuf_tag_[IBUF_PACKETS];
   std::deque<Kernel> resident_;
   std::deque<PrefetchJob> prefetch_;
+  std::vector<PrefetchJob> writing_;
+  int64_t prefetch_free_ = 0;
+  size_t prefetch_start_count_ = 0;
+  FetchState fetch_state_ = FETCH_HALTED;
+  FetchState fetch_previous_ = FETCH_HALTED;
+  int fetch_block_ = -1;
+  bool su_issued_ = false;
   uint32_t start_l_requested_pc_ = 0xFFFFFFFF;
   int64_t start_l_requested_cycle_ = -1;
 

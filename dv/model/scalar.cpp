@@ -224,6 +224,8 @@ void Model::write_csr(uint32_t number, uint32_t value) {
       lp_csr_ends_[lid][1] = field == 1 ? (value & PC_MASK) : loop.end;
     }
   }
+  if (number >= 0x040 && number < 0x068 && seq_.busy && !seq_.suspended)
+    error("csrw of a VAGU register while a kernel runs");
   if (number >= 0x008 && number <= 0x00A) bfp_csr_commit_[number - 0x008] = issue_ + 4;
   Write write;
   write.vis = issue_ + ((number >= 0x040 && number < 0x068) ? 1 : 4);
