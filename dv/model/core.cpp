@@ -382,6 +382,7 @@ void Model::take_trap() {
 
   halt_issued_ = false;
   stop_issue_ = false;
+  irq_block_ = false;
   apb_trap_cause_ = trap_.cause;
   apb_trap_pc_ = pc;
   apb_trap_tval_ = trap_.tval;
@@ -445,7 +446,7 @@ int Model::run(int64_t max_cycles) {
 }
 
 bool Model::stream_blocked() const {
-  if (halt_issued_ || stop_issue_ || entry_.active) return true;
+  if (halt_issued_ || stop_issue_ || entry_.active || irq_block_) return true;
   if (!trap_.active) return false;
   return trap_.decode ? cycle_ > trap_.cycle : cycle_ > trap_.cycle + 3;
 }

@@ -52,10 +52,17 @@ void Model::irq_sample() {
 // The streams stop in the cycle after the line is sampled, and the entry
 // state is written once every older CSR write has committed
 void Model::irq_decide() {
-  if (entry_.active || trap_.active || halt_issued_ || stop_issue_) return;
+  if (entry_.active || halt_issued_ || stop_issue_) return;
   if (!(com_.status & 1u)) return;
   uint32_t ready = irq_pending_ & irq_enable_;
   if (!ready) return;
+
+  // The request stops both streams even when an older trap is on its way,
+  // and that trap then takes the boundary while the line stays pending
+  if (trap_.active) {
+    irq_block_ = true;
+    return;
+  }
   int line = 0;
   while (!((ready >> line) & 1u)) ++line;
   if (trigger_claim_ >= 0 && cycle_ <= trigger_first_) {

@@ -372,6 +372,7 @@ class Model {
   uint32_t irq_pending_ = 0;
   uint32_t irq_enable_ = 0;
   Entry entry_;
+  bool irq_block_ = false;
   int64_t handler_floor_ = 0;
 
   // Trigger queue
