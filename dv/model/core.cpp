@@ -420,9 +420,11 @@ int Model::run(int64_t max_cycles) {
     if (cycle_ == halted_cycle_) {
       log(cycle_, "H");
       char text[48];
-      std::snprintf(text, sizeof text, "S %02x %02x %03x %08x %03x",
-                    1u | (apb_trapped_ ? 4u : 0u), apb_trap_cause_, apb_trap_pc_,
-                    apb_trap_tval_, apb_start_pc_);
+      // A halt keeps the mode and the sequencer's kernel, and a trap ends both
+      uint32_t status = 1u | (apb_trapped_ ? 4u : 0u) | (loose_ ? 8u : 0u) |
+                        (seq_.busy && !seq_.suspended ? 16u : 0u);
+      std::snprintf(text, sizeof text, "S %02x %02x %03x %08x %03x", status, apb_trap_cause_,
+                    apb_trap_pc_, apb_trap_tval_, apb_start_pc_);
       log(cycle_, text);
       break;
     }
