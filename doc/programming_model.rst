@@ -171,9 +171,10 @@ that a precise trap cancels is undone.
 Fetch evaluates a loop END two cycles ahead of issue, so two program rules
 apply. A ``loop`` must not rewrite an active loop whose END lies in the next two
 packets, and a ``csrw`` of an LP register must issue 6 or more cycles before the
-END it affects is fetched. Both rules apply to SLP0 and SLP1 in a kernel, whose
-sequencer evaluates its loop ENDs two cycles ahead of issue in the same way. The
-model does not check either rule.
+END it affects is fetched, which is 8 or more cycles before that END issues.
+The sequencer evaluates the ENDs of SLP0 and SLP1 two cycles ahead of issue in
+the same way, so the first rule applies to them too. The model reports a breach
+of either rule as a program error.
 
 5 Coupling
 ==========

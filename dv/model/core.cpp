@@ -282,10 +282,12 @@ void Model::write_va_addr(int index, uint32_t value) {
 // =============================================================================
 
 void Model::kill_younger() {
+  // A precise trap cancels every packet of both streams from its own cycle. A
+  // decode trap cancels nothing, because its packet never issued.
   int64_t fault = trap_.cycle;
-  int stream = trap_.stream;
-  auto younger = [fault, stream](int64_t issue, int owner) {
-    return issue > fault || (issue == fault && owner == stream);
+  bool precise = !trap_.decode;
+  auto younger = [fault, precise](int64_t issue, int) {
+    return issue > fault || (issue == fault && precise);
   };
   std::vector<Write> kept;
   for (Write &write : pending_)
@@ -299,7 +301,7 @@ void Model::kill_younger() {
 
   std::vector<int64_t> issues;
   for (int64_t cycle : vector_issues_)
-    if (cycle < fault) issues.push_back(cycle);
+    if (!younger(cycle, 0)) issues.push_back(cycle);
   vector_issues_.swap(issues);
 
   // A cancelled write of SC0, SC1 or BEXP no longer delays a csrr
@@ -343,7 +345,8 @@ void Model::raise_trap(bool decode, uint32_t cause, uint32_t pc, uint32_t tval) 
 }
 
 void Model::take_trap() {
-  uint32_t pc = trap_.stream == 0 ? trap_.pc : su_resume_pc(trap_.cycle);
+  uint32_t pc = trap_.stream == 0 ? trap_.pc
+                                  : su_resume_pc(trap_.decode ? trap_.cycle : trap_.cycle - 1);
   char text[32];
   std::snprintf(text, sizeof text, "T %02x %03x %08x", trap_.cause, pc, trap_.tval);
   log(trap_.cycle + 3, text);
@@ -370,11 +373,16 @@ void Model::take_trap() {
     state->status = (state->status & ~1u) | 4u;
   }
   if (!seq_.suspended) seq_.busy = false;
+  if (trigger_claim_ >= 0 && cycle_ <= trigger_first_) {
+    trigger_late(trigger_claim_);
+    trigger_claim_ = -1;
+  }
   if (loose_) mode_changes_.push_back({cycle_, false});
   loose_ = false;
 
   halt_issued_ = false;
   stop_issue_ = false;
+  irq_block_ = false;
   apb_trap_cause_ = trap_.cause;
   apb_trap_pc_ = pc;
   apb_trap_tval_ = trap_.tval;
@@ -412,18 +420,25 @@ int Model::run(int64_t max_cycles) {
     if (cycle_ == halted_cycle_) {
       log(cycle_, "H");
       char text[48];
-      std::snprintf(text, sizeof text, "S %02x %02x %03x %08x %03x",
-                    1u | (apb_trapped_ ? 4u : 0u), apb_trap_cause_, apb_trap_pc_,
-                    apb_trap_tval_, apb_start_pc_);
+      // A halt keeps the mode and the sequencer's kernel, and a trap ends both
+      uint32_t status = 1u | (apb_trapped_ ? 4u : 0u) | (loose_ ? 8u : 0u) |
+                        (seq_.busy && !seq_.suspended ? 16u : 0u);
+      std::snprintf(text, sizeof text, "S %02x %02x %03x %08x %03x", status, apb_trap_cause_,
+                    apb_trap_pc_, apb_trap_tval_, apb_start_pc_);
       log(cycle_, text);
       break;
     }
 
+    if (entry_.active && cycle_ == entry_.cycle + 3)
+      pc_ = (com_.ivec + 4 * uint32_t(entry_.line)) & PC_MASK;
+
     irq_sample();
-    prefetch_step();
     irq_decide();
     trigger_step();
     try_issue();
+    fetch_step();
+    trigger_prefetch_step();
+    prefetch_step();
     tiu_end_cycle();
     if (fatal_) break;
   }
@@ -433,25 +448,31 @@ int Model::run(int64_t max_cycles) {
 }
 
 bool Model::stream_blocked() const {
-  if (halt_issued_ || stop_issue_ || entry_.active) return true;
+  if (halt_issued_ || stop_issue_ || entry_.active || irq_block_) return true;
   if (!trap_.active) return false;
   return trap_.decode ? cycle_ > trap_.cycle : cycle_ > trap_.cycle + 3;
 }
 
 void Model::try_issue() {
   seq_busy_at_start_ = seq_.busy && !seq_.suspended;
+  su_issued_ = false;
   bool su_held = false;
   int reason = 0;
   uint32_t held_pc = pc_;
-  if (!stream_blocked() && cycle_ >= next_issue_) su_issue(su_held, reason);
+
+  // A halt or trap of this cycle's SU packet stops only later packets
+  bool blocked = stream_blocked();
+  if (!blocked && cycle_ >= next_issue_) su_issue(su_held, reason);
   if (fatal_) return;
-  if (!stream_blocked()) sequencer_issue();
+  if (!blocked) sequencer_issue();
 
   // Neither side can move again
   bool deadlock = su_held && (reason == 1 || reason == 2) && seq_held_on_pop_;
   bool armed = false;
-  for (const TriggerEntry &entry : trigger_) armed |= entry.armed;
-  deadlock |= su_held && reason == 3 && (!seq_busy_at_start_ || seq_.suspended) && !armed;
+  for (const TriggerEntry &entry : trigger_) armed |= entry.armed && entry.arm_cycle < cycle_;
+  armed |= trigger_claim_ >= 0;
+  bool idle = !seq_busy_at_start_;
+  deadlock |= su_held && reason == 3 && (idle || seq_.suspended) && !(loose_ && idle && armed);
   if (deadlock && !trap_.active) {
     issue_ = cycle_;
     issue_pc_ = held_pc;
@@ -498,6 +519,7 @@ void Model::su_issue(bool &held, int &reason) {
   char text[16];
   std::snprintf(text, sizeof text, "I 0 %03x", pc_);
   log(cycle_, text);
+  su_issued_ = true;
   su_issues_.push_back({cycle_, pc_ & PC_MASK});
   if (su_issues_.size() > 8) su_issues_.erase(su_issues_.begin());
   if (slots[4] || slots[5] || slots[6] || slots[7]) vector_issues_.push_back(cycle_);

@@ -52,13 +52,20 @@ void Model::irq_sample() {
 // The streams stop in the cycle after the line is sampled, and the entry
 // state is written once every older CSR write has committed
 void Model::irq_decide() {
-  if (entry_.active || trap_.active || halt_issued_ || stop_issue_) return;
+  if (entry_.active || halt_issued_ || stop_issue_) return;
   if (!(com_.status & 1u)) return;
   uint32_t ready = irq_pending_ & irq_enable_;
   if (!ready) return;
+
+  // The request stops both streams even when an older trap is on its way,
+  // and that trap then takes the boundary while the line stays pending
+  if (trap_.active) {
+    irq_block_ = true;
+    return;
+  }
   int line = 0;
   while (!((ready >> line) & 1u)) ++line;
-  if (trigger_claim_ >= 0 && cycle_ < trigger_first_) {
+  if (trigger_claim_ >= 0 && cycle_ <= trigger_first_) {
     entry_.active = true;
     trigger_cancel();
     entry_.active = false;
@@ -70,8 +77,8 @@ void Model::irq_decide() {
   entry_.line = line;
   entry_.epc = pc_ & PC_MASK;
   entry_.estatus = status_value();
-  bool running = seq_.busy && !seq_.suspended;
-  if (running) {
+  // ESEQ names the running or the already suspended kernel
+  if (seq_.busy) {
     uint32_t count = seq_.kernel.count & 0x7F;
     entry_.eseq = (seq_.pc & PC_MASK) | (1u << 11) |
                   (((seq_.kernel.start & PC_MASK) << 7 | count) << 12);
@@ -152,41 +159,45 @@ void Model::write_irq_csr(uint32_t number, uint32_t value) {
   write.apply = [this, number, value](Arch &state) {
     if (&state != &com_) return;
     int64_t commit = cycle_;
-    tiu_writes_.push_back([this, number, value, commit]() {
-      if (number >= CSR_TRIG_ENTRY && number < CSR_TRIG_ENTRY + 4 * TRIGGERS) {
-        TriggerEntry &entry = trigger_[(number - CSR_TRIG_ENTRY) / 4];
-        if (entry.armed) return;
-        switch ((number - CSR_TRIG_ENTRY) % 4) {
-          case 0: entry.time = (entry.time & ~0xFFFFFFFFull) | value; break;
-          case 1: entry.time = (entry.time & 0xFFFFFFFFull) | (uint64_t(value) << 32); break;
-          case 2: entry.descriptor = value & 0x3FFFF; break;
-          default: break;
-        }
-        return;
-      }
-      switch (number) {
-        case CSR_IRQ_PENDING: irq_pending_ &= ~value; break;
-        case CSR_IRQ_ENABLE: irq_enable_ = value; break;
-        case CSR_IRQ_SET: irq_pending_ |= value; break;
-        case CSR_IRQ_OUT_EN: irq_out_enable_ = value & 0xE0000000u; break;
-        case CSR_TRIG_ARM:
-          for (int index = 0; index < TRIGGERS; ++index)
-            if (((value >> index) & 1u) && !trigger_[index].armed)
-              trigger_arm(index, trigger_[index].time, trigger_[index].descriptor, commit);
-          break;
-        case CSR_TRIG_DISARM:
-          for (int index = 0; index < TRIGGERS; ++index)
-            if ((value >> index) & 1u) trigger_[index].armed = false;
-          break;
-        case CSR_TRIG_LATE: trigger_late_ &= ~value; break;
-        default: break;
-      }
-    });
+    tiu_writes_.push_back([this, number, value, commit]() { tiu_write(number, value, commit); });
   };
   char text[32];
   std::snprintf(text, sizeof text, "C %03x %08x", number, value);
   write.event = text;
   emit(std::move(write));
+}
+
+// A write of the IRQ window, from a csrw at the end of its commit cycle or
+// from the APB set-up before the run
+void Model::tiu_write(uint32_t number, uint32_t value, int64_t commit) {
+  if (number >= CSR_TRIG_ENTRY && number < CSR_TRIG_ENTRY + 4 * TRIGGERS) {
+    TriggerEntry &entry = trigger_[(number - CSR_TRIG_ENTRY) / 4];
+    if (entry.armed) return;
+    switch ((number - CSR_TRIG_ENTRY) % 4) {
+      case 0: entry.time = (entry.time & ~0xFFFFFFFFull) | value; break;
+      case 1: entry.time = (entry.time & 0xFFFFFFFFull) | (uint64_t(value) << 32); break;
+      case 2: entry.descriptor = value & 0x3FFFF; break;
+      default: break;
+    }
+    return;
+  }
+  switch (number) {
+    case CSR_IRQ_PENDING: irq_pending_ &= ~value; break;
+    case CSR_IRQ_ENABLE: irq_enable_ = value; break;
+    case CSR_IRQ_SET: irq_pending_ |= value; break;
+    case CSR_IRQ_OUT_EN: irq_out_enable_ = value & 0xE0000000u; break;
+    case CSR_TRIG_ARM:
+      for (int index = 0; index < TRIGGERS; ++index)
+        if (((value >> index) & 1u) && !trigger_[index].armed)
+          trigger_arm(index, trigger_[index].time, trigger_[index].descriptor, commit);
+      break;
+    case CSR_TRIG_DISARM:
+      for (int index = 0; index < TRIGGERS; ++index)
+        if ((value >> index) & 1u) trigger_[index].armed = false;
+      break;
+    case CSR_TRIG_LATE: trigger_late_ &= ~value; break;
+    default: break;
+  }
 }
 
 // Edges and late events of the cycle win over a clear in the same cycle
@@ -244,6 +255,19 @@ void Model::exec_trigger(uint32_t word, uint64_t literal) {
   emit(std::move(write));
 }
 
+// Prefetch requests of newly armed entries, one a cycle in index order, after
+// those of dispatch and the sequencer
+void Model::trigger_prefetch_step() {
+  for (int index = 0; index < TRIGGERS; ++index) {
+    TriggerEntry &entry = trigger_[index];
+    if (!entry.armed || !entry.prefetch || entry.arm_cycle >= cycle_) continue;
+    entry.prefetch = false;
+    Kernel kernel = kernel_of(entry.descriptor);
+    if (!resident(kernel) && !queued(kernel)) request_prefetch(kernel);
+    break;
+  }
+}
+
 void Model::trigger_late(int index) {
   TriggerEntry &entry = trigger_[index];
   entry.armed = false;
@@ -255,11 +279,16 @@ void Model::trigger_late(int index) {
 // A claimed start that an interrupt, halt or trap overtakes is late
 void Model::trigger_cancel() {
   if (trigger_claim_ < 0) return;
-  if (cycle_ >= trigger_first_) {
+  if (cycle_ > trigger_first_) {
     trigger_claim_ = -1;
     return;
   }
-  if (!(entry_.active || halt_issued_ || stop_issue_ || trap_.active)) return;
+  bool cancel = entry_.active || halt_issued_ || stop_issue_;
+  if (trap_.active) {
+    cancel |= trap_.cycle + 3 <= trigger_first_ - 1;
+    cancel |= trap_.decode && cycle_ == trigger_first_;
+  }
+  if (!cancel) return;
   seq_.busy = false;
   trigger_late(trigger_claim_);
   trigger_claim_ = -1;
@@ -274,18 +303,6 @@ void Model::trigger_step() {
   uint64_t previous = time_history_[3];
 
   trigger_cancel();
-
-  // Prefetch requests of newly armed entries, one a cycle in index order
-  for (int index = 0; index < TRIGGERS; ++index) {
-    TriggerEntry &entry = trigger_[index];
-    if (!entry.armed || !entry.prefetch || entry.arm_cycle >= cycle_) continue;
-    entry.prefetch = false;
-    Kernel kernel = kernel_of(entry.descriptor);
-    bool queued = false;
-    for (const PrefetchJob &job : prefetch_) queued |= job.kernel == kernel;
-    if (!resident(kernel) && !queued) request_prefetch(kernel);
-    break;
-  }
 
   uint32_t due = 0;
   for (int index = 0; index < TRIGGERS; ++index) {
@@ -306,9 +323,10 @@ void Model::trigger_step() {
   bool in_flight = false;
   for (int64_t cycle : vector_issues_) in_flight |= cycle_ < cycle + 6;
   Kernel kernel = kernel_of(trigger_[first].descriptor);
+  bool trap_now = trap_.active && (trap_.decode || trap_.cycle + 3 == cycle_);
   bool start_ok = loose_ && !seq_.busy && !seq_.suspended && !in_flight &&
                   !(vis_.status & 4u) && resident(kernel) && !entry_.active &&
-                  !halt_issued_ && !stop_issue_ && !trap_.active;
+                  !halt_issued_ && !stop_issue_ && !trap_now;
   for (int index = 0; index < TRIGGERS; ++index) {
     if (!((due >> index) & 1u)) continue;
     if (index == first && start_ok) {
