@@ -54,17 +54,17 @@ module mvd_couple_formal
   pc_t halt_pc, trap_pc;
   logic [TRAP_CAUSE_W-1:0] trap_cause;
   logic [      WORD_W-1:0] trap_tval;
-  logic irq_ack;
+  logic                    irq_ack;
   logic [TRAP_CAUSE_W-1:0] irq_ack_line;
 
   logic di_clean, op_start_l, op_wait, op_vrel, op_ibpf, op_rti;
-  kdesc_t di_kernel;
-  logic [1:0] di_pushes;
-  logic [2:0] di_pops;
+  kdesc_t       di_kernel;
+  logic   [1:0] di_pushes;
+  logic   [2:0] di_pops;
   logic loose, cpl_hold, bcq_short, coupling_trap, overwrite_trap, handler_trap;
-  logic [WORD_W-1:0] bcq_word[BCQ_HEAD_WORDS];
-  logic [SREG_IDX_W-1:0] seq_rd_idx[2];
-  logic [WORD_W-1:0] seq_rd_data[2];
+  logic [    WORD_W-1:0] bcq_word   [BCQ_HEAD_WORDS];
+  logic [SREG_IDX_W-1:0] seq_rd_idx [             2];
+  logic [    WORD_W-1:0] seq_rd_data[             2];
   logic seq_dec_trap_valid, seq_busy, seq_suspended, flush, suspend, handler, estatus_mode;
   trap_cause_e seq_dec_trap_cause;
   logic [ESEQ_W-1:0] eseq_now, eseq;
@@ -74,8 +74,8 @@ module mvd_couple_formal
   trig_rsp_t trig_rsp;
   logic pf_valid, pf_grant, pf_rvalid;
   logic [HOLD_CAUSES-1:0] hold_cause;
-  pc_t pf_pc;
-  logic [PACKET_W-1:0] pf_rdata;
+  pc_t                    pf_pc;
+  logic [   PACKET_W-1:0] pf_rdata;
 
   // ===========================================================================
   // Environment
@@ -83,15 +83,16 @@ module mvd_couple_formal
 
   // The proof starts with one reset cycle, and the core runs from the cycle
   // after it
-  logic first_r = 1'b1;
-  logic run_sent_r;
-  logic irq_pending_r;
+  logic                   first_r = 1'b1;
+  logic                   run_sent_r;
+  logic                   irq_pending_r;
 
   always_ff @(posedge i_clk) first_r <= 1'b0;
 
   always_comb begin
-    if (first_r) assume (!i_rst_n);
-    else assume (i_rst_n);
+    if (first_r)
+      assume (!i_rst_n);
+      else assume (i_rst_n);
   end
 
   always_ff @(posedge i_clk) begin
@@ -342,13 +343,13 @@ module mvd_couple_formal
   // The SU reference follows straight-line code, the spin branch, interrupt
   // entry and rti. The kernel reference starts at a start_l and steps one
   // packet per issue up to the kernel's last packet.
-  pc_t  su_expect_r;
-  pc_t  su_resume_r;
-  logic kernel_active_r;
-  pc_t  kernel_expect_r;
-  pc_t  kernel_last_r;
+  pc_t                        su_expect_r;
+  pc_t                        su_resume_r;
+  logic                       kernel_active_r;
+  pc_t                        kernel_expect_r;
+  pc_t                        kernel_last_r;
   logic [START_L_LATENCY-1:0] start_age_r;
-  logic [2:0] entry_age_r;
+  logic [                2:0] entry_age_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -393,13 +394,13 @@ module mvd_couple_formal
   logic start_latency;
   logic handler_latency;
 
-  assign su_in_order         = !issue || di_pc == su_expect_r;
-  assign kernel_in_order     = !trace_seq.valid || (kernel_active_r && trace_seq.pc == kernel_expect_r);
+  assign su_in_order = !issue || di_pc == su_expect_r;
+  assign kernel_in_order = !trace_seq.valid || (kernel_active_r && trace_seq.pc == kernel_expect_r);
   assign kernel_state_agrees = kernel_active_r == (seq_busy || seq_suspended);
-  assign epc_is_next         = !irq_ack || trace_trap.pc == su_expect_r;
-  assign rti_returns         = !(issue && op_rti) || branch_pc == su_resume_r;
-  assign start_latency       = !start_age_r[START_L_LATENCY-1] || block || trace_seq.valid;
-  assign handler_latency     = !entry_age_r[2] || (issue && di_pc == PC_W'(HANDLER_PC));
+  assign epc_is_next = !irq_ack || trace_trap.pc == su_expect_r;
+  assign rti_returns = !(issue && op_rti) || branch_pc == su_resume_r;
+  assign start_latency = !start_age_r[START_L_LATENCY-1] || block || trace_seq.valid;
+  assign handler_latency = !entry_age_r[2] || (issue && di_pc == PC_W'(HANDLER_PC));
 
   a_su_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) su_in_order);

@@ -31,7 +31,7 @@ package mvd_couple_formal_pkg;
 
   function automatic logic [PACKET_W-1:0] with_ctl(slot_word_t word);
     logic [PACKET_W-1:0] packet;
-    packet = '0;
+    packet                          = '0;
     packet[SLOT_CTL*SLOT_W+:SLOT_W] = word;
     return packet;
   endfunction
@@ -43,7 +43,7 @@ package mvd_couple_formal_pkg;
   // valu.vv v1 = v2 + v3 at word grain, a vector packet in either stream
   function automatic logic [PACKET_W-1:0] vector_packet();
     logic [PACKET_W-1:0] packet;
-    packet = '0;
+    packet                         = '0;
     packet[SLOT_V0*SLOT_W+:SLOT_W] = {V_ALU_VV, 3'd0, 5'd1, 5'd2, 6'd3, 2'd2, 5'd0};
     return packet;
   endfunction

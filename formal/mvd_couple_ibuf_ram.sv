@@ -23,7 +23,7 @@ module mvd_ram_1r1w
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  logic mem_r[DEPTH];
+  logic mem_r            [DEPTH];
   logic rdata_r;
   logic started_r = 1'b0;
 

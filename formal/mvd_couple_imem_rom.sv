@@ -25,10 +25,10 @@ module mvd_ram_sp
 
   localparam int ROW_W = $clog2(ROWS);
 
-  logic [ROWS-1:0][CHOICE_W-1:0] choices;
-  logic [                   5:0] kernel_choice;
-  logic [           ADDR_W-1:0] addr_r;
-  logic                         unused_write;
+  logic [  ROWS-1:0][CHOICE_W-1:0] choices;
+  logic [       5:0]               kernel_choice;
+  logic [ADDR_W-1:0]               addr_r;
+  logic                            unused_write;
 
   assign unused_write = ^{i_we, i_wdata};
 
@@ -43,7 +43,8 @@ module mvd_ram_sp
     if (i_en && !i_we) addr_r <= i_addr;
   end
 
-  assign o_rdata = WIDTH'(program_packet(int'(addr_r), choices[addr_r[ROW_W-1:0]],
-                                         kernel_of(kernel_choice)));
+  assign o_rdata = WIDTH'(program_packet(
+      int'(addr_r), choices[addr_r[ROW_W-1:0]], kernel_of(kernel_choice)
+  ));
 
 endmodule

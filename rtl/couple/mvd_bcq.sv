@@ -18,8 +18,8 @@ module mvd_bcq
     input logic [1:0] i_push_issue,
 
     // Pops at issue, head first
-    input  logic [      2:0] i_pop_count,
-    output logic [WORD_W-1:0] o_word[BCQ_HEAD_WORDS],
+    input  logic [       2:0] i_pop_count,
+    output logic [WORD_W-1:0] o_word     [BCQ_HEAD_WORDS],
 
     // Words present for a pop, and words once every issued push lands
     output logic [BCQ_COUNT_W-1:0] o_avail,
@@ -35,14 +35,14 @@ module mvd_bcq
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [BCQ_COUNT_W-1:0] count_t;
 
-  logic   [WORD_W-1:0] data_r       [BCQ_DEPTH];
+  logic   [WORD_W-1:0] data_r         [ BCQ_DEPTH];
   ptr_t                tail_r;
   ptr_t                spec_head_r;
   ptr_t                commit_head_r;
   count_t              spec_count_r;
   count_t              commit_count_r;
   count_t              fill_r;
-  logic   [       2:0] pop_age_r    [COMMIT_AGE];
+  logic   [       2:0] pop_age_r      [COMMIT_AGE];
 
   logic   [       1:0] push_commit;
   logic   [       2:0] pop_commit;
@@ -132,8 +132,7 @@ module mvd_bcq
       fill_r <= count_t'(BCQ_DEPTH) && commit_count_r <= count_t'(BCQ_DEPTH));
 
   a_counts_ordered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      spec_count_r <= fill_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spec_count_r <= fill_r);
 
   a_no_pop_in_kill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kill |-> i_pop_count == '0);

@@ -10,36 +10,36 @@ module mvd_couple
     input logic i_rst_n,
 
     // DI packet of dispatch
-    input  logic                    i_di_clean,
-    input  logic                    i_op_start_l,
-    input  logic                    i_op_wait,
-    input  logic                    i_op_vrel,
-    input  logic                    i_op_ibpf,
-    input  logic                    i_op_rti,
-    input  kdesc_t                  i_di_kernel,
-    input  logic [             1:0] i_di_pushes,
-    input  logic [             2:0] i_di_pops,
-    input  logic                    i_su_issue,
-    input  logic                    i_su_vec_issue,
-    output logic                    o_loose,
-    output logic                    o_hold,
-    output logic                    o_bcq_short,
-    output logic                    o_coupling_trap,
-    output logic                    o_overwrite_trap,
-    output logic                    o_handler_trap,
-    output logic [      WORD_W-1:0] o_bcq_word      [BCQ_HEAD_WORDS],
+    input  logic                i_di_clean,
+    input  logic                i_op_start_l,
+    input  logic                i_op_wait,
+    input  logic                i_op_vrel,
+    input  logic                i_op_ibpf,
+    input  logic                i_op_rti,
+    input  kdesc_t              i_di_kernel,
+    input  logic   [       1:0] i_di_pushes,
+    input  logic   [       2:0] i_di_pops,
+    input  logic                i_su_issue,
+    input  logic                i_su_vec_issue,
+    output logic                o_loose,
+    output logic                o_hold,
+    output logic                o_bcq_short,
+    output logic                o_coupling_trap,
+    output logic                o_overwrite_trap,
+    output logic                o_handler_trap,
+    output logic   [WORD_W-1:0] o_bcq_word      [BCQ_HEAD_WORDS],
 
     // SRF reads of kernel packets through the V0 and V1 ports
-    output logic [SREG_IDX_W-1:0] o_seq_rd_idx [2],
-    input  logic [    WORD_W-1:0] i_seq_rd_data[2],
-    input  logic [  VA_COUNT-1:0] i_va_half,
-    input  mcfg_e                 i_mcfg,
+    output logic  [SREG_IDX_W-1:0] o_seq_rd_idx [2],
+    input  logic  [    WORD_W-1:0] i_seq_rd_data[2],
+    input  logic  [  VA_COUNT-1:0] i_va_half,
+    input  mcfg_e                  i_mcfg,
 
     // Pushes at commit and the queue registers
-    input  logic                    i_bpush_valid,
+    input  logic                   i_bpush_valid,
     input  logic      [WORD_W-1:0] i_bpush_data,
-    input  csr_wr_t                 i_csr_wr,
-    input  csr_addr_t               i_csr_rd_addr,
+    input  csr_wr_t                i_csr_wr,
+    input  csr_addr_t              i_csr_rd_addr,
     output logic      [WORD_W-1:0] o_csr_rd_data,
 
     // Trap control
@@ -88,41 +88,41 @@ module mvd_couple
   localparam int ESEQ_VALID_BIT = PC_W;
   localparam int ESEQ_KERNEL_LSB = PC_W + 1;
 
-  logic                     loose_r;
-  logic [VEC_BUSY_AGES-1:0] vec_busy_r;
-  logic                     vec_quiet;
+  logic                       loose_r;
+  logic   [VEC_BUSY_AGES-1:0] vec_busy_r;
+  logic                       vec_quiet;
 
-  logic                     running;
-  logic                     suspended;
-  kdesc_t                   seq_kernel;
-  pc_t                      seq_next_pc;
-  logic                     starved;
-  logic                     seq_pop_hold;
-  logic                     seq_refill;
-  logic                     seq_issue;
-  logic [              2:0] seq_pops;
+  logic                       running;
+  logic                       suspended;
+  kdesc_t                     seq_kernel;
+  pc_t                        seq_next_pc;
+  logic                       starved;
+  logic                       seq_pop_hold;
+  logic                       seq_refill;
+  logic                       seq_issue;
+  logic   [              2:0] seq_pops;
 
-  logic                     req_valid [PF_SOURCES];
-  kdesc_t                   req_kernel[PF_SOURCES];
-  logic                     req_accept[PF_SOURCES];
-  kdesc_t                   lookup    [IBUF_LOOKUPS];
-  logic                     resident  [IBUF_LOOKUPS];
-  logic                     queued    [IBUF_LOOKUPS];
+  logic                       req_valid      [  PF_SOURCES];
+  kdesc_t                     req_kernel     [  PF_SOURCES];
+  logic                       req_accept     [  PF_SOURCES];
+  kdesc_t                     lookup         [IBUF_LOOKUPS];
+  logic                       resident       [IBUF_LOOKUPS];
+  logic                       queued         [IBUF_LOOKUPS];
 
-  logic                     ibuf_rd_en;
-  pc_t                      ibuf_rd_pc;
-  logic [     PACKET_W-1:0] ibuf_rd_packet;
-  logic                     ibuf_rd_hit;
-  logic [BCQ_COUNT_W-1:0]   avail;
-  logic [BCQ_COUNT_W-1:0]   fill;
+  logic                       ibuf_rd_en;
+  pc_t                        ibuf_rd_pc;
+  logic   [     PACKET_W-1:0] ibuf_rd_packet;
+  logic                       ibuf_rd_hit;
+  logic   [  BCQ_COUNT_W-1:0] avail;
+  logic   [  BCQ_COUNT_W-1:0] fill;
 
-  logic                     start_ok;
-  logic                     claim;
-  logic                     resume;
-  logic                     drop;
-  kdesc_t                   eseq_kernel;
-  pc_t                      eseq_pc;
-  logic                     eseq_valid;
+  logic                       start_ok;
+  logic                       claim;
+  logic                       resume;
+  logic                       drop;
+  kdesc_t                     eseq_kernel;
+  pc_t                        eseq_pc;
+  logic                       eseq_valid;
 
   assign eseq_pc     = i_eseq[PC_W-1:0];
   assign eseq_valid  = i_eseq[ESEQ_VALID_BIT];
@@ -178,8 +178,11 @@ module mvd_couple
 
   assign lookup[LOOKUP_DISPATCH] = i_di_kernel;
   assign busy_valid = running || suspended;
-  assign overlap_busy = (busy_valid && kernel_overlap(i_di_kernel, seq_kernel))
-      || (start_ok && kernel_overlap(i_di_kernel, i_trig_req.kernel));
+  assign overlap_busy = (busy_valid && kernel_overlap(
+      i_di_kernel, seq_kernel
+  )) || (start_ok && kernel_overlap(
+      i_di_kernel, i_trig_req.kernel
+  ));
   assign seq_free = !running && !suspended && !start_ok;
 
   assign start_hold = i_op_start_l && !(seq_free && resident[LOOKUP_DISPATCH]);
@@ -203,9 +206,9 @@ module mvd_couple
   // Sequencer commands
   // ===========================================================================
 
-  assign claim  = (i_su_issue && i_op_start_l) || start_ok;
+  assign claim = (i_su_issue && i_op_start_l) || start_ok;
   assign resume = i_su_issue && i_op_rti && i_estatus_mode && eseq_valid;
-  assign drop   = i_su_issue && i_op_rti && i_estatus_mode && !eseq_valid && suspended;
+  assign drop = i_su_issue && i_op_rti && i_estatus_mode && !eseq_valid && suspended;
 
   mvd_seq u_seq (
       .i_clk           (i_clk),
@@ -264,23 +267,23 @@ module mvd_couple
   // I-Buff and prefetch
   // ===========================================================================
 
-  logic                start_l_request;
-  logic                unused_accept;
+  logic start_l_request;
+  logic unused_accept;
 
   // A held start_l asks for its kernel in every cycle in which the kernel is
   // neither resident nor on its way
   assign start_l_request = i_di_clean && i_op_start_l && !resident[LOOKUP_DISPATCH]
       && !queued[LOOKUP_DISPATCH] && !o_coupling_trap && !o_overwrite_trap && !o_handler_trap;
 
-  assign req_valid[PF_DISPATCH]    = (i_su_issue && i_op_ibpf) || start_l_request;
-  assign req_kernel[PF_DISPATCH]   = i_di_kernel;
-  assign req_kernel[PF_SEQUENCER]  = seq_kernel;
+  assign req_valid[PF_DISPATCH] = (i_su_issue && i_op_ibpf) || start_l_request;
+  assign req_kernel[PF_DISPATCH] = i_di_kernel;
+  assign req_kernel[PF_SEQUENCER] = seq_kernel;
   // An armed kernel that is resident or on its way is not copied again
-  assign lookup[LOOKUP_PREFETCH]   = i_trig_prefetch.kernel;
+  assign lookup[LOOKUP_PREFETCH] = i_trig_prefetch.kernel;
   assign req_valid[PF_TRIGGER]     = i_trig_prefetch.valid && !resident[LOOKUP_PREFETCH]
       && !queued[LOOKUP_PREFETCH];
-  assign req_kernel[PF_TRIGGER]    = i_trig_prefetch.kernel;
-  assign lookup[LOOKUP_SEQUENCER]  = seq_kernel;
+  assign req_kernel[PF_TRIGGER] = i_trig_prefetch.kernel;
+  assign lookup[LOOKUP_SEQUENCER] = seq_kernel;
   assign unused_accept = ^{req_accept[PF_DISPATCH], req_accept[PF_SEQUENCER],
                            req_accept[PF_TRIGGER], queued[LOOKUP_TRIGGER],
                            i_trig_req.entry, i_trig_prefetch.entry};
@@ -338,7 +341,7 @@ module mvd_couple
   assign push_data[1]  = i_csr_wr.data;
 
   // SU pops occur in tight mode and kernel pops in loose mode only
-  assign pop_count = (i_su_issue ? i_di_pops : 3'd0) | seq_pops;
+  assign pop_count     = (i_su_issue ? i_di_pops : 3'd0) | seq_pops;
 
   mvd_bcq u_bcq (
       .i_clk       (i_clk),

@@ -80,16 +80,17 @@ module mvd_ibuf
   logic                         head_waits;
   logic                         last_grant;
   qcount_t                      room;
-  qcount_t                      slot            [PF_SOURCES];
+  qcount_t                      slot            [    PF_SOURCES];
 
   assign head_valid = queue_count_r != '0;
-  assign head_pc    = head_started_r ? head_pc_r : queue_r[0].kernel.start;
-  assign head_left  = head_started_r ? head_left_r : kernel_size(queue_r[0].kernel.count);
+  assign head_pc = head_started_r ? head_pc_r : queue_r[0].kernel.start;
+  assign head_left = head_started_r ? head_left_r : kernel_size(queue_r[0].kernel.count);
 
   // A trigger prefetch never overwrites the running or suspended kernel. It
   // waits at the head until that kernel has ended.
-  assign head_waits = queue_r[0].trigger && i_busy_valid
-      && kernel_overlap(queue_r[0].kernel, i_busy_kernel);
+  assign head_waits = queue_r[0].trigger && i_busy_valid && kernel_overlap(
+      queue_r[0].kernel, i_busy_kernel
+  );
 
   assign o_imem_valid = head_valid && !head_waits;
   assign o_imem_pc = head_pc;
@@ -121,7 +122,7 @@ module mvd_ibuf
     for (int k = 0; k < PF_SOURCES; k++) begin
       if (o_req_accept[k]) begin
         queue_nxt[QINDEX_W'(base+slot[k])] = '{kernel: i_req_kernel[k], trigger: k == PF_TRIGGER};
-        queue_count_nxt         = queue_count_nxt + qcount_t'(1);
+        queue_count_nxt                    = queue_count_nxt + qcount_t'(1);
       end
     end
   end
@@ -150,11 +151,11 @@ module mvd_ibuf
   // Copy into the I-Buff
   // ===========================================================================
 
-  grant_t grant_r   [GRANT_STAGES];
+  grant_t grant_r      [GRANT_STAGES];
   grant_t grant_nxt;
   grant_t landing;
-  logic   entry_valid_r [IBUF_PACKETS];
-  tag_t   entry_tag_r   [IBUF_PACKETS];
+  logic   entry_valid_r[IBUF_PACKETS];
+  tag_t   entry_tag_r  [IBUF_PACKETS];
 
   always_comb begin
     grant_nxt        = '0;
@@ -214,8 +215,8 @@ module mvd_ibuf
   // Entries are kept oldest first and packed. An accepted request removes
   // every entry that it will overwrite, and a completed copy enters the table
   // unless a queued or newly accepted request will overwrite it again.
-  logic   table_valid_r [RESIDENT_SLOTS];
-  kdesc_t table_kernel_r[RESIDENT_SLOTS];
+  logic   table_valid_r   [RESIDENT_SLOTS];
+  kdesc_t table_kernel_r  [RESIDENT_SLOTS];
   logic   table_valid_nxt [RESIDENT_SLOTS];
   kdesc_t table_kernel_nxt[RESIDENT_SLOTS];
   logic   completes;
@@ -233,7 +234,7 @@ module mvd_ibuf
   end
 
   always_comb begin
-    logic   keep   [RESIDENT_SLOTS];
+    logic   keep         [RESIDENT_SLOTS];
     logic   packed_valid [RESIDENT_SLOTS];
     kdesc_t packed_kernel[RESIDENT_SLOTS];
     int     kept;
@@ -332,8 +333,7 @@ module mvd_ibuf
       && (!table_valid_r[3] || table_valid_r[2]));
 
   a_head_left_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_valid |-> head_left != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> head_left != '0);
 
   a_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

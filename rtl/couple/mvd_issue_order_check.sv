@@ -39,7 +39,7 @@ module mvd_issue_order_check
   logic                         following_r;
   pc_t                          expect_r;
   pc_t                          last_r;
-  logic [START_L_LATENCY-1:0]   claim_age_r;
+  logic   [START_L_LATENCY-1:0] claim_age_r;
   logic                         claim;
   kdesc_t                       claim_kernel;
 

@@ -33,16 +33,16 @@ module mvd_seq
     output logic                o_pf_req,
 
     // Broadcast queue
-    output logic [          2:0] o_pop_count,
+    output logic [            2:0] o_pop_count,
     input  logic [BCQ_COUNT_W-1:0] i_avail,
     input  logic [BCQ_COUNT_W-1:0] i_fill,
-    input  logic [     WORD_W-1:0] i_bcq_word[BCQ_HEAD_WORDS],
+    input  logic [     WORD_W-1:0] i_bcq_word [BCQ_HEAD_WORDS],
 
     // Scalar operands through the V0 and V1 read ports of dispatch
-    output logic [SREG_IDX_W-1:0] o_rd_idx [2],
-    input  logic [    WORD_W-1:0] i_rd_data[2],
-    input  logic [  VA_COUNT-1:0] i_va_half,
-    input  mcfg_e                 i_mcfg,
+    output logic  [SREG_IDX_W-1:0] o_rd_idx [2],
+    input  logic  [    WORD_W-1:0] i_rd_data[2],
+    input  logic  [  VA_COUNT-1:0] i_va_half,
+    input  mcfg_e                  i_mcfg,
 
     // Issue
     output logic         o_issue,
@@ -93,37 +93,37 @@ module mvd_seq
   // State
   // ===========================================================================
 
-  seq_state_e state_r;
-  kdesc_t     kernel_r;
-  pc_t        last_r;
-  pc_t        next_pc_r;
-  logic       need_resident_r;
-  logic       rti_pending_r;
-  context_t   backup_r;
-  logic [TRIG_AGES-1:0] trig_age_r;
+  seq_state_e                 state_r;
+  kdesc_t                     kernel_r;
+  pc_t                        last_r;
+  pc_t                        next_pc_r;
+  logic                       need_resident_r;
+  logic                       rti_pending_r;
+  context_t                   backup_r;
+  logic       [TRIG_AGES-1:0] trig_age_r;
 
-  logic       start_fetch;
-  logic       go_resident;
-  pc_t        start_pc;
-  pc_t        fetch_last;
-  logic       issue;
-  logic       kernel_end;
-  logic       cancel_drop;
-  logic       sync;
-  pc_t        di_next_pc;
+  logic                       start_fetch;
+  logic                       go_resident;
+  pc_t                        start_pc;
+  pc_t                        fetch_last;
+  logic                       issue;
+  logic                       kernel_end;
+  logic                       cancel_drop;
+  logic                       sync;
+  pc_t                        di_next_pc;
 
   assign go_resident = state_r == SEQ_RUN && need_resident_r && i_resident
       && !i_flush && !i_suspend;
   assign start_fetch = (i_claim && !i_flush) || go_resident;
-  assign start_pc    = i_claim ? i_claim_kernel.start : next_pc_r;
-  assign fetch_last  = i_claim ? last_of(i_claim_kernel) : last_r;
-  assign o_pf_req    = state_r == SEQ_RUN && need_resident_r && !i_resident && !i_queued;
+  assign start_pc = i_claim ? i_claim_kernel.start : next_pc_r;
+  assign fetch_last = i_claim ? last_of(i_claim_kernel) : last_r;
+  assign o_pf_req = state_r == SEQ_RUN && need_resident_r && !i_resident && !i_queued;
 
   // A trigger start is confirmed when its first packet is due. A boundary or
   // window that blocks that packet drops the start.
-  assign o_trig_started   = trig_age_r[TRIG_AGES-1] && state_r == SEQ_RUN && !i_block && !i_flush;
+  assign o_trig_started = trig_age_r[TRIG_AGES-1] && state_r == SEQ_RUN && !i_block && !i_flush;
   assign o_trig_cancelled = trig_age_r[TRIG_AGES-1] && !o_trig_started;
-  assign cancel_drop      = o_trig_cancelled && state_r == SEQ_RUN;
+  assign cancel_drop = o_trig_cancelled && state_r == SEQ_RUN;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -266,25 +266,25 @@ module mvd_seq
   // Decode
   // ===========================================================================
 
-  slot_word_t    slot     [SLOTS];
-  slot_word_t    ctl;
-  ctl_op_e       ctl_op;
+  slot_word_t                   slot        [SLOTS];
+  slot_word_t                   ctl;
+  ctl_op_e                      ctl_op;
   // Only the loop fields of the overlay are read
   // verilator lint_off UNUSEDSIGNAL
-  ctl_loop_fmt_t ctl_loop;
+  ctl_loop_fmt_t                ctl_loop;
   // verilator lint_on UNUSEDSIGNAL
-  logic          illegal;
-  logic          vector;
-  logic          vq_pop;
-  logic [1:0]    vmem_access;
-  logic [VA_IDX_W-1:0] vmem_va[2];
-  logic          mmrf_double;
-  logic          acc_double;
-  logic          kernel_rule;
-  logic          is_loop;
-  logic          is_bpop;
-  logic [1:0]    vq;
-  trap_cause_e   cause;
+  logic                         illegal;
+  logic                         vector;
+  logic                         vq_pop;
+  logic          [         1:0] vmem_access;
+  logic          [VA_IDX_W-1:0] vmem_va     [    2];
+  logic                         mmrf_double;
+  logic                         acc_double;
+  logic                         kernel_rule;
+  logic                         is_loop;
+  logic                         is_bpop;
+  logic          [         1:0] vq;
+  trap_cause_e                  cause;
 
   for (genvar n = 0; n < SLOTS; n++) begin : g_slot
     assign slot[n] = sdi_packet_r[n*SLOT_W+:SLOT_W];
@@ -342,30 +342,30 @@ module mvd_seq
   // Issue
   // ===========================================================================
 
-  logic                    live;
-  logic                    pop_hold;
-  logic [             2:0] pops;
-  logic [BCQ_COUNT_W-1:0]  pops_wide;
-  logic [             1:0] v0_word;
-  logic [             1:0] v1_word;
+  logic                   live;
+  logic                   pop_hold;
+  logic [            2:0] pops;
+  logic [BCQ_COUNT_W-1:0] pops_wide;
+  logic [            1:0] v0_word;
+  logic [            1:0] v1_word;
 
   // The CTL pop takes the head, then V0, then V1
-  assign pops      = 3'(is_bpop) + 3'(vq[0]) + 3'(vq[1]);
+  assign pops = 3'(is_bpop) + 3'(vq[0]) + 3'(vq[1]);
   assign pops_wide = BCQ_COUNT_W'(pops);
-  assign v0_word   = 2'(is_bpop);
-  assign v1_word   = 2'(is_bpop) + 2'(vq[0]);
+  assign v0_word = 2'(is_bpop);
+  assign v1_word = 2'(is_bpop) + 2'(vq[0]);
 
-  assign live             = sdi_valid_r && state_r == SEQ_RUN && !i_block;
+  assign live = sdi_valid_r && state_r == SEQ_RUN && !i_block;
   assign o_dec_trap_valid = live && cause != TRAP_NONE;
   assign o_dec_trap_cause = cause;
-  assign pop_hold         = pops_wide > i_avail;
-  assign issue            = live && cause == TRAP_NONE && !pop_hold;
-  assign kernel_end       = issue && sdi_pc_r == last_r && di_next_pc == sdi_pc_r + PC_W'(1);
-  assign o_issue          = issue;
-  assign o_pop_count      = issue ? pops : 3'd0;
+  assign pop_hold = pops_wide > i_avail;
+  assign issue = live && cause == TRAP_NONE && !pop_hold;
+  assign kernel_end = issue && sdi_pc_r == last_r && di_next_pc == sdi_pc_r + PC_W'(1);
+  assign o_issue = issue;
+  assign o_pop_count = issue ? pops : 3'd0;
 
   assign o_pop_hold = live && cause == TRAP_NONE && pop_hold;
-  assign o_refill   = state_r == SEQ_RUN && need_resident_r;
+  assign o_refill = state_r == SEQ_RUN && need_resident_r;
 
   // No push in flight can serve the pop
   assign o_starved = sdi_valid_r && state_r == SEQ_RUN && cause == TRAP_NONE && pops_wide > i_fill;
@@ -426,7 +426,7 @@ module mvd_seq
 
   // Taken by the VAGU as a CSR write, speculative at age 1 and committed at
   // age 4, so a kill undoes it like a csrw
-  csr_wr_t bpop_r[COMMIT_AGE];
+  csr_wr_t bpop_r   [COMMIT_AGE];
   csr_wr_t bpop_nxt;
 
   always_comb begin
@@ -476,9 +476,7 @@ module mvd_seq
       i_claim |-> state_r == SEQ_IDLE && !sf1_valid_r && !sf2_valid_r && !sdi_valid_r);
 
   a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_claim, i_resume, i_drop}
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_claim, i_resume, i_drop}));
 
   a_kernel_packet_resident :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> sdi_hit_r);

@@ -49,18 +49,18 @@ module mvd_csr
     output logic [      WORD_W-1:0] o_trap_tval,
 
     // Coupling control
-    input  logic              i_seq_dec_trap_valid,
-    input  trap_cause_e       i_seq_dec_trap_cause,
-    input  logic              i_vec_issue,
-    input  logic              i_mode,
-    input  logic              i_seq_busy,
-    input  logic              i_suspended,
-    input  logic [ESEQ_W-1:0] i_eseq_now,
-    output logic              o_flush,
-    output logic              o_suspend,
-    output logic              o_handler,
-    output logic              o_estatus_mode,
-    output logic [ESEQ_W-1:0] o_eseq,
+    input  logic                     i_seq_dec_trap_valid,
+    input  trap_cause_e              i_seq_dec_trap_cause,
+    input  logic                     i_vec_issue,
+    input  logic                     i_mode,
+    input  logic                     i_seq_busy,
+    input  logic                     i_suspended,
+    input  logic        [ESEQ_W-1:0] i_eseq_now,
+    output logic                     o_flush,
+    output logic                     o_suspend,
+    output logic                     o_handler,
+    output logic                     o_estatus_mode,
+    output logic        [ESEQ_W-1:0] o_eseq,
 
     // Interrupt entry
     input  logic                    i_irq_req,
@@ -209,11 +209,21 @@ module mvd_csr
   pc_t                 ivec_view;
   pc_t                 tvec_view;
 
-  assign epc_view     = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_EPC) ? i_csr_wr.data[PC_W-1:0] : epc_r;
-  assign estatus_view = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS) ? i_csr_wr.data[STATUS_W-1:0] : estatus_r;
-  assign eseq_view    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ) ? i_csr_wr.data[ESEQ_W-1:0] : eseq_r;
-  assign ivec_view    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC) ? i_csr_wr.data[PC_W-1:0] : ivec_r;
-  assign tvec_view    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC) ? i_csr_wr.data[PC_W-1:0] : tvec_r;
+  assign epc_view = csr_hit(
+      i_csr_wr.valid, i_csr_wr.addr, CSR_EPC
+  ) ? i_csr_wr.data[PC_W-1:0] : epc_r;
+  assign estatus_view = csr_hit(
+      i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS
+  ) ? i_csr_wr.data[STATUS_W-1:0] : estatus_r;
+  assign eseq_view = csr_hit(
+      i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ
+  ) ? i_csr_wr.data[ESEQ_W-1:0] : eseq_r;
+  assign ivec_view = csr_hit(
+      i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC
+  ) ? i_csr_wr.data[PC_W-1:0] : ivec_r;
+  assign tvec_view = csr_hit(
+      i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC
+  ) ? i_csr_wr.data[PC_W-1:0] : tvec_r;
 
   // MODE, SEQ_BUSY and SUSPENDED are held by the coupling control, which
   // also restores MODE when rti issues
@@ -224,12 +234,13 @@ module mvd_csr
     status[STATUS_HANDLER]   = status_handler_r;
     status[STATUS_SEQ_BUSY]  = i_seq_busy;
     status[STATUS_SUSPENDED] = i_suspended;
-    status_written         = status;
+    status_written           = status;
     if (i_rti_commit) begin
       status_written[STATUS_IE]      = estatus_view[STATUS_IE];
       status_written[STATUS_HANDLER] = estatus_view[STATUS_HANDLER];
     end
-    if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_STATUS)) status_written[STATUS_IE] = i_csr_wr.data[STATUS_IE];
+    if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_STATUS))
+      status_written[STATUS_IE] = i_csr_wr.data[STATUS_IE];
   end
 
   // A boundary taken in the cycle of an older commit lands on top of it
@@ -249,7 +260,8 @@ module mvd_csr
       cycle_r          <= cycle_r + CYCLE_W'(1);
       status_ie_r      <= status_written[STATUS_IE];
       status_handler_r <= status_written[STATUS_HANDLER];
-      if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS)) estatus_r <= i_csr_wr.data[STATUS_W-1:0];
+      if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS))
+        estatus_r <= i_csr_wr.data[STATUS_W-1:0];
       if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_EPC)) epc_r <= i_csr_wr.data[PC_W-1:0];
       if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ)) eseq_r <= i_csr_wr.data[ESEQ_W-1:0];
       if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC)) ivec_r <= i_csr_wr.data[PC_W-1:0];
@@ -410,9 +422,9 @@ module mvd_csr
   assign o_entry_valid   = enter_trap || irq_now;
   pc_t irq_vector;
 
-  assign irq_vector = ivec_view + (PC_W'(window_line_r) << IRQ_VECTOR_SHIFT);
-  assign o_entry_pc = enter_trap ? tvec_view : irq_vector;
-  assign o_restore  = take_trap;
+  assign irq_vector     = ivec_view + (PC_W'(window_line_r) << IRQ_VECTOR_SHIFT);
+  assign o_entry_pc     = enter_trap ? tvec_view : irq_vector;
+  assign o_restore      = take_trap;
   assign o_irq_ack      = irq_now;
   assign o_irq_ack_line = window_line_r;
   assign o_flush        = take_trap;
@@ -453,10 +465,10 @@ module mvd_csr
     end
   end
 
-  assign o_trap_valid       = trap_valid_r;
-  assign o_trap_cause       = trap_cause_r;
-  assign o_trap_pc          = trap_pc_r;
-  assign o_trap_tval        = trap_tval_r;
+  assign o_trap_valid = trap_valid_r;
+  assign o_trap_cause = trap_cause_r;
+  assign o_trap_pc    = trap_pc_r;
+  assign o_trap_tval  = trap_tval_r;
 
   // An interrupt entry carries EPC and ESEQ in place of PC and TVAL
   always_comb begin

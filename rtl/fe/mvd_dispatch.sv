@@ -50,24 +50,24 @@ module mvd_dispatch
     input  mcfg_e                     i_mcfg,
 
     // Coupling control
-    output logic                    o_di_clean,
-    output logic                    o_op_start_l,
-    output logic                    o_op_wait,
-    output logic                    o_op_vrel,
-    output logic                    o_op_ibpf,
-    output logic                    o_op_rti,
-    output kdesc_t                  o_di_kernel,
-    output logic [             1:0] o_di_pushes,
-    output logic [             2:0] o_di_pops,
-    input  logic                    i_loose,
-    input  logic                    i_cpl_hold,
-    input  logic                    i_bcq_short,
-    input  logic                    i_coupling_trap,
-    input  logic                    i_overwrite_trap,
-    input  logic                    i_handler_trap,
-    input  logic [      WORD_W-1:0] i_bcq_word      [BCQ_HEAD_WORDS],
-    input  logic [  SREG_IDX_W-1:0] i_seq_rd_idx    [2],
-    output trig_cmd_t               o_trig_cmd,
+    output logic                       o_di_clean,
+    output logic                       o_op_start_l,
+    output logic                       o_op_wait,
+    output logic                       o_op_vrel,
+    output logic                       o_op_ibpf,
+    output logic                       o_op_rti,
+    output kdesc_t                     o_di_kernel,
+    output logic      [           1:0] o_di_pushes,
+    output logic      [           2:0] o_di_pops,
+    input  logic                       i_loose,
+    input  logic                       i_cpl_hold,
+    input  logic                       i_bcq_short,
+    input  logic                       i_coupling_trap,
+    input  logic                       i_overwrite_trap,
+    input  logic                       i_handler_trap,
+    input  logic      [    WORD_W-1:0] i_bcq_word      [BCQ_HEAD_WORDS],
+    input  logic      [SREG_IDX_W-1:0] i_seq_rd_idx    [             2],
+    output trig_cmd_t                  o_trig_cmd,
 
     // CSR bus
     output csr_addr_t              o_csr_rd_addr,
@@ -91,7 +91,7 @@ module mvd_dispatch
   localparam int RD_V0 = 2;
   localparam int RD_V1 = 3;
 
-  slot_word_t    slot           [SLOTS];
+  slot_word_t    slot         [SLOTS];
   slot_word_t    ctl;
   ctl_op_e       ctl_op;
   // Format overlays, of which only some fields are read
@@ -107,13 +107,13 @@ module mvd_dispatch
     assign slot[n] = i_di_packet[n*SLOT_W+:SLOT_W];
   end
 
-  assign ctl            = slot[SLOT_CTL];
-  assign ctl_op         = ctl_op_e'(ctl[31:26]);
-  assign ctl_loop       = ctl_loop_fmt_t'(ctl);
-  assign ctl_trig       = ctl_trig_fmt_t'(ctl);
-  assign ctl_true       = i_pred[ctl[24:22]] ^ ctl[25];
-  assign s1_true        = i_pred[slot[SLOT_S1][24:22]] ^ slot[SLOT_S1][25];
-  assign time_literal   = ctl_op == CTL_TRIG_ARM_LIT;
+  assign ctl          = slot[SLOT_CTL];
+  assign ctl_op       = ctl_op_e'(ctl[31:26]);
+  assign ctl_loop     = ctl_loop_fmt_t'(ctl);
+  assign ctl_trig     = ctl_trig_fmt_t'(ctl);
+  assign ctl_true     = i_pred[ctl[24:22]] ^ ctl[25];
+  assign s1_true      = i_pred[slot[SLOT_S1][24:22]] ^ slot[SLOT_S1][25];
+  assign time_literal = ctl_op == CTL_TRIG_ARM_LIT;
 
   // ===========================================================================
   // Decode traps
@@ -181,23 +181,23 @@ module mvd_dispatch
   logic eligible;
   logic issue;
 
-  assign eligible         = i_di_valid && !i_block;
+  assign eligible = i_di_valid && !i_block;
   assign o_dec_trap_valid = eligible && (cause != TRAP_NONE);
   assign o_dec_trap_cause = cause;
-  assign issue            = eligible && (cause == TRAP_NONE) && !i_cpl_hold;
-  assign o_issue          = issue;
+  assign issue = eligible && (cause == TRAP_NONE) && !i_cpl_hold;
+  assign o_issue = issue;
 
   // Coupling operations of the DI packet
-  assign o_di_clean   = eligible && early_cause == TRAP_NONE;
+  assign o_di_clean = eligible && early_cause == TRAP_NONE;
   assign o_op_start_l = ctl_true && ctl_op == CTL_START_L;
-  assign o_op_wait    = ctl_true && ctl_op == CTL_WAIT;
-  assign o_op_vrel    = ctl_true && ctl_op == CTL_VREL;
-  assign o_op_ibpf    = ctl_true && ctl_op == CTL_IBPF;
-  assign o_op_rti     = ctl_true && ctl_op == CTL_RTI;
-  assign o_di_kernel  = kdesc_t'(ctl[KDESC_W-1:0]);
+  assign o_op_wait = ctl_true && ctl_op == CTL_WAIT;
+  assign o_op_vrel = ctl_true && ctl_op == CTL_VREL;
+  assign o_op_ibpf = ctl_true && ctl_op == CTL_IBPF;
+  assign o_op_rti = ctl_true && ctl_op == CTL_RTI;
+  assign o_di_kernel = kdesc_t'(ctl[KDESC_W-1:0]);
   assign o_di_pushes  = 2'(!time_literal && s1_true && s_op_e'(slot[SLOT_S1][31:26]) == S_BPUSH)
       + 2'(ctl_true && ctl_op == CTL_CSRW && ctl[CSR_ADDR_W-1:0] == CSR_BCQ_DATA);
-  assign o_di_pops    = 3'(ctl_pop) + 3'(vq[0]) + 3'(vq[1]);
+  assign o_di_pops = 3'(ctl_pop) + 3'(vq[0]) + 3'(vq[1]);
 
   // ===========================================================================
   // Control slot
@@ -285,14 +285,14 @@ module mvd_dispatch
       commit_nxt.wr.addr = CSR_VA_ADDR + csr_addr_t'(ctl[VA_IDX_W-1:0]);
       commit_nxt.wr.data = i_bcq_word[0];
     end
-    commit_nxt.rti      = ctl_go && (ctl_op == CTL_RTI);
+    commit_nxt.rti = ctl_go && (ctl_op == CTL_RTI);
 
     // trig.arm is not predicated, and its bits [25:23] name the entry. The
     // literal form takes the time from its own S1 and S0 words.
     commit_nxt.trig.valid  = (issue && (ctl_op == CTL_TRIG_ARM || time_literal))
         || (ctl_go && ctl_op == CTL_TRIG_DIS);
-    commit_nxt.trig.arm    = ctl_op == CTL_TRIG_ARM || time_literal;
-    commit_nxt.trig.entry  = (ctl_op == CTL_TRIG_DIS) ? ctl[TRIG_IDX_W-1:0] : ctl_trig.entry;
+    commit_nxt.trig.arm = ctl_op == CTL_TRIG_ARM || time_literal;
+    commit_nxt.trig.entry = (ctl_op == CTL_TRIG_DIS) ? ctl[TRIG_IDX_W-1:0] : ctl_trig.entry;
     commit_nxt.trig.at     = time_literal ? {slot[SLOT_S1], slot[SLOT_S0]} :
         {i_rd_data[RD_CTL_PAIR], i_rd_data[RD_CTL]};
     commit_nxt.trig.kernel = ctl_trig.kernel;
@@ -332,11 +332,11 @@ module mvd_dispatch
   // Issue to the units
   // ===========================================================================
 
-  assign o_su_valid   = issue;
-  assign o_su_pc      = i_di_pc;
-  assign o_su_s0      = time_literal ? '0 : slot[SLOT_S0];
-  assign o_su_s1      = time_literal ? '0 : slot[SLOT_S1];
-  assign o_su_sls     = slot[SLOT_SLS];
+  assign o_su_valid = issue;
+  assign o_su_pc    = i_di_pc;
+  assign o_su_s0    = time_literal ? '0 : slot[SLOT_S0];
+  assign o_su_s1    = time_literal ? '0 : slot[SLOT_S1];
+  assign o_su_sls   = slot[SLOT_SLS];
 
   always_comb begin
     o_vec_issue           = '0;

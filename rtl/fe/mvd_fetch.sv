@@ -92,7 +92,7 @@ module mvd_fetch
   logic                  f1_step;
   logic                  sync;
   logic   [PACKET_W-1:0] f2_packet;
-  logic   [PACKET_W-1:0] ram_rdata    [IMEM_BLOCKS];
+  logic   [PACKET_W-1:0] ram_rdata       [IMEM_BLOCKS];
 
   // F1 reads its packet once. While DI holds, the packet is kept in a
   // register, so a hold leaves every IMEM block to the prefetch engine and
@@ -119,14 +119,14 @@ module mvd_fetch
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      f1_valid_r   <= 1'b0;
-      f1_pc_r      <= '0;
-      f2_valid_r   <= 1'b0;
-      f2_pc_r      <= '0;
-      skid_valid_r <= 1'b0;
-      di_valid_r   <= 1'b0;
-      di_pc_r      <= '0;
-      next_pc_r    <= '0;
+      f1_valid_r      <= 1'b0;
+      f1_pc_r         <= '0;
+      f2_valid_r      <= 1'b0;
+      f2_pc_r         <= '0;
+      skid_valid_r    <= 1'b0;
+      di_valid_r      <= 1'b0;
+      di_pc_r         <= '0;
+      next_pc_r       <= '0;
       f1_read_r       <= 1'b0;
       f1_held_valid_r <= 1'b0;
     end else begin
@@ -297,16 +297,16 @@ module mvd_fetch
   logic pf_takes_ext_block;
   logic pf_takes_pend_block;
 
-  assign req_block             = i_imem_req.packet[PC_W-1:BLOCK_LSB];
-  assign pend_block            = pend_pc_r[PC_W-1:BLOCK_LSB];
-  assign ext_full_write        = i_imem_req.write && (&i_imem_req.wbe);
-  assign ext_busy              = rd_merge_r || pend_valid_r;
+  assign req_block = i_imem_req.packet[PC_W-1:BLOCK_LSB];
+  assign pend_block = pend_pc_r[PC_W-1:BLOCK_LSB];
+  assign ext_full_write = i_imem_req.write && (&i_imem_req.wbe);
+  assign ext_busy = rd_merge_r || pend_valid_r;
   assign fetch_takes_ext_block = f1_reads && (f1_block == req_block);
-  assign pf_takes_ext_block    = pf_grant && (pf_block == req_block);
-  assign pf_takes_pend_block   = pf_grant && (pf_block == pend_block);
+  assign pf_takes_ext_block = pf_grant && (pf_block == req_block);
+  assign pf_takes_pend_block = pf_grant && (pf_block == pend_block);
   assign grant = i_imem_req.valid && !ext_busy && !fetch_takes_ext_block && !pf_takes_ext_block;
   assign pend_write = pend_valid_r && !(f1_reads && (f1_block == pend_block)) && !pf_takes_pend_block;
-  assign ext_rdata             = ram_rdata[rd_block_r];
+  assign ext_rdata = ram_rdata[rd_block_r];
 
   always_comb begin
     for (int b = 0; b < PACKET_B; b++) begin

@@ -51,50 +51,50 @@ module tb_couple;
     OP_RTI
   } op_e;
 
-  op_e                   di_op;
-  logic                  di_push;
-  logic                  push_pipe  [COMMIT_AGE];
-  logic                  rti_pipe   [COMMIT_AGE];
-  logic [    WORD_W-1:0] push_word  [COMMIT_AGE];
-  logic                  di_valid;
-  kdesc_t                di_kernel;
-  logic                  block;
-  logic                  flush;
-  logic                  suspend;
-  logic                  handler;
-  logic [    ESEQ_W-1:0] eseq_saved;
-  logic                  bpush_valid;
-  logic [    WORD_W-1:0] bpush_data;
-  logic                  su_issue;
-  logic                  imem_grant;
-  logic                  imem_rvalid;
-  logic [  PACKET_W-1:0] imem_rdata;
-  logic                  fetch_busy;
-  logic [           2:0] fetch_block;
+  op_e                            di_op;
+  logic                           di_push;
+  logic                           push_pipe      [    COMMIT_AGE];
+  logic                           rti_pipe       [    COMMIT_AGE];
+  logic         [     WORD_W-1:0] push_word      [    COMMIT_AGE];
+  logic                           di_valid;
+  kdesc_t                         di_kernel;
+  logic                           block;
+  logic                           flush;
+  logic                           suspend;
+  logic                           handler;
+  logic         [     ESEQ_W-1:0] eseq_saved;
+  logic                           bpush_valid;
+  logic         [     WORD_W-1:0] bpush_data;
+  logic                           su_issue;
+  logic                           imem_grant;
+  logic                           imem_rvalid;
+  logic         [   PACKET_W-1:0] imem_rdata;
+  logic                           fetch_busy;
+  logic         [            2:0] fetch_block;
 
-  logic                  loose;
-  logic                  hold;
-  logic                  bcq_short;
-  logic                  coupling_trap;
-  logic                  overwrite_trap;
-  logic                  handler_trap;
-  logic [    WORD_W-1:0] bcq_word         [BCQ_HEAD_WORDS];
-  logic [SREG_IDX_W-1:0] seq_rd_idx       [2];
-  logic [    WORD_W-1:0] seq_rd_data      [2];
-  logic [    WORD_W-1:0] csr_rd_data;
-  logic                  seq_trap_valid;
-  trap_cause_e           seq_trap_cause;
-  logic                  running;
-  logic                  suspended;
-  logic [    ESEQ_W-1:0] eseq_now;
-  vec_issue_t            seq_vec;
-  csr_wr_t               bpop_wr_spec;
-  csr_wr_t               bpop_wr;
-  trace_issue_t          trace_seq;
-  logic                  imem_valid;
-  pc_t                   imem_pc;
-  trig_rsp_t             trig_rsp;
-  logic [HOLD_CAUSES-1:0] hold_cause;
+  logic                           loose;
+  logic                           hold;
+  logic                           bcq_short;
+  logic                           coupling_trap;
+  logic                           overwrite_trap;
+  logic                           handler_trap;
+  logic         [     WORD_W-1:0] bcq_word       [BCQ_HEAD_WORDS];
+  logic         [ SREG_IDX_W-1:0] seq_rd_idx     [             2];
+  logic         [     WORD_W-1:0] seq_rd_data    [             2];
+  logic         [     WORD_W-1:0] csr_rd_data;
+  logic                           seq_trap_valid;
+  trap_cause_e                    seq_trap_cause;
+  logic                           running;
+  logic                           suspended;
+  logic         [     ESEQ_W-1:0] eseq_now;
+  vec_issue_t                     seq_vec;
+  csr_wr_t                        bpop_wr_spec;
+  csr_wr_t                        bpop_wr;
+  trace_issue_t                   trace_seq;
+  logic                           imem_valid;
+  pc_t                            imem_pc;
+  trig_rsp_t                      trig_rsp;
+  logic         [HOLD_CAUSES-1:0] hold_cause;
 
   assign seq_rd_data[0] = '0;
   assign seq_rd_data[1] = '0;
@@ -165,8 +165,8 @@ module tb_couple;
   // Fetch takes one random block in most cycles, and the engine gets the rest
   assign imem_grant = imem_valid && !(fetch_busy && imem_pc[PC_W-1:8] == fetch_block);
 
-  logic                  grant_r[2];
-  pc_t                   grant_pc_r[2];
+  logic grant_r   [2];
+  pc_t  grant_pc_r[2];
 
   always_ff @(posedge clk) begin
     grant_r[0]    <= imem_grant;
@@ -189,12 +189,12 @@ module tb_couple;
     kdesc_t kernel;
   } landing_t;
 
-  kdesc_t   ref_queue[$];
-  kdesc_t   ref_table[$];
+  kdesc_t   ref_queue   [$];
+  kdesc_t   ref_table   [$];
   logic     ref_started;
   pc_t      ref_pc;
   int       ref_left;
-  landing_t ref_land[2];
+  landing_t ref_land    [2];
 
   function automatic logic ref_resident(kdesc_t k);
     foreach (ref_table[i]) if (ref_table[i] == k) return 1'b1;
@@ -203,7 +203,8 @@ module tb_couple;
 
   function automatic logic ref_queued(kdesc_t k);
     foreach (ref_queue[i]) if (ref_queue[i] == k) return 1'b1;
-    for (int s = 0; s < 2; s++) if (ref_land[s].valid && ref_land[s].last && ref_land[s].kernel == k) return 1'b1;
+    for (int s = 0; s < 2; s++)
+    if (ref_land[s].valid && ref_land[s].last && ref_land[s].kernel == k) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -225,7 +226,8 @@ module tb_couple;
       pc   = ref_started ? ref_pc : ref_queue[0].start;
       left = ref_started ? ref_left : int'(kernel_size(ref_queue[0].count));
       if (imem_valid !== 1'b1 || imem_pc !== pc) begin
-        $display("ERROR %0d: prefetch address %h valid %b, reference %h", cycle, imem_pc, imem_valid, pc);
+        $display("ERROR %0d: prefetch address %h valid %b, reference %h", cycle, imem_pc,
+                 imem_valid, pc);
         errors++;
       end
       grant = !(fetch_busy && pc[PC_W-1:8] == fetch_block);
@@ -246,7 +248,7 @@ module tb_couple;
     end
 
     // Completion of the landing copy, refused if a queued request overlaps
-    enter = ref_land[1].valid && ref_land[1].last;
+    enter  = ref_land[1].valid && ref_land[1].last;
     landed = ref_land[1].kernel;
     if (enter) begin
       foreach (ref_queue[i]) if (kernel_overlap(ref_queue[i], landed)) enter = 1'b0;
@@ -273,8 +275,8 @@ module tb_couple;
   // Reference of the kernel stream and the queue
   // ===========================================================================
 
-  pc_t         ref_expect[$];
-  logic [31:0] ref_words[$];
+  pc_t         ref_expect       [$];
+  logic [31:0] ref_words        [$];
   int          claim_age;
   int          issued_packets;
   int          resumed;
@@ -284,19 +286,19 @@ module tb_couple;
   // Stimulus and checks
   // ===========================================================================
 
-  int   block_left;
-  int   handler_left;
-  logic suspend_due;
-  logic flush_due;
-  logic dispatch_request;
-  int   traps;
+  int          block_left;
+  int          handler_left;
+  logic        suspend_due;
+  logic        flush_due;
+  logic        dispatch_request;
+  int          traps;
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
-    di_valid        = 1'b0;
-    di_op           = OP_NONE;
-    di_push         = 1'b0;
+    di_valid = 1'b0;
+    di_op    = OP_NONE;
+    di_push  = 1'b0;
     for (int a = 0; a < COMMIT_AGE; a++) begin
       push_pipe[a] = 1'b0;
       push_word[a] = '0;
@@ -331,8 +333,8 @@ module tb_couple;
 
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
-      flush   = 1'b0;
-      suspend = 1'b0;
+      flush       = 1'b0;
+      suspend     = 1'b0;
 
       // Fetch traffic
       fetch_busy  = $urandom_range(99) < FETCH_BUSY_PERCENT;
@@ -377,7 +379,9 @@ module tb_couple;
       // Dispatch: a new DI operation once the last one has issued
       if (!di_valid) begin
         di_valid = 1'b1;
-        case ($urandom_range(9))
+        case ($urandom_range(
+            9
+        ))
           0, 1, 2: di_op = OP_START_L;
           3:       di_op = OP_WAIT;
           4:       di_op = OP_IBPF;
@@ -395,8 +399,8 @@ module tb_couple;
       #1;
       su_issue = di_valid && !block && !hold && !coupling_trap && !overwrite_trap && !handler_trap;
       dispatch_request = (su_issue && di_op == OP_IBPF) || (di_valid && !block
-          && di_op == OP_START_L && !ref_resident(di_kernel) && !ref_queued(di_kernel)
-          && !coupling_trap && !overwrite_trap && !handler_trap);
+          && di_op == OP_START_L && !ref_resident(di_kernel) && !ref_queued(di_kernel) &&
+          !coupling_trap && !overwrite_trap && !handler_trap);
       #1;
 
       // Residency through the dispatch lookup
@@ -461,7 +465,7 @@ module tb_couple;
       end
 
       if (su_issue) begin
-        di_valid = 1'b0;
+        di_valid     = 1'b0;
         push_pipe[0] = di_push;
         push_word[0] = $urandom;
         if (di_op == OP_START_L) begin
@@ -473,14 +477,15 @@ module tb_couple;
         end
         if (di_op == OP_RTI) begin
           rti_pipe[0] = 1'b1;
-          handler = 1'b0;
+          handler     = 1'b0;
           resumed++;
         end
       end
     end
 
-    $display("%0d kernels started, %0d kernel packets checked, %0d rti, %0d coupling traps, %0d errors",
-             kernels_started, issued_packets, resumed, traps, errors);
+    $display(
+        "%0d kernels started, %0d kernel packets checked, %0d rti, %0d coupling traps, %0d errors",
+        kernels_started, issued_packets, resumed, traps, errors);
     if (errors == 0 && kernels_started > 10 && issued_packets > 100 && resumed > 3) begin
       $display("TEST PASSED");
     end else begin

@@ -88,27 +88,27 @@ module tb_fe;
 
   // Coupling control, which stays in tight mode with no kernels here
   logic di_clean, op_start_l, op_wait, op_vrel, op_ibpf, op_rti;
-  kdesc_t di_kernel;
-  logic [1:0] di_pushes;
-  logic [2:0] di_pops;
+  kdesc_t       di_kernel;
+  logic   [1:0] di_pushes;
+  logic   [2:0] di_pops;
   logic loose, cpl_hold, bcq_short, coupling_trap, overwrite_trap, handler_trap;
-  logic [WORD_W-1:0] bcq_word[BCQ_HEAD_WORDS];
-  logic [SREG_IDX_W-1:0] seq_rd_idx[2];
-  logic [WORD_W-1:0] seq_rd_data[2];
+  logic [    WORD_W-1:0] bcq_word   [BCQ_HEAD_WORDS];
+  logic [SREG_IDX_W-1:0] seq_rd_idx [             2];
+  logic [    WORD_W-1:0] seq_rd_data[             2];
   logic seq_dec_trap_valid, seq_busy, seq_suspended, flush, suspend, handler, estatus_mode;
   trap_cause_e seq_dec_trap_cause;
   logic [ESEQ_W-1:0] eseq_now, eseq;
-  logic [TRAP_CAUSE_W-1:0] irq_ack_line;
-  vec_issue_t seq_vec;
+  logic       [TRAP_CAUSE_W-1:0] irq_ack_line;
+  vec_issue_t                    seq_vec;
   csr_wr_t bpop_wr_spec, bpop_wr;
-  trace_issue_t trace_seq;
-  trig_cmd_t trig_cmd;
-  trig_rsp_t trig_rsp;
-  logic [WORD_W-1:0] couple_csr_rd_data;
+  trace_issue_t              trace_seq;
+  trig_cmd_t                 trig_cmd;
+  trig_rsp_t                 trig_rsp;
+  logic         [WORD_W-1:0] couple_csr_rd_data;
   logic pf_valid, pf_grant, pf_rvalid;
   logic [HOLD_CAUSES-1:0] hold_cause;
-  pc_t pf_pc;
-  logic [PACKET_W-1:0] pf_rdata;
+  pc_t                    pf_pc;
+  logic [   PACKET_W-1:0] pf_rdata;
 
   mvd_fetch u_fetch (
       .i_clk         (clk),
@@ -212,42 +212,42 @@ module tb_fe;
   );
 
   mvd_csr u_csr (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_issue         (issue),
-      .i_issue_pc      (su_pc),
-      .i_dec_trap_valid(dec_trap_valid),
-      .i_dec_trap_cause(dec_trap_cause),
-      .i_halt_op       (halt_stop),
-      .i_rti_commit    (rti_commit),
-      .o_block         (block),
-      .o_epc           (epc),
-      .i_csr_rd_addr   (csr_rd_addr),
-      .o_csr_rd_data   (core_csr_rd_data),
-      .i_csr_wr        (csr_wr),
-      .i_next_pc       (next_pc),
-      .o_start         (start),
-      .o_stop          (stop),
-      .o_entry_valid   (entry_valid),
-      .o_entry_pc      (entry_pc),
-      .o_restore       (restore),
-      .o_kill          (kill),
-      .i_trap_su       (trap_su),
-      .i_trap_vmem     (trap_vmem),
-      .i_run_req       (run_req),
-      .i_halt_req      (halt_req),
-      .i_trap_halt     (trap_halt),
-      .o_halted        (halted),
-      .o_running       (running),
-      .o_halt_pc_valid (halt_pc_valid),
-      .o_halt_pc       (halt_pc),
-      .o_trap_valid    (trap_valid),
-      .o_trap_cause    (trap_cause),
-      .o_trap_pc       (trap_pc),
-      .o_trap_tval     (trap_tval),
-      .i_irq_req       (irq_req),
-      .i_irq_line      (TRAP_CAUSE_W'(irq_line)),
-      .o_irq_ack       (irq_ack),
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_issue             (issue),
+      .i_issue_pc          (su_pc),
+      .i_dec_trap_valid    (dec_trap_valid),
+      .i_dec_trap_cause    (dec_trap_cause),
+      .i_halt_op           (halt_stop),
+      .i_rti_commit        (rti_commit),
+      .o_block             (block),
+      .o_epc               (epc),
+      .i_csr_rd_addr       (csr_rd_addr),
+      .o_csr_rd_data       (core_csr_rd_data),
+      .i_csr_wr            (csr_wr),
+      .i_next_pc           (next_pc),
+      .o_start             (start),
+      .o_stop              (stop),
+      .o_entry_valid       (entry_valid),
+      .o_entry_pc          (entry_pc),
+      .o_restore           (restore),
+      .o_kill              (kill),
+      .i_trap_su           (trap_su),
+      .i_trap_vmem         (trap_vmem),
+      .i_run_req           (run_req),
+      .i_halt_req          (halt_req),
+      .i_trap_halt         (trap_halt),
+      .o_halted            (halted),
+      .o_running           (running),
+      .o_halt_pc_valid     (halt_pc_valid),
+      .o_halt_pc           (halt_pc),
+      .o_trap_valid        (trap_valid),
+      .o_trap_cause        (trap_cause),
+      .o_trap_pc           (trap_pc),
+      .o_trap_tval         (trap_tval),
+      .i_irq_req           (irq_req),
+      .i_irq_line          (TRAP_CAUSE_W'(irq_line)),
+      .o_irq_ack           (irq_ack),
       .i_seq_dec_trap_valid(seq_dec_trap_valid),
       .i_seq_dec_trap_cause(seq_dec_trap_cause),
       .i_vec_issue         (vec_issue.valid || seq_vec.valid),
@@ -261,7 +261,7 @@ module tb_fe;
       .o_estatus_mode      (estatus_mode),
       .o_eseq              (eseq),
       .o_irq_ack_line      (irq_ack_line),
-      .o_trace_trap    (trace_trap)
+      .o_trace_trap        (trace_trap)
   );
 
   mvd_couple u_couple (
