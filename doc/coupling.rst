@@ -449,4 +449,3 @@ The following behaviour is known and not yet covered by the design:
 * An ``ibpf`` that finds four requests queued is dropped without a trap.
 * A trigger prefetch that overlaps the running kernel blocks the requests
   behind it until that kernel ends.
-* The debug-halt hold cause of the event counters is not driven.

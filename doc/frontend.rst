@@ -370,6 +370,7 @@ Port                                Dir  Type               Description
                                                             until ``o_irq_ack``
 ``o_irq_ack``                       out  logic              interrupt entry taken
 ``o_irq_ack_line``                  out  5 bits             line of that entry
+``o_debug_hold``                    out  logic              debug halt request or window open
 ``i_seq_dec_trap_*``                in   valid, cause       decode trap of a kernel packet
 ``i_vec_issue``                     in   logic              vector issue from either stream
 ``i_mode``, ``i_seq_busy``,         in   logic              STATUS.MODE, SEQ_BUSY, SUSPENDED
@@ -393,7 +394,6 @@ The following behaviour is known and not yet covered by the design:
   fetched with its old contents.
 * A partial external write takes the block for two accesses and stops grants
   until it is written.
-* The debug-halt hold cause of the event counters is not driven.
 
 7 Verification
 ==============

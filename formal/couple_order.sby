@@ -3,7 +3,7 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 18
+bmc: depth 19
 multiclock off
 
 [engines]

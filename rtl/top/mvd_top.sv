@@ -234,6 +234,7 @@ module mvd_top
   csr_wr_t                         vmem_csr_wr;
   logic         [      WORD_W-1:0] csr_rd_data_couple;
   logic         [ HOLD_CAUSES-1:0] couple_hold_cause;
+  logic                            debug_hold;
   logic                            pf_valid;
   pc_t                             pf_pc;
   logic                            pf_grant;
@@ -459,6 +460,7 @@ module mvd_top
       .o_estatus_mode      (estatus_mode),
       .o_eseq              (eseq),
       .o_irq_ack_line      (irq_ack_line),
+      .o_debug_hold        (debug_hold),
       .o_trace_trap        (trace_trap)
   );
 
@@ -525,10 +527,10 @@ module mvd_top
       .o_hold_cause        (couple_hold_cause)
   );
 
-  // The debug-halt cause has no hold of its own in the coupling control
+  // The debug-halt window comes from trap control
   always_comb begin
     hold_cause             = couple_hold_cause;
-    hold_cause[HOLD_DEBUG] = 1'b0;
+    hold_cause[HOLD_DEBUG] = debug_hold;
   end
 
   assign seq_issue = trace_issue[1].valid;

@@ -261,6 +261,7 @@ module tb_fe;
       .o_estatus_mode      (estatus_mode),
       .o_eseq              (eseq),
       .o_irq_ack_line      (irq_ack_line),
+      .o_debug_hold        (),
       .o_trace_trap        (trace_trap)
   );
 

@@ -45,9 +45,13 @@ The following parts are built, wired into `mvd_top` and tested there:
   precise trap, and delayed-store buffers.
 - 64-bit AXI4 subordinate for loading and reading IMEM, DMEM and VMEM, and an
   APB4 port for run, halt and trap status.
+- Coupling control: tight and loose mode with `start_l`, `wait` and `vrel`, a
+  128-packet I-Buff filled by a prefetch engine in the IMEM cycles that fetch
+  leaves free, a table of four resident kernels, a micro-control sequencer with
+  its own two loops, a 16-word broadcast queue, the coupling traps, interrupt
+  entry that suspends a kernel and `rti` that resumes it (`doc/coupling.rst`).
 
-Not built yet: coupling control (I-Buff, sequencer, `start_l`, `wait` in loose
-mode, broadcast queue), the MMRF, the shuffle unit and template memory, the DMA
+Not built yet: the MMRF, the shuffle unit and template memory, the DMA
 engine, the trigger and interrupt unit, and the debug features beyond run and
 halt. Their operations raise the illegal-operation trap, as the Known Issues
 list below says.
@@ -93,21 +97,29 @@ not built.
 Each line below is a missed target, a feature not built yet, a check not run,
 or a weakness that a test, a probe or reasoning found.
 
-- Not built: coupling control (I-Buff, prefetch, sequencer, `start_l`, `vrel`,
-  loose-mode `wait`, broadcast queue), the MMRF, the shuffle unit and template
-  memory, the DMA engine, the trigger and interrupt unit, and debug beyond run
-  and halt (step, breakpoints, watchpoints, counters). Their operations raise
-  ILLEGAL (the `.vq` forms raise BCQ_EMPTY), AXI accesses to the template region
+- Not built: the MMRF, the shuffle unit and template memory, the DMA engine,
+  the trigger and interrupt unit, and debug beyond run and halt (step,
+  breakpoints, watchpoints, counters). Their operations raise
+  ILLEGAL, AXI accesses to the template region
   answer SLVERR, the APB DMA and IRQ windows answer PSLVERR, CTRL.STEP does
   nothing, and the AXI manager port stays idle.
 - The requirements' targets 1 to 4 (cycle match with DMA at full rate, trigger
   and interrupt latency trials, the 4096-point FFT in 2,500 cycles at 60 dB
   SQNR, Start_L latency and the chained demap) are not measured, because their
   units are not built.
-- Only one of the four required proofs exists (unaligned VMEM access). It is
+- Only two of the four required proofs exist. Unaligned VMEM access is
   bounded at depth 11 at 4 lanes with 4 lines per half, leaves post-modify, the
   external ports and parity injection out, and did not finish at depth 12
-  within 15 minutes.
+  within 15 minutes. The issue order of both streams across `start_l`, `wait`
+  and interrupts (`formal/couple_order.sby`) is bounded at depth 18, the least
+  that holds a copied kernel, its suspension and its resume, for a program of
+  fixed shape without loops, queue traffic or triggers and with a one-packet
+  handler. It took 9 minutes. The same property runs as an assertion in every
+  top-level simulation.
+- Coupling control: a `loop` with a register count is illegal in a kernel
+  packet, an `ibpf` that finds four prefetch requests queued is dropped without
+  a trap, and a trigger prefetch that overlaps the running kernel blocks the
+  requests behind it until that kernel ends.
 - `make coverage`, `make pnr`, the equivalence check of a routed netlist and the
   netlist simulation from X are not set up.
 - Synthesis figures are estimates before layout. `mvd_vmem` misses by 31 ps at
