@@ -180,7 +180,8 @@ Meilen-VDSP Programming Model, section 7, and an entry that is already armed
 takes the new time and kernel.
 
 The operations allowed in a kernel packet's CTL slot are NOP, ``loop`` and
-``bpop``.
+``bpop``. In a kernel packet both must carry the predicate p0, and ``loop`` must
+take an immediate count, because the SRF ports of the CTL slot belong to the SU.
 
 Assembler syntax: ``br label``, ``(p1) br label``, ``jal r63, label``, ``jr r63``,
 ``loop lp0, r4, start_label, end_label``, ``loop lp1, 16, start_label,
