@@ -103,6 +103,7 @@ module tb_lane_array;
       .i_rst_n    (rst_n),
       .i_kill     (kill),
       .i_vec_issue(vec_issue),
+      .i_seq_vec  ('0),
       .o_vec      (vec_a1)
   );
 
