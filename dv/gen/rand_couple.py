@@ -116,7 +116,8 @@ class Generator:
     def kernel_block(self):
         rng = self.rng
         name, pops, _ = rng.choice(self.kernels)
-        early = rng.randint(0, pops)
+        # Words pushed before start_l stay below the queue's 16
+        early = rng.randint(0, min(pops, 12))
         for _ in range(early):
             self.emit("bpush %s" % rng.choice(CONSTANTS))
         self.emit("start_l " + name)
@@ -152,6 +153,8 @@ class Generator:
             head.append("    vmov.w %s, %s" % (vector, CONSTANTS[index]))
         for register in SCRATCH:
             head.append("    movi %s, 0" % register)
+        for index in range(0, len(TARGETS), 2):
+            head.append("    vmov.w %s, r0 || vmov.w %s, r0" % (TARGETS[index], TARGETS[index + 1]))
         head += ["    nop"] * 3
         for name, _, _ in self.kernels:
             if rng.random() < 0.5:
