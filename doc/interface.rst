@@ -301,7 +301,7 @@ Offset   CSR     Name              Acc   Content
 0x918    0x306   CNT_HOLD_WAIT     RO    SU cycles held by ``wait``
 0x91C    0x307   CNT_HOLD_START    RO    SU cycles held by ``start_l``
 0x920    0x308   CNT_HOLD_PUSH     RO    SU cycles held by a push to a full queue
-0x924    0x309   CNT_HOLD_DEBUG    RO    SU cycles held by a debug halt
+0x924    0x309   CNT_HOLD_DEBUG    RO    cycles with the core halted (``o_halted``)
 0x928    0x30A   CNT_HOLD_POP      RO    sequencer cycles held by an empty pop
 0x92C    0x30B   CNT_HOLD_REFILL   RO    sequencer cycles held by a prefetch after
                                          ``rti``
@@ -310,9 +310,9 @@ Offset   CSR     Name              Acc   Content
                                          manager port, reads and writes
 =======  ======  ================  ====  =============================================
 
-A CLEAR and a RUN value written together take effect together. While the
-sequencer and the DMA are not built, their counters and the hold counters stay
-0, because their event nets are tied off in ``mvd_top``. The counters meet
+A CLEAR and a RUN value written together take effect together. While the DMA
+is not built, CNT_DMA_BEATS stays 0, because its event net is tied off in
+``mvd_top``. The counters meet
 425 MHz with 222 ps of slack in ``make synth-unit UNIT=mvd_counters`` (2,210
 cells, 399 registers).
 
