@@ -9,6 +9,7 @@ import sys
 
 IRQ_LATENCY = 6
 TRIG_LATENCY = 4
+STARTL_LATENCY = 2
 
 
 class CheckError(Exception):
@@ -139,19 +140,59 @@ def read_armed(path):
 
 
 # =============================================================================
+# Start_L
+# =============================================================================
+
+def startl_packets(load):
+    """Returns the packet addresses whose CTL slot holds start_l."""
+    words = {}
+    with open(load) as source:
+        for number, line in enumerate(source, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            try:
+                words[int(fields[0], 16)] = int(fields[1], 16)
+            except (IndexError, ValueError):
+                raise CheckError("%s:%d: unparsed line" % (load, number))
+    packets = set()
+    for address, word in words.items():
+        if address < 0x10000 and address % 32 == 8:
+            ctl = word >> 32
+            if ctl >> 26 == 0x0A:
+                packets.add(address // 32)
+    return packets
+
+
+def startl_trials(load, log):
+    """Yields (issue cycle, pc, latency, message) for every start_l that issues."""
+    issues, _ = read_log(log)
+    packets = startl_packets(load)
+    kernel = [issue for issue in issues if issue[1] == 1]
+    for cycle, stream, pc in issues:
+        if stream != 0 or pc not in packets:
+            continue
+        later = [issue[0] for issue in kernel if issue[0] > cycle]
+        if not later:
+            yield cycle, "%03x" % pc, None, "no kernel packet follows"
+            continue
+        yield cycle, "%03x" % pc, later[0] - cycle, ""
+
+
+# =============================================================================
 # Main
 # =============================================================================
 
 def main():
     parser = argparse.ArgumentParser(description="latency of interrupt or trigger trials")
-    parser.add_argument("kind", choices=["irq", "trig"])
+    parser.add_argument("kind", choices=["irq", "trig", "startl"])
     parser.add_argument("--run", action="append", default=[], required=True,
-                        help="STIM:LOG for irq, STIM:LOG:SOURCE for trig")
+                        help="STIM:LOG for irq, STIM:LOG:SOURCE for trig, LOAD:LOG for startl")
     parser.add_argument("--ivec", type=lambda text: int(text, 0), default=0x700)
     parser.add_argument("--min-trials", type=int, default=1)
     args = parser.parse_args()
 
-    expected = IRQ_LATENCY if args.kind == "irq" else TRIG_LATENCY
+    expected = {"irq": IRQ_LATENCY, "trig": TRIG_LATENCY, "startl": STARTL_LATENCY}[args.kind]
     histogram = collections.Counter()
     failures = []
     trials = 0
@@ -162,6 +203,8 @@ def main():
                 found = irq_trials(paths[0], paths[1], args.ivec)
             elif args.kind == "trig" and len(paths) == 3:
                 found = trig_trials(paths[0], paths[1], read_armed(paths[2]))
+            elif args.kind == "startl" and len(paths) == 2:
+                found = startl_trials(paths[0], paths[1])
             else:
                 raise CheckError("bad --run %s" % run)
             for cycle, what, latency, message in found:

@@ -95,7 +95,18 @@ IRQ_LATENCY_SEEDS  := 1 2 3 4 5
 TRIG_LATENCY_SEEDS := 1 2 3 4 5
 LATENCY_WORK        = $(abspath $(BUILD_DIR))/tests
 
-.PHONY: irq-latency trig-latency
+# Every start_l of these programs, none of which has an interrupt, must issue
+# its kernel's first packet exactly 2 cycles later
+STARTL_TESTS := couple_startl_resident couple_startl_absent couple_startl_partial \
+  couple_prefetch_overlap couple_wait_loose couple_slp_loops couple_bcq_kernel \
+  couple_empty_pop_loose couple_pipeline
+
+.PHONY: irq-latency trig-latency startl-latency
+startl-latency:
+	-@$(MAKE) --no-print-directory $(addprefix test-,$(STARTL_TESTS))
+	python3 dv/check_latency.py startl --min-trials 20 \
+	  $(foreach test,$(STARTL_TESTS),--run $(LATENCY_WORK)/$(test)/work/$(test).load:$(LATENCY_WORK)/$(test)/work/sim_main.commit)
+
 irq-latency:
 	-@$(MAKE) --no-print-directory $(addprefix test-rand_irqlat_,$(IRQ_LATENCY_SEEDS))
 	python3 dv/check_latency.py irq --ivec 0x700 --min-trials 1000 \
