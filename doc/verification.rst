@@ -148,6 +148,7 @@ trial on the model's timeline, so they need the model built. Either target fails
 when fewer than 1,000 trials are found or any trial is off.
 
 ``make startl-latency`` runs the coupling programs that start kernels without
-interrupts, finds every ``start_l`` in their load images and requires the next
+interrupts and without a first packet that pops an empty queue, finds every
+``start_l`` in their load images and requires the next
 kernel packet in the simulator's log exactly 2 cycles after the ``start_l``
 issues, for resident, partly resident and absent kernels alike.
