@@ -88,11 +88,14 @@ that measured it.
 | Mutants (30 one-line faults, 15 in control logic) | 29 killed, 1 proved equivalent | `make mutants` |
 | Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +56 ps, 706,444 cells, 633,149 um2 | `make synth` |
 | Lint (Verilator `-Wall`, slang) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
+| Interrupt line rise to first handler packet, 1,000 randomized trials in tight mode, with a kernel running and during `wait`, `start_l` and empty-pop holds | 6 cycles in every trial | `make irq-latency` |
+| `i_sys_time` reaching an armed time to first kernel packet, 1,000 randomized trials with the time stepping by 1, by 2 to 5, and in mixed steps and holds | 4 cycles in every trial | `make trig-latency` |
+| `start_l` to first kernel packet, kernels resident, partly resident and absent | 2 cycles in all 18 `start_l` of 8 programs | `make startl-latency` |
 
-The unit figures of synthesis are in `syn/README.rst`. The requirements'
-performance targets (FFT cycles and SQNR, trigger and interrupt latency, Start_L
-latency and the chained demap) are not measured yet, because their units are
-not built.
+The unit figures of synthesis are in `syn/README.rst`. The latency figures are
+measured on the simulator's commit logs (Verification document, section Latency
+trials). The FFT cycles and SQNR and the chained demap are not measured yet,
+because their units are not built.
 
 ## Known Issues
 
@@ -110,10 +113,10 @@ or a weakness that a test, a probe or reasoning found.
   its prefetch queue is full, so such a kernel may not be resident at its time
   and the trigger goes late. A `csrr` of a TIU or counter register in the commit
   cycle of a `csrw` to it returns the old value, unlike the core CSRs.
-- The requirements' targets 1 to 4 (cycle match with DMA at full rate, trigger
-  and interrupt latency trials, the 4096-point FFT in 2,500 cycles at 60 dB
-  SQNR, Start_L latency and the chained demap) are not measured, because their
-  units are not built.
+- The requirements' targets 1, 3 and the chained demap of target 4 (cycle
+  match with DMA at full rate, the 4096-point FFT in 2,500 cycles at 60 dB SQNR)
+  are not measured, because their units are not built. The latency trials of
+  target 2 and the Start_L latency of target 4 are measured above.
 - Only one of the four required proofs exists (unaligned VMEM access). It is
   bounded at depth 11 at 4 lanes with 4 lines per half, leaves post-modify, the
   external ports and parity injection out, and did not finish at depth 12
