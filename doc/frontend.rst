@@ -370,7 +370,6 @@ Port                                Dir  Type               Description
                                                             until ``o_irq_ack``
 ``o_irq_ack``                       out  logic              interrupt entry taken
 ``o_irq_ack_line``                  out  5 bits             line of that entry
-``o_debug_hold``                    out  logic              debug halt request or window open
 ``i_seq_dec_trap_*``                in   valid, cause       decode trap of a kernel packet
 ``i_vec_issue``                     in   logic              vector issue from either stream
 ``i_mode``, ``i_seq_busy``,         in   logic              STATUS.MODE, SEQ_BUSY, SUSPENDED

@@ -274,7 +274,6 @@ module mvd_couple_formal
       .i_irq_line          ('0),
       .o_irq_ack           (irq_ack),
       .o_irq_ack_line      (irq_ack_line),
-      .o_debug_hold        (),
       .o_trace_trap        (trace_trap)
   );
 

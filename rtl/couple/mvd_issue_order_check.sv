@@ -53,7 +53,7 @@ module mvd_issue_order_check
       last_r      <= '0;
       claim_age_r <= '0;
     end else begin
-      claim_age_r <= {claim_age_r[START_L_LATENCY-2:0], claim};
+      claim_age_r <= i_flush ? '0 : {claim_age_r[START_L_LATENCY-2:0], claim};
       if (claim) begin
         following_r <= 1'b1;
         expect_r    <= claim_kernel.start;

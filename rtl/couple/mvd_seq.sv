@@ -120,8 +120,9 @@ module mvd_seq
   assign o_pf_req = state_r == SEQ_RUN && need_resident_r && !i_resident && !i_queued;
 
   // A trigger start is confirmed when its first packet is due. A boundary or
-  // window that blocks that packet drops the start.
-  assign o_trig_started = trig_age_r[TRIG_AGES-1] && state_r == SEQ_RUN && !i_block && !i_flush;
+  // window that blocks that packet drops the start. A trap boundary at the
+  // end of that cycle comes after the packet, which then counts as started.
+  assign o_trig_started = trig_age_r[TRIG_AGES-1] && state_r == SEQ_RUN && !i_block;
   assign o_trig_cancelled = trig_age_r[TRIG_AGES-1] && !o_trig_started;
   assign cancel_drop = o_trig_cancelled && state_r == SEQ_RUN;
 

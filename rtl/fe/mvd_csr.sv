@@ -68,9 +68,6 @@ module mvd_csr
     output logic                    o_irq_ack,
     output logic [TRAP_CAUSE_W-1:0] o_irq_ack_line,
 
-    // Debug halt window, for the hold counters
-    output logic o_debug_hold,
-
     // Trace
     output trace_trap_t o_trace_trap
 );
@@ -411,7 +408,6 @@ module mvd_csr
     end
   end
 
-  assign o_debug_hold    = debug_start || (window_active_r && window_kind_r == WIN_DEBUG);
   assign o_halted        = state_r == ST_HALTED;
   assign o_running       = state_r != ST_HALTED;
   assign o_halt_pc_valid = halt_pc_valid_r;

@@ -234,7 +234,6 @@ module mvd_top
   csr_wr_t                         vmem_csr_wr;
   logic         [      WORD_W-1:0] csr_rd_data_couple;
   logic         [ HOLD_CAUSES-1:0] couple_hold_cause;
-  logic                            debug_hold;
   logic                            pf_valid;
   pc_t                             pf_pc;
   logic                            pf_grant;
@@ -460,7 +459,6 @@ module mvd_top
       .o_estatus_mode      (estatus_mode),
       .o_eseq              (eseq),
       .o_irq_ack_line      (irq_ack_line),
-      .o_debug_hold        (debug_hold),
       .o_trace_trap        (trace_trap)
   );
 

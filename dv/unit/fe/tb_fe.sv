@@ -261,7 +261,6 @@ module tb_fe;
       .o_estatus_mode      (estatus_mode),
       .o_eseq              (eseq),
       .o_irq_ack_line      (irq_ack_line),
-      .o_debug_hold        (),
       .o_trace_trap        (trace_trap)
   );
 
