@@ -83,3 +83,37 @@ test-%_vl:
 	    > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,$*_vl,$$log)
+
+# ------------------------------------------------------------------------------
+# Interrupt and trigger latency
+# ------------------------------------------------------------------------------
+
+# Each seed holds 200 trials, and the checker reads the simulator's commit log
+# and stimulus of every run. The tests run first, and a failed comparison of
+# a run does not stop its latency from being measured.
+IRQ_LATENCY_SEEDS  := 1 2 3 4 5
+TRIG_LATENCY_SEEDS := 1 2 3 4 5
+LATENCY_WORK        = $(abspath $(BUILD_DIR))/tests
+
+# Every start_l of these programs must issue its kernel's first packet exactly
+# 2 cycles later. They have no interrupt, and no first packet pops an empty
+# queue, which would hold it.
+STARTL_TESTS := couple_startl_resident couple_startl_absent couple_startl_partial \
+  couple_prefetch_overlap couple_wait_loose couple_slp_loops couple_bcq_kernel \
+  couple_pipeline
+
+.PHONY: irq-latency trig-latency startl-latency
+startl-latency:
+	-@$(MAKE) --no-print-directory $(addprefix test-,$(STARTL_TESTS))
+	python3 dv/check_latency.py startl --min-trials 10 \
+	  $(foreach test,$(STARTL_TESTS),--run $(LATENCY_WORK)/$(test)/work/$(test).load:$(LATENCY_WORK)/$(test)/work/sim_main.commit)
+
+irq-latency:
+	-@$(MAKE) --no-print-directory $(addprefix test-rand_irqlat_,$(IRQ_LATENCY_SEEDS))
+	python3 dv/check_latency.py irq --ivec 0x700 --min-trials 1000 \
+	  $(foreach seed,$(IRQ_LATENCY_SEEDS),--run $(LATENCY_WORK)/rand_irqlat_$(seed)/work/rand_irqlat_$(seed).stim:$(LATENCY_WORK)/rand_irqlat_$(seed)/work/sim_main.commit)
+
+trig-latency:
+	-@$(MAKE) --no-print-directory $(addprefix test-rand_triglat_,$(TRIG_LATENCY_SEEDS))
+	python3 dv/check_latency.py trig --min-trials 1000 \
+	  $(foreach seed,$(TRIG_LATENCY_SEEDS),--run $(LATENCY_WORK)/rand_triglat_$(seed)/work/rand_triglat_$(seed).stim:$(LATENCY_WORK)/rand_triglat_$(seed)/work/sim_main.commit:$(LATENCY_WORK)/rand_triglat_$(seed)/work/rand_triglat_$(seed).s)

@@ -19,3 +19,6 @@ lint_off -rule UNUSEDPARAM -file "*/common/mvd_ram_pkg.sv"
 
 // The MMRF reads the slot words of the issue word only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mmrf/mvd_mmrf.sv" -match "*'i_vec'*"
+// The helpers of the TIU window take a whole write, and each reads only the
+// fields it needs
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tiu/mvd_tiu_pkg.sv" -match "*function variable*'wr'*"

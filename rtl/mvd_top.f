@@ -3,6 +3,7 @@ pkg/mvd_pkg.sv
 lane/mvd_lane_pkg.sv
 mmrf/mvd_mmrf_pkg.sv
 common/mvd_ram_pkg.sv
+tiu/mvd_tiu_pkg.sv
 common/mvd_ram_sp_tile.sv
 common/mvd_ram_sp.sv
 common/mvd_ram_1r1w_tile.sv
@@ -13,6 +14,10 @@ fe/mvd_decode.sv
 fe/mvd_dispatch.sv
 fe/mvd_fetch.sv
 fe/mvd_loop_ctl.sv
+couple/mvd_bcq.sv
+couple/mvd_ibuf.sv
+couple/mvd_seq.sv
+couple/mvd_couple.sv
 su/mvd_dmem.sv
 su/mvd_sagu.sv
 su/mvd_salu.sv
@@ -43,6 +48,10 @@ shuf/mvd_shuf_onehot.sv
 shuf/mvd_shuf_xbar.sv
 shuf/mvd_shuf_tmem.sv
 shuf/mvd_shuf.sv
+tiu/mvd_tiu_irq.sv
+tiu/mvd_tiu_trig.sv
+tiu/mvd_tiu.sv
 sys/mvd_ctrl.sv
+sys/mvd_counters.sv
 sys/mvd_axi_sub.sv
 top/mvd_top.sv

@@ -66,6 +66,17 @@ CSR_NAMES = {
     "LP0_COUNT": 0x012, "LP1_START": 0x013, "LP1_END": 0x014,
     "LP1_COUNT": 0x015,
 }
+CSR_NAMES.update({
+    "IRQ_PENDING": 0x200, "IRQ_ENABLE": 0x201, "IRQ_SET": 0x202, "IRQ_NEXT": 0x203,
+    "IRQ_OUT_EN": 0x204, "IRQ_LINES": 0x205, "TRIG_ARMED": 0x208, "TRIG_ARM": 0x209,
+    "TRIG_DISARM": 0x20A, "TRIG_LATE": 0x20B,
+})
+for _n in range(8):
+    CSR_NAMES["TRIG_TIME_LO%d" % _n] = 0x210 + 4 * _n
+    CSR_NAMES["TRIG_TIME_HI%d" % _n] = 0x211 + 4 * _n
+    CSR_NAMES["TRIG_DESC%d" % _n] = 0x212 + 4 * _n
+    CSR_NAMES["TRIG_LATE_LO%d" % _n] = 0x230 + 2 * _n
+    CSR_NAMES["TRIG_LATE_HI%d" % _n] = 0x231 + 2 * _n
 for _n in range(8):
     CSR_NAMES["VA_ADDR%d" % _n] = 0x040 + _n
     CSR_NAMES["VA_STEP%d" % _n] = 0x048 + _n
@@ -85,6 +96,7 @@ class AsmError(Exception):
 class Context:
     def __init__(self):
         self.symbols = {}
+        self.kernels = {}
         self.pc = 0
 
     def value(self, text):
@@ -323,9 +335,15 @@ def sls_op(ctx, mnemonic, operands, pred):
 # Control slot
 # =============================================================================
 
-def kdesc(ctx, start_text, count_text):
+def kdesc(ctx, start_text, count_text=None):
     start = field(ctx.value(start_text), 11, False, "kernel start")
-    count = ctx.value(count_text)
+    if count_text is None:
+        name = start_text.strip()
+        if name not in ctx.kernels:
+            raise AsmError("'%s' is not a kernel, so it needs a count" % name)
+        count = ctx.kernels[name]
+    else:
+        count = ctx.value(count_text)
     if count < 1 or count > 128:
         raise AsmError("kernel count %d outside 1..128" % count)
     return (start << 7) | (count & 0x7F)
@@ -383,19 +401,28 @@ def ctl_op(ctx, mnemonic, operands, pred):
             | csr_number(ctx, operands[0])
 
     if mnemonic in ("start_l", "ibpf"):
-        expect(operands, 2, mnemonic)
+        if len(operands) not in (1, 2):
+            raise AsmError("%s takes a kernel and an optional count" % mnemonic)
         op = 0x0A if mnemonic == "start_l" else 0x0C
-        return "ctl", (op << 26) | head | kdesc(ctx, operands[0], operands[1])
+        return "ctl", (op << 26) | head | kdesc(ctx, *operands)
 
     if mnemonic == "trig.arm":
-        expect(operands, 4, mnemonic)
+        if len(operands) not in (3, 4):
+            raise AsmError("trig.arm takes an entry, a time, a kernel and an optional count")
         if pred:
             raise AsmError("trig.arm is not predicated")
+        entry = reg(operands[0], "q", 8)
+        if not is_reg(operands[1], "r"):
+            # Literal time: the S0 and S1 words of the packet hold it
+            time = field(ctx.value(operands[1]), 64, False, "time")
+            word = (0x10 << 26) | (entry << 23) | kdesc(ctx, *operands[2:])
+            return "multi", [("raw.ctl", word), ("raw.s0", time & 0xFFFFFFFF),
+                             ("raw.s1", time >> 32)]
         pair = reg(operands[1], "r", 64)
         if pair % 2:
             raise AsmError("trig.arm time register must be even")
         return "ctl", (0x0D << 26) | (reg(operands[0], "q", 8) << 23) \
-            | ((pair // 2) << 18) | kdesc(ctx, operands[2], operands[3])
+            | ((pair // 2) << 18) | kdesc(ctx, *operands[2:])
 
     if mnemonic == "trig.dis":
         expect(operands, 1, mnemonic)
@@ -463,10 +490,24 @@ def valu(fn_name, suffixes, operands, vp):
                  grain, fn)
 
 
+FORM_OPERAND = {"vv": "v", "vs": "r", "vq": "bcq"}
+
+
 def vector_op(ctx, mnemonic, operands, vp):
     parts = mnemonic.split(".")
     base = parts[0]
     rest = parts[1:]
+
+    # An explicit .vv, .vs or .vq must match the last operand
+    forms = [part for part in rest if part in FORM_OPERAND]
+    if forms and base.startswith("v"):
+        last = operands[-1].strip().lower() if operands else ""
+        expected = FORM_OPERAND[forms[0]]
+        matched = last in ("bcq", "q") if expected == "bcq" else is_reg(last, expected)
+        if len(forms) > 1 or not matched:
+            raise AsmError("'%s' does not match its last operand" % mnemonic)
+        rest = [part for part in rest if part not in FORM_OPERAND]
+        mnemonic = ".".join([base] + rest)
 
     if base == "valu" and rest and rest[0] in VALU_FN:
         return "v", valu(rest[0], rest[1:], operands, vp)
@@ -766,6 +807,7 @@ def first_pass(lines, program):
     ctx = program.ctx
     pc = 0
     entries = []
+    kernel_open = None
     for number, raw in enumerate(lines, 1):
         line = strip_comment(raw)
         if not line:
@@ -783,6 +825,24 @@ def first_pass(lines, program):
                 name, _, rest = line.partition(" ")
                 if name == ".org":
                     pc = ctx.value(rest)
+                elif name == ".kernel":
+                    symbol = rest.strip()
+                    if symbol in ctx.symbols:
+                        raise AsmError("symbol '%s' defined twice" % symbol)
+                    if kernel_open is not None:
+                        raise AsmError("kernel '%s' is still open" % kernel_open[0])
+                    ctx.symbols[symbol] = pc
+                    program.labels.add(symbol)
+                    kernel_open = (symbol, pc)
+                elif name == ".endkernel":
+                    if kernel_open is None:
+                        raise AsmError(".endkernel without .kernel")
+                    count = pc - kernel_open[1]
+                    if count < 1 or count > 128:
+                        raise AsmError("kernel '%s' holds %d packets, not 1 to 128"
+                                       % (kernel_open[0], count))
+                    ctx.kernels[kernel_open[0]] = count
+                    kernel_open = None
                 elif name == ".equ":
                     symbol, _, value = rest.strip().partition(" ")
                     if symbol in ctx.symbols:
@@ -794,6 +854,8 @@ def first_pass(lines, program):
             pc += 1
         except AsmError as error:
             raise AsmError("line %d: %s" % (number, error))
+    if kernel_open is not None:
+        raise AsmError("kernel '%s' has no .endkernel" % kernel_open[0])
     return entries
 
 
@@ -814,7 +876,7 @@ def second_pass(entries, program):
             if directive:
                 name, _, rest = line.partition(" ")
                 rest = rest.strip()
-                if name in (".org", ".equ"):
+                if name in (".org", ".equ", ".kernel", ".endkernel"):
                     continue
                 if name == ".data":
                     data_pointer = ctx.value(rest)
@@ -879,7 +941,10 @@ def second_pass(entries, program):
             if line.strip().lower() == "nop":
                 program.packets[pc] = [0] * 8
                 continue
-            ops = [encode_op(ctx, part) for part in line.split("||")]
+            ops = []
+            for part in line.split("||"):
+                kind, word = encode_op(ctx, part)
+                ops.extend(word if kind == "multi" else [(kind, word)])
             program.packets[pc] = place(ops)
             if any(kind.startswith("raw.") for kind, _ in ops):
                 program.raw_packets.add(pc)

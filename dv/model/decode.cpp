@@ -76,6 +76,7 @@ bool ctl_legal(uint32_t word) {
     case 0x0D: return true;
     case 0x0E: return bits(word, 21, 3) == 0;
     case 0x0F: return bits(word, 21, 3) == 0;
+    case 0x10: return bits(word, 22, 18) == 0;
     default: return false;
   }
 }
@@ -149,21 +150,16 @@ uint32_t Model::slot_cause(int slot, uint32_t word) {
   if (op == 0) return TRAP_ILLEGAL;
 
   bool legal = false;
-  int unit_slot = 0;
   switch (slot) {
     case 0:
-    case 1: legal = scalar_legal(slot, word); unit_slot = SLOT_CLASS_SCALAR; break;
-    case 2: legal = sls_legal(word); unit_slot = SLOT_CLASS_SLS; break;
-    case 3: legal = ctl_legal(word); unit_slot = SLOT_CLASS_CTL; break;
+    case 1: legal = scalar_legal(slot, word); break;
+    case 2: legal = sls_legal(word); break;
+    case 3: legal = ctl_legal(word); break;
     case 4:
-    case 5: legal = vector_legal(word, lanes_); unit_slot = SLOT_CLASS_V; break;
-    default: legal = vl_legal(word); unit_slot = SLOT_CLASS_VL; break;
+    case 5: legal = vector_legal(word, lanes_); break;
+    default: legal = vl_legal(word); break;
   }
-  if (!legal) return TRAP_ILLEGAL;
-
-  for (const NotBuilt &entry : NOT_BUILT)
-    if (entry.slot_class == unit_slot && entry.opcode == op) return entry.cause;
-  return TRAP_NONE;
+  return legal ? TRAP_NONE : TRAP_ILLEGAL;
 }
 
 uint32_t Model::decode_cause(const uint32_t *slots) {
@@ -172,7 +168,9 @@ uint32_t Model::decode_cause(const uint32_t *slots) {
     if (candidate && (!cause || candidate < cause)) cause = candidate;
   };
 
-  for (int slot = 0; slot < 8; ++slot) keep(slot_cause(slot, slots[slot]));
+  // S0 and S1 of a literal trig.arm are its time, not operations
+  bool literal = (slots[3] >> 26) == 0x10;
+  for (int slot = literal ? 2 : 0; slot < 8; ++slot) keep(slot_cause(slot, slots[slot]));
 
   // Both VL slots reaching one VMEM half
   auto access = [](uint32_t word) {

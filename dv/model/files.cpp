@@ -89,8 +89,6 @@ bool Model::read_load(const std::string &path) {
           state->vmem[where - AXI_VMEM] = value;
           state->vmem_defined[where - AXI_VMEM] = 1;
         }
-      } else if (where >= AXI_TMEM && where < AXI_TMEM_END && !TEMPLATES_BUILT) {
-        return "template memory is not built";
       } else if (where >= AXI_TMEM && where < AXI_TMEM_END) {
         // Bytes 48 to 63 of a template have no storage and drop their writes
         uint32_t index = (where - AXI_TMEM) / TEMPLATE_STRIDE;
@@ -127,13 +125,13 @@ bool Model::read_apb(const std::string &path) {
         trap_halt_ = (value >> 3) & 1;
         break;
       case 0x014: start_pc_ = uint32_t(value) & PC_MASK; break;
-      case 0x024:
-      case 0x028:
-        // Injected parity errors surface only as traps the model cannot predict
-        if (value)
-          std::fprintf(stderr, "mvd_model: warning: parity injection is not modelled\n");
+      case 0x024: parity_inject_ = (parity_inject_ & ~0xFFFFFFFFull) | value; break;
+      case 0x028: parity_inject_ = (parity_inject_ & 0xFFFFFFFFull) | (value << 32); break;
+      default:
+        // IRQ window: the writes land well before the run cycle
+        if (offset >= 0x800 && offset < 0x900)
+          tiu_write(0x200 + uint32_t(offset - 0x800) / 4, uint32_t(value), -10);
         break;
-      default: break;
     }
     return "";
   });
@@ -157,19 +155,26 @@ bool Model::read_stim(const std::string &path) {
       messages.push_back(path + ":" + std::to_string(number) + ": bad stimulus line");
       return false;
     }
+    std::string where = path + ":" + std::to_string(number) + ": ";
+    StimEvent item;
+    item.cycle = cycle;
     if (event == "irq") {
-      if (!IRQ_BUILT) {
-        messages.push_back(path + ":" + std::to_string(number) +
-                           ": interrupt unit is not built");
+      int line = 0, level = 0;
+      if (!(fields >> line >> level) || line < 0 || line >= IRQ_LINES || level < 0 || level > 1) {
+        messages.push_back(where + "bad irq event");
         return false;
       }
+      item.line = line;
+      item.level = level;
     } else if (event == "time") {
-      // i_sys_time reaches only the trigger unit, which is not built
-      std::string value, step;
-      if (!(fields >> value >> step)) {
-        messages.push_back(path + ":" + std::to_string(number) + ": bad time event");
+      std::string value;
+      long long step = 0;
+      if (!(fields >> value >> step) || !parse_hex(value, item.value)) {
+        messages.push_back(where + "bad time event");
         return false;
       }
+      item.is_time = true;
+      item.step = step;
     } else if (event == "axiw" || event == "axir") {
       // Template accesses of the AXI subordinate during the run
       AxiEvent access;
@@ -197,11 +202,19 @@ bool Model::read_stim(const std::string &path) {
         return false;
       }
       axi_events_.push_back(access);
+      continue;
     } else {
-      messages.push_back(path + ":" + std::to_string(number) + ": unknown event " + event);
+      messages.push_back(where + "unknown event " + event);
       return false;
     }
+    if (cycle < 0) {
+      messages.push_back(where + "negative cycle");
+      return false;
+    }
+    stim_.push_back(item);
   }
+  std::stable_sort(stim_.begin(), stim_.end(),
+                   [](const StimEvent &a, const StimEvent &b) { return a.cycle < b.cycle; });
   return true;
 }
 

@@ -24,39 +24,5 @@ enum TrapCause : uint32_t {
   TRAP_VMEM_PARITY = 12
 };
 
-enum SlotClass { SLOT_CLASS_SCALAR, SLOT_CLASS_SLS, SLOT_CLASS_CTL, SLOT_CLASS_V, SLOT_CLASS_VL };
-
-// =============================================================================
-// Units not built
-// =============================================================================
-
-// The core does not contain the coupling control, trigger unit, broadcast
-// queue or interrupt unit yet. Their operations decode to the trap listed
-// here, and each entry goes when its unit lands. The queue is always empty, so
-// every pop finds it empty in tight mode.
-struct NotBuilt {
-  int slot_class;
-  uint32_t opcode;
-  uint32_t cause;
-};
-
-constexpr NotBuilt NOT_BUILT[] = {
-    {SLOT_CLASS_CTL, 0x0A, TRAP_ILLEGAL},   // start_l
-    {SLOT_CLASS_CTL, 0x0B, TRAP_ILLEGAL},   // vrel
-    {SLOT_CLASS_CTL, 0x0C, TRAP_ILLEGAL},   // ibpf
-    {SLOT_CLASS_CTL, 0x0D, TRAP_ILLEGAL},   // trig.arm
-    {SLOT_CLASS_CTL, 0x0E, TRAP_ILLEGAL},   // trig.dis
-    {SLOT_CLASS_CTL, 0x0F, TRAP_ILLEGAL},   // bpop
-    {SLOT_CLASS_V, 0x03, TRAP_BCQ_EMPTY},   // valu.vq
-    {SLOT_CLASS_V, 0x06, TRAP_BCQ_EMPTY},   // vcmp.vq
-    {SLOT_CLASS_V, 0x0C, TRAP_BCQ_EMPTY},   // vcmac.vq
-    {SLOT_CLASS_V, 0x0F, TRAP_BCQ_EMPTY},   // vcmul.vq
-};
-
-// bpush is accepted and its word dropped, and BCQ_COUNT, BCQ_DATA and
-// the DMA and IRQ windows read as 0
-constexpr bool BCQ_BUILT = false;
-constexpr bool IRQ_BUILT = false;
-constexpr bool TEMPLATES_BUILT = true;
 
 }  // namespace mvd

@@ -48,10 +48,25 @@ module mvd_csr
     output pc_t                     o_trap_pc,
     output logic [      WORD_W-1:0] o_trap_tval,
 
+    // Coupling control
+    input  logic                     i_seq_dec_trap_valid,
+    input  trap_cause_e              i_seq_dec_trap_cause,
+    input  logic                     i_vec_issue,
+    input  logic                     i_mode,
+    input  logic                     i_seq_busy,
+    input  logic                     i_suspended,
+    input  logic        [ESEQ_W-1:0] i_eseq_now,
+    output logic                     o_flush,
+    output logic                     o_suspend,
+    output logic                     o_handler,
+    output logic                     o_estatus_mode,
+    output logic        [ESEQ_W-1:0] o_eseq,
+
     // Interrupt entry
     input  logic                    i_irq_req,
     input  logic [TRAP_CAUSE_W-1:0] i_irq_line,
     output logic                    o_irq_ack,
+    output logic [TRAP_CAUSE_W-1:0] o_irq_ack_line,
 
     // Trace
     output trace_trap_t o_trace_trap
@@ -62,7 +77,6 @@ module mvd_csr
   // ===========================================================================
 
   localparam int STATUS_W = 5;
-  localparam int ESEQ_W = 30;
   localparam int CYCLE_W = 64;
   localparam int CAUSE_IRQ_BIT = 31;
   localparam int IRQ_VECTOR_SHIFT = 2;
@@ -87,18 +101,29 @@ module mvd_csr
   // In-flight packets
   // ===========================================================================
 
+  // The PC of each age is the SU's next unissued packet in its issue cycle,
+  // which is the SU packet itself when one issued. A kernel packet reports
+  // that PC, and the SU packet of the same cycle is cancelled with it.
   logic [TRAP_PIPE_AGE:1] age_valid_r;
+  logic [TRAP_PIPE_AGE:1] age_vec_r;
+  logic [TRAP_PIPE_AGE:1] age_mode_r;
   pc_t                    age_pc_r    [TRAP_PIPE_AGE+1];
   logic                   kill_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || kill_r) age_valid_r <= '0;
-    else age_valid_r <= {age_valid_r[TRAP_PIPE_AGE-1:1], i_issue};
+    if (!i_rst_n || kill_r) begin
+      age_valid_r <= '0;
+      age_vec_r   <= '0;
+    end else begin
+      age_valid_r <= {age_valid_r[TRAP_PIPE_AGE-1:1], i_issue};
+      age_vec_r   <= {age_vec_r[TRAP_PIPE_AGE-1:1], i_vec_issue};
+    end
   end
 
-  // PCs follow their valid bits and need no reset
+  // PCs and modes follow their valid bits and need no reset
   always_ff @(posedge i_clk) begin
-    age_pc_r[1] <= i_issue_pc;
+    age_pc_r[1] <= i_issue ? i_issue_pc : i_next_pc;
+    age_mode_r  <= {age_mode_r[TRAP_PIPE_AGE-1:1], i_mode};
     for (int a = 2; a <= TRAP_PIPE_AGE; a++) age_pc_r[a] <= age_pc_r[a-1];
   end
 
@@ -119,6 +144,9 @@ module mvd_csr
   trap_cause_e                    window_cause_r;
   pc_t                            window_pc_r;
   logic        [TRAP_CAUSE_W-1:0] window_line_r;
+  logic                           window_mode_r;
+  logic                           window_seq_r;
+  logic                           trap_mode;
   logic                           halt_pending_r;
   logic                           decide;
   logic                           take_trap;
@@ -131,7 +159,7 @@ module mvd_csr
   logic                           trap_halt_now;
 
   assign su_trap = i_trap_su.valid && age_valid_r[TRAP_PIPE_AGE] && !kill_r;
-  assign vmem_trap = i_trap_vmem.valid && age_valid_r[TRAP_PIPE_AGE] && !kill_r;
+  assign vmem_trap = i_trap_vmem.valid && age_vec_r[TRAP_PIPE_AGE] && !kill_r;
   assign precise = su_trap || vmem_trap;
   assign precise_cause = su_trap ? i_trap_su.cause : i_trap_vmem.cause;
   assign precise_tval = su_trap ? i_trap_su.tval : i_trap_vmem.tval;
@@ -139,8 +167,11 @@ module mvd_csr
   assign decide = window_active_r && (window_count_r == 2'(WINDOW_LAST));
   assign take_trap = precise || (decide && window_kind_r == WIN_DECODE);
   assign trap_cause = precise ? precise_cause : window_cause_r;
-  assign trap_pc = precise ? age_pc_r[TRAP_PIPE_AGE] : window_pc_r;
+  // A kernel decode trap names the SU's next unissued packet at the boundary,
+  // after any SU packet that issued beside the kernel packet
+  assign trap_pc = precise ? age_pc_r[TRAP_PIPE_AGE] : window_seq_r ? i_next_pc : window_pc_r;
   assign trap_tval = precise ? precise_tval : '0;
+  assign trap_mode = precise ? age_mode_r[TRAP_PIPE_AGE] : window_mode_r;
   assign trap_halt_now = take_trap && i_trap_halt;
   assign enter_trap = take_trap && !i_trap_halt;
 
@@ -178,23 +209,38 @@ module mvd_csr
   pc_t                 ivec_view;
   pc_t                 tvec_view;
 
-  assign epc_view     = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_EPC) ? i_csr_wr.data[PC_W-1:0] : epc_r;
-  assign estatus_view = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS) ? i_csr_wr.data[STATUS_W-1:0] : estatus_r;
-  assign eseq_view    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ) ? i_csr_wr.data[ESEQ_W-1:0] : eseq_r;
-  assign ivec_view    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC) ? i_csr_wr.data[PC_W-1:0] : ivec_r;
-  assign tvec_view    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC) ? i_csr_wr.data[PC_W-1:0] : tvec_r;
+  assign epc_view = csr_hit(
+      i_csr_wr.valid, i_csr_wr.addr, CSR_EPC
+  ) ? i_csr_wr.data[PC_W-1:0] : epc_r;
+  assign estatus_view = csr_hit(
+      i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS
+  ) ? i_csr_wr.data[STATUS_W-1:0] : estatus_r;
+  assign eseq_view = csr_hit(
+      i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ
+  ) ? i_csr_wr.data[ESEQ_W-1:0] : eseq_r;
+  assign ivec_view = csr_hit(
+      i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC
+  ) ? i_csr_wr.data[PC_W-1:0] : ivec_r;
+  assign tvec_view = csr_hit(
+      i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC
+  ) ? i_csr_wr.data[PC_W-1:0] : tvec_r;
 
-  // MODE, SEQ_BUSY and SUSPENDED stay 0 while the sequencer is not built
+  // MODE, SEQ_BUSY and SUSPENDED are held by the coupling control, which
+  // also restores MODE when rti issues
   always_comb begin
-    status                 = '0;
-    status[STATUS_IE]      = status_ie_r;
-    status[STATUS_HANDLER] = status_handler_r;
-    status_written         = status;
+    status                   = '0;
+    status[STATUS_IE]        = status_ie_r;
+    status[STATUS_MODE]      = i_mode;
+    status[STATUS_HANDLER]   = status_handler_r;
+    status[STATUS_SEQ_BUSY]  = i_seq_busy;
+    status[STATUS_SUSPENDED] = i_suspended;
+    status_written           = status;
     if (i_rti_commit) begin
       status_written[STATUS_IE]      = estatus_view[STATUS_IE];
       status_written[STATUS_HANDLER] = estatus_view[STATUS_HANDLER];
     end
-    if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_STATUS)) status_written[STATUS_IE] = i_csr_wr.data[STATUS_IE];
+    if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_STATUS))
+      status_written[STATUS_IE] = i_csr_wr.data[STATUS_IE];
   end
 
   // A boundary taken in the cycle of an older commit lands on top of it
@@ -214,32 +260,37 @@ module mvd_csr
       cycle_r          <= cycle_r + CYCLE_W'(1);
       status_ie_r      <= status_written[STATUS_IE];
       status_handler_r <= status_written[STATUS_HANDLER];
-      if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS)) estatus_r <= i_csr_wr.data[STATUS_W-1:0];
+      if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS))
+        estatus_r <= i_csr_wr.data[STATUS_W-1:0];
       if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_EPC)) epc_r <= i_csr_wr.data[PC_W-1:0];
       if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ)) eseq_r <= i_csr_wr.data[ESEQ_W-1:0];
       if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC)) ivec_r <= i_csr_wr.data[PC_W-1:0];
       if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC)) tvec_r <= i_csr_wr.data[PC_W-1:0];
 
       if (take_trap) begin
-        cause_r     <= WORD_W'(trap_cause);
-        tval_r      <= trap_tval;
-        epc_r       <= trap_pc;
-        estatus_r   <= status_written;
-        status_ie_r <= 1'b0;
+        cause_r                <= WORD_W'(trap_cause);
+        tval_r                 <= trap_tval;
+        epc_r                  <= trap_pc;
+        estatus_r              <= status_written;
+        estatus_r[STATUS_MODE] <= trap_mode;
+        status_ie_r            <= 1'b0;
         if (!i_trap_halt) status_handler_r <= 1'b1;
       end else if (irq_now) begin
         cause_r                <= WORD_W'(window_line_r);
         cause_r[CAUSE_IRQ_BIT] <= 1'b1;
         epc_r                  <= i_next_pc;
         estatus_r              <= status_written;
-        eseq_r                 <= '0;
+        eseq_r                 <= i_eseq_now;
         status_ie_r            <= 1'b0;
         status_handler_r       <= 1'b1;
       end
     end
   end
 
-  assign o_epc = epc_view;
+  assign o_epc          = epc_view;
+  assign o_estatus_mode = estatus_view[STATUS_MODE];
+  assign o_eseq         = eseq_view;
+  assign o_handler      = status_handler_r;
 
   always_comb begin
     o_csr_rd_data = '0;
@@ -281,6 +332,8 @@ module mvd_csr
       window_cause_r  <= TRAP_NONE;
       window_pc_r     <= '0;
       window_line_r   <= '0;
+      window_mode_r   <= 1'b0;
+      window_seq_r    <= 1'b0;
     end else if (take_trap || halt_now || irq_now) begin
       window_active_r <= 1'b0;
     end else if (window_active_r) begin
@@ -294,12 +347,14 @@ module mvd_csr
       window_count_r  <= 2'd1;
       window_kind_r   <= WIN_IRQ;
       window_line_r   <= i_irq_line;
-    end else if (i_dec_trap_valid) begin
+    end else if (i_dec_trap_valid || i_seq_dec_trap_valid) begin
       window_active_r <= 1'b1;
       window_count_r  <= 2'd0;
       window_kind_r   <= WIN_DECODE;
-      window_cause_r  <= i_dec_trap_cause;
-      window_pc_r     <= i_issue_pc;
+      window_cause_r  <= i_dec_trap_valid ? i_dec_trap_cause : i_seq_dec_trap_cause;
+      window_pc_r     <= i_dec_trap_valid ? i_issue_pc : i_next_pc;
+      window_mode_r   <= i_mode;
+      window_seq_r    <= !i_dec_trap_valid;
     end else if (i_halt_op) begin
       window_active_r <= 1'b1;
       window_count_r  <= 2'd0;
@@ -367,14 +422,20 @@ module mvd_csr
   assign o_entry_valid   = enter_trap || irq_now;
   pc_t irq_vector;
 
-  assign irq_vector = ivec_view + (PC_W'(window_line_r) << IRQ_VECTOR_SHIFT);
-  assign o_entry_pc = enter_trap ? tvec_view : irq_vector;
-  assign o_restore  = take_trap;
-  assign o_irq_ack  = irq_now;
+  assign irq_vector     = ivec_view + (PC_W'(window_line_r) << IRQ_VECTOR_SHIFT);
+  assign o_entry_pc     = enter_trap ? tvec_view : irq_vector;
+  assign o_restore      = take_trap;
+  assign o_irq_ack      = irq_now;
+  assign o_irq_ack_line = window_line_r;
+  assign o_flush        = take_trap;
+  assign o_suspend      = irq_now;
 
+  // A decode trap leaves nothing of its own in flight, and the packet that
+  // the other stream issued in the trap cycle is older, so only a precise
+  // trap kills
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) kill_r <= 1'b0;
-    else kill_r <= take_trap;
+    else kill_r <= precise;
   end
 
   assign o_kill = kill_r;
@@ -404,17 +465,23 @@ module mvd_csr
     end
   end
 
-  assign o_trap_valid       = trap_valid_r;
-  assign o_trap_cause       = trap_cause_r;
-  assign o_trap_pc          = trap_pc_r;
-  assign o_trap_tval        = trap_tval_r;
+  assign o_trap_valid = trap_valid_r;
+  assign o_trap_cause = trap_cause_r;
+  assign o_trap_pc    = trap_pc_r;
+  assign o_trap_tval  = trap_tval_r;
 
-  assign o_trace_trap.valid = take_trap;
-  assign o_trace_trap.irq   = 1'b0;
-  assign o_trace_trap.line  = '0;
-  assign o_trace_trap.cause = trap_cause;
-  assign o_trace_trap.pc    = trap_pc;
-  assign o_trace_trap.tval  = trap_tval;
+  // An interrupt entry carries EPC and ESEQ in place of PC and TVAL
+  always_comb begin
+    o_trace_trap.valid = take_trap || irq_now;
+    o_trace_trap.irq   = irq_now;
+    o_trace_trap.line  = irq_now ? window_line_r : '0;
+    o_trace_trap.cause = irq_now ? TRAP_NONE : trap_cause;
+    o_trace_trap.pc    = irq_now ? i_next_pc : trap_pc;
+    o_trace_trap.tval  = irq_now ? WORD_W'(i_eseq_now) : trap_tval;
+  end
+
+  // Sequence and implication operators are outside the proof front end
+`ifndef FORMAL
 
   // ===========================================================================
   // Assertions
@@ -436,7 +503,7 @@ module mvd_csr
 
   a_no_issue_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_block |-> !i_issue && !i_dec_trap_valid && !i_halt_op);
+      o_block |-> !i_issue && !i_dec_trap_valid && !i_halt_op && !i_seq_dec_trap_valid);
 
   a_issue_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> state_r == ST_RUNNING);
@@ -458,5 +525,7 @@ module mvd_csr
 
   a_quiet_after_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_STOPPING |-> !precise);
+
+`endif
 
 endmodule

@@ -76,6 +76,7 @@ module mvd_decode
       CTL_HALT, CTL_RTI, CTL_WAIT, CTL_VREL: return word[21:0] == '0;
       CTL_START_L, CTL_IBPF: return word[21:18] == '0;
       CTL_TRIG_ARM: return 1'b1;
+      CTL_TRIG_ARM_LIT: return word[22:18] == '0;
       CTL_TRIG_DIS, CTL_BPOP: return word[21:3] == '0;
       default: return 1'b0;
     endcase
@@ -162,26 +163,11 @@ module mvd_decode
   endfunction
 
   // ===========================================================================
-  // Units not built
-  // ===========================================================================
-
-  // Operations of the coupling control and the trigger unit raise ILLEGAL
-  // until their unit exists. Removing an entry here is the only
-  // change dispatch needs when the unit lands.
-  function automatic logic ctl_not_built(slot_word_t word);
-    case (ctl_op_e'(word[31:26]))
-      CTL_START_L, CTL_VREL, CTL_IBPF, CTL_TRIG_ARM, CTL_TRIG_DIS, CTL_BPOP: return 1'b1;
-      default:                                                               return 1'b0;
-    endcase
-  endfunction
-
-  // ===========================================================================
   // Packet checks
   // ===========================================================================
 
   slot_word_t             slot         [SLOTS];
   logic       [SLOTS-1:0] legal;
-  logic       [SLOTS-1:0] not_built;
   logic       [      1:0] vq_form;
   logic       [      1:0] cmac;
   logic       [      1:0] mmrf_write;
@@ -194,8 +180,12 @@ module mvd_decode
     assign slot[n] = i_packet[n*SLOT_W+:SLOT_W];
   end
 
-  assign legal[SLOT_S0]      = s_legal(slot[SLOT_S0], 1'b1);
-  assign legal[SLOT_S1]      = s_legal(slot[SLOT_S1], 1'b0);
+  // The literal trig.arm carries its time in S0 and S1 as data
+  logic time_literal;
+
+  assign time_literal        = ctl_op_e'(slot[SLOT_CTL][31:26]) == CTL_TRIG_ARM_LIT;
+  assign legal[SLOT_S0]      = time_literal || s_legal(slot[SLOT_S0], 1'b1);
+  assign legal[SLOT_S1]      = time_literal || s_legal(slot[SLOT_S1], 1'b0);
   assign legal[SLOT_SLS]     = sls_legal(slot[SLOT_SLS]);
   assign legal[SLOT_CTL]     = ctl_legal(slot[SLOT_CTL]);
   assign legal[SLOT_V0]      = v_legal(slot[SLOT_V0], i_mcfg);
@@ -203,17 +193,9 @@ module mvd_decode
   assign legal[SLOT_VL0]     = vl_legal(slot[SLOT_VL0], i_mcfg);
   assign legal[SLOT_VL1]     = vl_legal(slot[SLOT_VL1], i_mcfg);
 
-  assign not_built[SLOT_S0]  = 1'b0;
-  assign not_built[SLOT_S1]  = 1'b0;
-  assign not_built[SLOT_SLS] = 1'b0;
-  assign not_built[SLOT_CTL] = ctl_not_built(slot[SLOT_CTL]);
-  assign not_built[SLOT_V0]  = 1'b0;
-  assign not_built[SLOT_V1]  = 1'b0;
-  assign not_built[SLOT_VL0] = 1'b0;
-  assign not_built[SLOT_VL1] = 1'b0;
 
   // A packet reaches the two MMRF read ports at most
-  assign o_illegal           = !(&legal) || (|not_built) || mmrf_reads > 2;
+  assign o_illegal           = !(&legal) || mmrf_reads > 2;
   assign o_vector            = |{slot[SLOT_V0], slot[SLOT_V1], slot[SLOT_VL0], slot[SLOT_VL1]};
 
   // V0 and V1

@@ -30,6 +30,8 @@ package mvd_pkg;
   localparam int TEMPLATE_COUNT = 64;
   localparam int TEMPLATE_W     = 384;
   localparam int BCQ_DEPTH      = 16;
+  localparam int BCQ_COUNT_W    = 5;
+  localparam int BCQ_HEAD_WORDS = 4;
   localparam int LOOP_COUNT_W   = 16;
   localparam int KDESC_W        = 18;
 
@@ -214,8 +216,9 @@ package mvd_pkg;
     CTL_VREL     = 6'h0B,
     CTL_IBPF     = 6'h0C,
     CTL_TRIG_ARM = 6'h0D,
-    CTL_TRIG_DIS = 6'h0E,
-    CTL_BPOP     = 6'h0F
+    CTL_TRIG_DIS     = 6'h0E,
+    CTL_BPOP         = 6'h0F,
+    CTL_TRIG_ARM_LIT = 6'h10
   } ctl_op_e;
 
   typedef struct packed {
@@ -611,6 +614,39 @@ package mvd_pkg;
   localparam int TRIG_IDX_W         = 3;
   localparam int SYS_TIME_W         = 64;
 
+  localparam int ESEQ_W         = 30;
+  localparam int KERNEL_SIZE_W  = 8;
+  localparam int PF_SOURCES     = 3;
+  localparam int PF_DISPATCH    = 0;
+  localparam int PF_SEQUENCER   = 1;
+  localparam int PF_TRIGGER     = 2;
+  localparam int IBUF_LOOKUPS   = 4;
+  localparam int LOOKUP_DISPATCH = 0;
+  localparam int LOOKUP_SEQUENCER = 1;
+  localparam int LOOKUP_TRIGGER = 2;
+  localparam int LOOKUP_PREFETCH = 3;
+
+  // Packets of a kernel, where a count of 0 means 128
+  function automatic logic [KERNEL_SIZE_W-1:0] kernel_size(logic [6:0] count);
+    return (count == '0) ? KERNEL_SIZE_W'(IBUF_PACKETS) : KERNEL_SIZE_W'(count);
+  endfunction
+
+  // Vector compute opcodes whose scalar operand is popped from the BCQ
+  function automatic logic vq_opcode(logic [5:0] op);
+    return op == V_ALU_VQ || op == V_CMP_VQ || op == V_CMAC_VQ || op == V_CMUL_VQ;
+  endfunction
+
+  // Two kernels share an I-Buff entry when either start lies inside the other
+  // kernel, counted modulo the I-Buff size
+  function automatic logic kernel_overlap(kdesc_t a, kdesc_t b);
+    logic [IBUF_IDX_W-1:0] a_to_b;
+    logic [IBUF_IDX_W-1:0] b_to_a;
+    a_to_b = b.start[IBUF_IDX_W-1:0] - a.start[IBUF_IDX_W-1:0];
+    b_to_a = a.start[IBUF_IDX_W-1:0] - b.start[IBUF_IDX_W-1:0];
+    return (KERNEL_SIZE_W'(a_to_b) < kernel_size(a.count))
+        || (KERNEL_SIZE_W'(b_to_a) < kernel_size(b.count));
+  endfunction
+
   // trig.arm or trig.dis from the SU, in its commit cycle
   typedef struct packed {
     logic                  valid;
@@ -660,6 +696,86 @@ package mvd_pkg;
     logic [31:0] rdata;
     logic        slverr;
   } apb_win_rsp_t;
+
+  // ===========================================================================
+  // Registers of the interrupt and trigger unit
+  // ===========================================================================
+
+  // APB offsets. CSR number 0x200 + n reaches APB offset 0x800 + 4 n.
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_PENDING  = 12'h800;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_ENABLE   = 12'h804;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_SET      = 12'h808;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_NEXT     = 12'h80C;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_OUT_EN   = 12'h810;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_LINES    = 12'h814;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_ARMED   = 12'h820;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_ARM     = 12'h824;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_DISARM  = 12'h828;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_LATE    = 12'h82C;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_TIME_LO = 12'h840;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_TIME_HI = 12'h844;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_DESC    = 12'h848;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_LATE_LO = 12'h8C0;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_LATE_HI = 12'h8C4;
+
+  // Byte distance between the registers of two trigger entries
+  localparam int APB_TRIG_STRIDE      = 16;
+  localparam int APB_TRIG_LATE_STRIDE = 8;
+
+  localparam csr_addr_t CSR_IRQ_PENDING  = 12'h200;
+  localparam csr_addr_t CSR_IRQ_ENABLE   = 12'h201;
+  localparam csr_addr_t CSR_IRQ_SET      = 12'h202;
+  localparam csr_addr_t CSR_IRQ_NEXT     = 12'h203;
+  localparam csr_addr_t CSR_IRQ_OUT_EN   = 12'h204;
+  localparam csr_addr_t CSR_IRQ_LINES    = 12'h205;
+  localparam csr_addr_t CSR_TRIG_ARMED   = 12'h208;
+  localparam csr_addr_t CSR_TRIG_ARM     = 12'h209;
+  localparam csr_addr_t CSR_TRIG_DISARM  = 12'h20A;
+  localparam csr_addr_t CSR_TRIG_LATE    = 12'h20B;
+  localparam csr_addr_t CSR_TRIG_TIME_LO = 12'h210;
+  localparam csr_addr_t CSR_TRIG_TIME_HI = 12'h211;
+  localparam csr_addr_t CSR_TRIG_DESC    = 12'h212;
+  localparam csr_addr_t CSR_TRIG_LATE_LO = 12'h230;
+  localparam csr_addr_t CSR_TRIG_LATE_HI = 12'h231;
+
+  // IRQ_NEXT: line [4:0], valid [31]
+  localparam int IRQ_NEXT_VALID = 31;
+
+  // ===========================================================================
+  // Debug counters
+  // ===========================================================================
+
+  // APB offsets. CSR number 0x300 + n reaches APB offset 0x900 + 4 n.
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_BASE        = 12'h900;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_LAST        = 12'h93F;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_CTRL        = 12'h900;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_CYCLE_LO    = 12'h908;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_CYCLE_HI    = 12'h90C;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_ISSUE_SU    = 12'h910;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_ISSUE_SEQ   = 12'h914;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_WAIT   = 12'h918;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_START  = 12'h91C;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_PUSH   = 12'h920;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_DEBUG  = 12'h924;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_POP    = 12'h928;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_REFILL = 12'h92C;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_LATE_TRIG   = 12'h930;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_DMA_BEATS   = 12'h934;
+
+  localparam csr_addr_t CSR_CNT_BASE = 12'h300;
+
+  // CNT_CTRL fields
+  localparam int CNT_CTRL_RUN   = 0;
+  localparam int CNT_CTRL_CLEAR = 1;
+
+  // Hold causes, one bit each on the hold net of the coupling control
+  localparam int HOLD_CAUSES  = 6;
+  localparam int HOLD_WAIT    = 0;
+  localparam int HOLD_START_L = 1;
+  localparam int HOLD_PUSH    = 2;
+  localparam int HOLD_DEBUG   = 3;
+  localparam int HOLD_POP     = 4;
+  localparam int HOLD_REFILL  = 5;
 
   // ===========================================================================
   // DMA
@@ -776,7 +892,7 @@ package mvd_pkg;
 
   localparam int TRACE_SRF_PORTS = 8;
   localparam int TRACE_VRF_PORTS = 6;
-  localparam int TRACE_CSR_PORTS = 6;
+  localparam int TRACE_CSR_PORTS = 7;
 
   // Trace CSR ports
   localparam int TRACE_CSR_CSRW = 0;
@@ -785,5 +901,6 @@ package mvd_pkg;
   localparam int TRACE_CSR_SC   = 3;
   localparam int TRACE_CSR_BEXP = 4;
   localparam int TRACE_CSR_MCFG = 5;
+  localparam int TRACE_CSR_BPOP = 6;
 
 endpackage

@@ -212,6 +212,46 @@ module mvd_top
   logic         [      WORD_W-1:0] trap_tval;
   logic         [            63:0] parity_inject;
 
+  // Coupling control
+  logic                            di_clean;
+  logic                            op_start_l;
+  logic                            op_wait;
+  logic                            op_vrel;
+  logic                            op_ibpf;
+  logic                            op_rti;
+  kdesc_t                          di_kernel;
+  logic         [             1:0] di_pushes;
+  logic         [             2:0] di_pops;
+  logic                            cpl_hold;
+  logic                            bcq_short;
+  logic                            coupling_trap;
+  logic                            overwrite_trap;
+  logic                            handler_trap;
+  logic         [      WORD_W-1:0] bcq_word          [BCQ_HEAD_WORDS];
+  logic         [  SREG_IDX_W-1:0] seq_rd_idx        [              2];
+  logic         [      WORD_W-1:0] seq_rd_data       [              2];
+  logic                            seq_dec_trap_valid;
+  trap_cause_e                     seq_dec_trap_cause;
+  logic                            seq_suspended;
+  logic         [      ESEQ_W-1:0] eseq_now;
+  logic         [      ESEQ_W-1:0] eseq;
+  logic                            estatus_mode;
+  logic                            flush;
+  logic                            suspend;
+  logic                            handler;
+  vec_issue_t                      seq_vec;
+  csr_wr_t                         bpop_wr_spec;
+  csr_wr_t                         bpop_wr;
+  csr_wr_t                         vmem_csr_wr_spec;
+  csr_wr_t                         vmem_csr_wr;
+  logic         [      WORD_W-1:0] csr_rd_data_couple;
+  logic         [ HOLD_CAUSES-1:0] couple_hold_cause;
+  logic                            pf_valid;
+  pc_t                             pf_pc;
+  logic                            pf_grant;
+  logic                            pf_rvalid;
+  logic         [    PACKET_W-1:0] pf_rdata;
+
   // Memory ports of the AXI subordinate
   imem_req_t                       imem_axi_req;
   logic                            imem_axi_grant;
@@ -259,6 +299,15 @@ module mvd_top
   apb_win_req_t                    tiu_apb_req;
   apb_win_rsp_t                    tiu_apb_rsp;
 
+  // Debug counters
+  apb_win_req_t                    cnt_apb_req;
+  apb_win_rsp_t                    cnt_apb_rsp;
+  logic         [      WORD_W-1:0] csr_rd_data_cnt;
+  logic         [             3:0] late_count;
+  logic                            seq_issue;
+  logic         [ HOLD_CAUSES-1:0] hold_cause;
+  logic         [             1:0] dma_beats;
+
   // ===========================================================================
   // Front end
   // ===========================================================================
@@ -290,6 +339,11 @@ module mvd_top
       .i_csr_rd_addr (csr_rd_addr),
       .o_csr_rd_data (csr_rd_data_fetch),
       .i_csr_wr      (csr_wr),
+      .i_pf_valid    (pf_valid),
+      .i_pf_pc       (pf_pc),
+      .o_pf_grant    (pf_grant),
+      .o_pf_rvalid   (pf_rvalid),
+      .o_pf_rdata    (pf_rdata),
       .i_imem_req    (imem_axi_req),
       .o_imem_grant  (imem_axi_grant),
       .o_imem_rvalid (imem_axi_rvalid),
@@ -338,9 +392,28 @@ module mvd_top
       .o_vec_issue       (vec_issue),
       .i_va_half         (va_half),
       .i_mcfg            (mcfg),
+      .o_di_clean        (di_clean),
+      .o_op_start_l      (op_start_l),
+      .o_op_wait         (op_wait),
+      .o_op_vrel         (op_vrel),
+      .o_op_ibpf         (op_ibpf),
+      .o_op_rti          (op_rti),
+      .o_di_kernel       (di_kernel),
+      .o_di_pushes       (di_pushes),
+      .o_di_pops         (di_pops),
+      .i_loose           (core_mode),
+      .i_cpl_hold        (cpl_hold),
+      .i_bcq_short       (bcq_short),
+      .i_coupling_trap   (coupling_trap),
+      .i_overwrite_trap  (overwrite_trap),
+      .i_handler_trap    (handler_trap),
+      .i_bcq_word        (bcq_word),
+      .i_seq_rd_idx      (seq_rd_idx),
+      .o_trig_cmd        (trig_cmd),
       .o_csr_rd_addr     (csr_rd_addr),
       .i_csr_rd_data     (csr_rd_data_lane | csr_rd_data_vmem | csr_rd_data_mmrf |
-                          csr_rd_data_tiu | csr_rd_data_dma),
+                          csr_rd_data_tiu | csr_rd_data_dma | csr_rd_data_cnt |
+                          csr_rd_data_couple),
       .i_core_csr_rd_data(csr_rd_data_core),
       .i_loop_csr_rd_data(csr_rd_data_fetch),
       .o_csr_wr_spec     (csr_wr_spec),
@@ -386,8 +459,104 @@ module mvd_top
       .i_irq_req       (irq_req),
       .i_irq_line      (irq_line),
       .o_irq_ack       (irq_ack),
-      .o_trace_trap    (trace_trap)
+      .i_seq_dec_trap_valid(seq_dec_trap_valid),
+      .i_seq_dec_trap_cause(seq_dec_trap_cause),
+      .i_vec_issue         (vec_issue.valid || seq_vec.valid),
+      .i_mode              (core_mode),
+      .i_seq_busy          (seq_busy),
+      .i_suspended         (seq_suspended),
+      .i_eseq_now          (eseq_now),
+      .o_flush             (flush),
+      .o_suspend           (suspend),
+      .o_handler           (handler),
+      .o_estatus_mode      (estatus_mode),
+      .o_eseq              (eseq),
+      .o_irq_ack_line      (irq_ack_line),
+      .o_trace_trap        (trace_trap)
   );
+
+  // ===========================================================================
+  // Coupling control
+  // ===========================================================================
+
+  mvd_couple u_couple (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_di_clean          (di_clean),
+      .i_op_start_l        (op_start_l),
+      .i_op_wait           (op_wait),
+      .i_op_vrel           (op_vrel),
+      .i_op_ibpf           (op_ibpf),
+      .i_op_rti            (op_rti),
+      .i_di_kernel         (di_kernel),
+      .i_di_pushes         (di_pushes),
+      .i_di_pops           (di_pops),
+      .i_su_issue          (issue),
+      .i_su_vec_issue      (vec_issue.valid),
+      .o_loose             (core_mode),
+      .o_hold              (cpl_hold),
+      .o_bcq_short         (bcq_short),
+      .o_coupling_trap     (coupling_trap),
+      .o_overwrite_trap    (overwrite_trap),
+      .o_handler_trap      (handler_trap),
+      .o_bcq_word          (bcq_word),
+      .o_seq_rd_idx        (seq_rd_idx),
+      .i_seq_rd_data       (seq_rd_data),
+      .i_va_half           (va_half),
+      .i_mcfg              (mcfg),
+      .i_bpush_valid       (bpush_valid),
+      .i_bpush_data        (bpush_data),
+      .i_csr_wr            (csr_wr),
+      .i_csr_rd_addr       (csr_rd_addr),
+      .o_csr_rd_data       (csr_rd_data_couple),
+      .i_block             (block),
+      .i_flush             (flush),
+      .i_suspend           (suspend),
+      .i_kill              (kill),
+      .i_rti_commit        (rti_commit),
+      .i_handler           (handler),
+      .i_estatus_mode      (estatus_mode),
+      .i_eseq              (eseq),
+      .o_seq_dec_trap_valid(seq_dec_trap_valid),
+      .o_seq_dec_trap_cause(seq_dec_trap_cause),
+      .o_running           (seq_busy),
+      .o_suspended         (seq_suspended),
+      .o_eseq_now          (eseq_now),
+      .o_seq_vec           (seq_vec),
+      .o_bpop_wr_spec      (bpop_wr_spec),
+      .o_bpop_wr           (bpop_wr),
+      .o_trace_issue       (trace_issue[1]),
+      .o_imem_valid        (pf_valid),
+      .o_imem_pc           (pf_pc),
+      .i_imem_grant        (pf_grant),
+      .i_imem_rvalid       (pf_rvalid),
+      .i_imem_rdata        (pf_rdata),
+      .i_trig_req          (trig_req),
+      .o_trig_rsp          (trig_rsp),
+      .i_trig_armed        (trig_armed),
+      .i_trig_prefetch     (trig_prefetch),
+      .o_hold_cause        (couple_hold_cause)
+  );
+
+  // The debug-halt cause has no hold of its own in the coupling control, so
+  // the counters take the halted state instead
+  always_comb begin
+    hold_cause             = couple_hold_cause;
+    hold_cause[HOLD_DEBUG] = o_halted;
+  end
+
+  assign seq_issue = trace_issue[1].valid;
+
+  // Kernel packets read their .vs operands through the V0 and V1 ports, which
+  // SU packets leave unused in loose mode
+  assign seq_rd_data[0] = rd_data[2];
+  assign seq_rd_data[1] = rd_data[3];
+
+  // A bpop reaches the VAGU as a CSR write. It takes the VAGU's write port in
+  // its cycle, where a csrw of a VAGU register by the SU is a program error.
+  assign vmem_csr_wr_spec = bpop_wr_spec.valid ? bpop_wr_spec : csr_wr_spec;
+  assign vmem_csr_wr      = bpop_wr.valid ? bpop_wr : csr_wr;
+  assign trace_csr[TRACE_CSR_BPOP] = bpop_wr;
 
   // ===========================================================================
   // Scalar unit
@@ -435,6 +604,7 @@ module mvd_top
       .i_rst_n    (i_rst_n),
       .i_kill     (kill),
       .i_vec_issue(vec_issue),
+      .i_seq_vec  (seq_vec),
       .o_vec      (vec)
   );
 
@@ -528,8 +698,8 @@ module mvd_top
       .o_va_half        (va_half),
       .i_csr_rd_addr    (csr_rd_addr),
       .o_csr_rd_data    (csr_rd_data_vmem),
-      .i_csr_wr_spec    (csr_wr_spec),
-      .i_csr_wr         (csr_wr),
+      .i_csr_wr_spec    (vmem_csr_wr_spec),
+      .i_csr_wr         (vmem_csr_wr),
       .i_vmem_dma_req   (vmem_dma_req),
       .o_vmem_dma_grant (vmem_dma_grant),
       .i_vmem_axi_req   (vmem_axi_req),
@@ -627,7 +797,57 @@ module mvd_top
       .i_trap_cause   (trap_cause),
       .i_trap_pc      (trap_pc),
       .i_trap_tval    (trap_tval),
-      .o_parity_inject(parity_inject)
+      .o_parity_inject(parity_inject),
+      .o_dma_apb_req  (dma_apb_req),
+      .i_dma_apb_rsp  (dma_apb_rsp),
+      .o_tiu_apb_req  (tiu_apb_req),
+      .i_tiu_apb_rsp  (tiu_apb_rsp),
+      .o_cnt_apb_req  (cnt_apb_req),
+      .i_cnt_apb_rsp  (cnt_apb_rsp)
+  );
+
+  // ===========================================================================
+  // Interrupts and triggers
+  // ===========================================================================
+
+  mvd_tiu u_tiu (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_irq          (i_irq),
+      .i_sys_time     (i_sys_time),
+      .o_irq          (o_irq),
+      .o_irq_req      (irq_req),
+      .o_irq_line     (irq_line),
+      .i_irq_ack      (irq_ack),
+      .i_irq_ack_line (irq_ack_line),
+      .i_dma_done     (dma_done_event),
+      .i_dma_error    (dma_error_event),
+      .i_trig_cmd     (trig_cmd),
+      .o_trig_req     (trig_req),
+      .i_trig_rsp     (trig_rsp),
+      .o_trig_armed   (trig_armed),
+      .o_trig_prefetch(trig_prefetch),
+      .i_csr_rd_addr  (csr_rd_addr),
+      .o_csr_rd_data  (csr_rd_data_tiu),
+      .i_csr_wr       (csr_wr),
+      .i_apb_req      (tiu_apb_req),
+      .o_apb_rsp      (tiu_apb_rsp),
+      .o_late_count   (late_count)
+  );
+
+  mvd_counters u_counters (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_su_issue   (issue),
+      .i_seq_issue  (seq_issue),
+      .i_hold       (hold_cause),
+      .i_late_count (late_count),
+      .i_dma_beats  (dma_beats),
+      .i_csr_rd_addr(csr_rd_addr),
+      .o_csr_rd_data(csr_rd_data_cnt),
+      .i_csr_wr     (csr_wr),
+      .i_apb_req    (cnt_apb_req),
+      .o_apb_rsp    (cnt_apb_rsp)
   );
 
   // ===========================================================================
@@ -663,29 +883,8 @@ module mvd_top
   assign dma_done_event  = 1'b0;
   assign dma_error_event = 1'b0;
 
-  // TIU: no interrupt requests, no triggers, i_irq and i_sys_time unread
-  assign irq_req         = 1'b0;
-  assign irq_line        = '0;
-  assign o_irq           = 1'b0;
-  assign csr_rd_data_tiu = '0;
-  assign tiu_apb_rsp     = '{rdata: '0, slverr: 1'b1};
-  assign trig_req        = '0;
-  assign trig_armed      = 1'b0;
-  assign trig_prefetch   = '0;
-
-  // Sequencer: no trigger commands taken, no trigger starts
-  assign trig_cmd        = '0;
-  assign trig_rsp        = '0;
-  assign irq_ack_line    = '0;
-
-  // APB windows: not yet forwarded by the control block
-  assign dma_apb_req     = '0;
-  assign tiu_apb_req     = '0;
-
-  // Sequencer and coupling: tight mode only, no kernel issue, BCQ absent
-  assign core_mode       = 1'b0;
-  assign seq_busy        = 1'b0;
-  assign trace_issue[1]  = '0;
+  // Counter events of units not built: DMA beats
+  assign dma_beats       = '0;
 
   // Template memory: present in the shuffle unit
   assign tmem_present    = 1'b1;
@@ -693,8 +892,6 @@ module mvd_top
   // Outputs and inputs with no reader until the units above exist
   logic unused_tieoff;
   assign unused_tieoff = ^{
-      i_sys_time,
-      i_irq,
       i_m_awready,
       i_m_wready,
       i_m_bid,
@@ -706,25 +903,11 @@ module mvd_top
       i_m_rresp,
       i_m_rlast,
       i_m_rvalid,
-      irq_ack,
-      bpush_valid,
-      bpush_data,
       dmem_dma_grant,
       dmem_dma_rvalid,
       vmem_dma_grant,
       vmem_dma_rvalid,
-      trig_cmd,
-      trig_req,
-      trig_rsp,
-      trig_armed,
-      trig_prefetch,
-      irq_ack_line,
-      dma_done_event,
-      dma_error_event,
-      dma_apb_req,
-      dma_apb_rsp,
-      tiu_apb_req,
-      tiu_apb_rsp
+      dma_apb_req
   };
 
   // ===========================================================================
@@ -738,6 +921,6 @@ module mvd_top
 
   a_manager_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !o_m_awvalid && !o_m_wvalid && !o_m_arvalid && !o_irq);
+                   !o_m_awvalid && !o_m_wvalid && !o_m_arvalid);
 
 endmodule

@@ -66,9 +66,16 @@ def ctl_ok(w):
         return bits(w, 19, 16) >= 1 and bits(w, 15, 6) >= 3
     if op in (5, 6):
         return bits(w, 15, 12) == 0
-    if op in (7, 8, 9):
+    if op in (7, 8, 9, 0x0B):
         return bits(w, 21, 0) == 0
-    # start_l, vrel, ibpf, trig.arm, trig.dis, bpop: units not built
+    if op in (0x0A, 0x0C):
+        return bits(w, 21, 18) == 0
+    if op == 0x0D:
+        return True
+    if op in (0x0E, 0x0F):
+        return bits(w, 21, 3) == 0
+    if op == 0x10:
+        return bits(w, 22, 18) == 0
     return False
 
 
@@ -144,8 +151,10 @@ def vl_ok(w, lanes, order):
 def expected(p, lanes, order):
     s = [bits(p, 32 * n + 31, 32 * n) for n in range(8)]
     reads = sum(w >> 26 == 0x18 for w in s[4:6]) + sum(w >> 26 == 4 for w in s[6:8])
-    legal = (s_ok(s[0], True) and s_ok(s[1], False) and sls_ok(s[2]) and ctl_ok(s[3])
-             and v_ok(s[4], lanes, order) and v_ok(s[5], lanes, order)
+    # the literal trig.arm carries its time in S0 and S1
+    literal = s[3] >> 26 == 0x10
+    legal = ((literal or (s_ok(s[0], True) and s_ok(s[1], False))) and sls_ok(s[2])
+             and ctl_ok(s[3]) and v_ok(s[4], lanes, order) and v_ok(s[5], lanes, order)
              and vl_ok(s[6], lanes, order) and vl_ok(s[7], lanes, order) and reads <= 2)
     vq = any(w >> 26 in (3, 6, 0x0C, 0x0F) for w in s[4:6])
     mem = [w >> 26 in (1, 2, 3, 4) for w in s[6:8]]

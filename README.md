@@ -45,11 +45,23 @@ The following parts are built, wired into `mvd_top` and tested there:
   precise trap, and delayed-store buffers.
 - 64-bit AXI4 subordinate for loading and reading IMEM, DMEM and VMEM, and an
   APB4 port for run, halt and trap status.
+- Coupling control: tight and loose mode with `start_l`, `wait` and `vrel`, a
+  128-packet I-Buff filled by a prefetch engine in the IMEM cycles that fetch
+  leaves free, a table of four resident kernels, a micro-control sequencer with
+  its own two loops, a 16-word broadcast queue, the coupling traps, interrupt
+  entry that suspends a kernel and `rti` that resumes it (`doc/coupling.rst`).
 
-Not built yet: coupling control (I-Buff, sequencer, `start_l`, `wait` in loose
-mode, broadcast queue), the MMRF, the shuffle unit and template memory, the DMA
-engine, the trigger and interrupt unit, and the debug features beyond run and
-halt. Their operations raise the illegal-operation trap, as the Known Issues
+- Trigger and interrupt unit: 32 edge-triggered lines with enables and fixed
+  priority, the request to interrupt entry and `o_irq` to the SoC, and 8
+  trigger entries that start a kernel 4 cycles after `i_sys_time` reaches their
+  time or record a late event (doc/tiu.rst).
+- APB register windows of the DMA, the trigger and interrupt unit and the debug
+  counters, each also reached as CSRs, and debug counters of cycles, issued
+  packets per stream, hold cycles by cause, late triggers and DMA beats.
+
+Not built yet: the MMRF, the shuffle unit and template memory, the DMA engine,
+and the debug features beyond run, halt and the counters. Their operations
+raise the illegal-operation trap, as the Known Issues
 list below says.
 
 ## Running
@@ -82,32 +94,46 @@ that measured it.
 | Mutants (30 one-line faults, 15 in control logic) | 29 killed, 1 proved equivalent | `make mutants` |
 | Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +56 ps, 706,444 cells, 633,149 um2 | `make synth` |
 | Lint (Verilator `-Wall`, slang) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
+| Interrupt line rise to first handler packet, 1,000 randomized trials in tight mode, with a kernel running and during `wait`, `start_l` and empty-pop holds | 6 cycles in every trial | `make irq-latency` |
+| `i_sys_time` reaching an armed time to first kernel packet, 1,000 randomized trials with the time stepping by 1, by 2 to 5, and in mixed steps and holds | 4 cycles in every trial | `make trig-latency` |
+| `start_l` to first kernel packet, kernels resident, partly resident and absent | 2 cycles in all 18 `start_l` of 8 programs | `make startl-latency` |
 
-The unit figures of synthesis are in `syn/README.rst`. The requirements'
-performance targets (FFT cycles and SQNR, trigger and interrupt latency, Start_L
-latency and the chained demap) are not measured yet, because their units are
-not built.
+The unit figures of synthesis are in `syn/README.rst`. The latency figures are
+measured on the simulator's commit logs (Verification document, section Latency
+trials). The FFT cycles and SQNR and the chained demap are not measured yet,
+because their units are not built.
 
 ## Known Issues
 
 Each line below is a missed target, a feature not built yet, a check not run,
 or a weakness that a test, a probe or reasoning found.
 
-- Not built: coupling control (I-Buff, prefetch, sequencer, `start_l`, `vrel`,
-  loose-mode `wait`, broadcast queue), the MMRF, the shuffle unit and template
-  memory, the DMA engine, the trigger and interrupt unit, and debug beyond run
-  and halt (step, breakpoints, watchpoints, counters). Their operations raise
-  ILLEGAL (the `.vq` forms raise BCQ_EMPTY), AXI accesses to the template region
-  answer SLVERR, the APB DMA and IRQ windows answer PSLVERR, CTRL.STEP does
+- Not built: the MMRF, the shuffle unit and template memory, the DMA engine,
+  and debug beyond run, halt and the counters (step, breakpoints,
+  watchpoints). Their operations raise ILLEGAL, AXI accesses to the template
+  region answer SLVERR, the APB DMA window answers PSLVERR, CTRL.STEP does
   nothing, and the AXI manager port stays idle.
-- The requirements' targets 1 to 4 (cycle match with DMA at full rate, trigger
-  and interrupt latency trials, the 4096-point FFT in 2,500 cycles at 60 dB
-  SQNR, Start_L latency and the chained demap) are not measured, because their
-  units are not built.
-- Only one of the four required proofs exists (unaligned VMEM access). It is
+- A trigger prefetch is a single pulse, and the coupling control drops it when
+  its prefetch queue is full, so such a kernel may not be resident at its time
+  and the trigger goes late. A `csrr` of a TIU or counter register in the commit
+  cycle of a `csrw` to it returns the old value, unlike the core CSRs.
+- The requirements' targets 1, 3 and the chained demap of target 4 (cycle
+  match with DMA at full rate, the 4096-point FFT in 2,500 cycles at 60 dB SQNR)
+  are not measured, because their units are not built. The latency trials of
+  target 2 and the Start_L latency of target 4 are measured above.
+- Only two of the four required proofs exist. Unaligned VMEM access is
   bounded at depth 11 at 4 lanes with 4 lines per half, leaves post-modify, the
   external ports and parity injection out, and did not finish at depth 12
-  within 15 minutes.
+  within 15 minutes. The issue order of both streams across `start_l`, `wait`
+  and interrupts (`formal/couple_order.sby`) is bounded at depth 18, the least
+  that holds a copied kernel, its suspension and its resume, for a program of
+  fixed shape without loops, queue traffic or triggers and with a one-packet
+  handler. It took 9 minutes. The same property runs as an assertion in every
+  top-level simulation.
+- Coupling control: a `loop` with a register count is illegal in a kernel
+  packet, an `ibpf` that finds four prefetch requests queued is dropped without
+  a trap, and a trigger prefetch that overlaps the running kernel blocks the
+  requests behind it until that kernel ends.
 - `make coverage`, `make pnr`, the equivalence check of a routed netlist and the
   netlist simulation from X are not set up.
 - Synthesis figures are estimates before layout. `mvd_vmem` misses by 31 ps at
@@ -116,13 +142,14 @@ or a weakness that a test, a probe or reasoning found.
 - The DMEM takes 256 `fakeram7_256x32` macros, four times its capacity, because
   each byte column of 1024 x 8 bits is tiled from macros without a write mask.
 - A load that takes a byte from a VMEM delayed-store buffer does not check its
-  parity, and the model does not model parity injection, so the parity trap is
-  compared with the model only where no trap is expected; the trap itself is
-  checked in the vector memory unit testbench.
+  parity. The model does not track the buffer, so it checks a byte's parity only
+  once the store that wrote it is 9 or more cycles old, and takes a newer byte as
+  buffered. A test whose load meets a younger injected byte that the hardware
+  has already drained would differ from the model in its trap.
 - The front end evaluates a loop END two cycles ahead of issue. A `loop` that
   rewrites an active loop whose END is in the next two packets, or an LP CSR
   write fewer than 6 cycles before the END is fetched, takes effect late. The
-  model does not report either case.
+  model reports both as program errors, for the sequencer's loops as well.
 - An IMEM packet written over AXI while it is being fetched may be fetched with
   its old contents. Partial-packet IMEM writes take a read-merge-write, so their
   throughput is below one beat per cycle.
