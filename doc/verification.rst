@@ -22,7 +22,9 @@ neither side reported an error.
 
 The load image (``.load``) has one line per 64-bit word, as an AXI subordinate
 byte address and the word, both in hexadecimal (``00010008 0123456789abcdef``).
-Addresses are 8-byte aligned and follow the AXI subordinate map.
+Addresses are 8-byte aligned and follow the AXI subordinate map. Words at
+0x8000_0000 to 0x8FFF_FFFF belong to the testbench memory on the AXI manager
+port (section 3) and are written into it directly.
 
 2.2 Check list
 --------------
@@ -30,7 +32,8 @@ Addresses are 8-byte aligned and follow the AXI subordinate map.
 The check list (``.check``) has one line per region, as a start address and a
 length in bytes, both in hexadecimal and 8-byte aligned. The assembler fills
 every checked byte that the program does not initialise with zero in the load
-image, so every checked byte is defined.
+image, so every checked byte is defined. A region in the testbench memory is read
+back directly from it.
 
 2.3 APB set-up
 --------------
@@ -53,9 +56,14 @@ Event                           Meaning
 ``<c> irq <line> <0|1>``        drive ``i_irq[line]`` from cycle c
 ``<c> time <value> <step>``     from cycle c, ``i_sys_time`` starts at value and adds step
                                 every cycle (hexadecimal value, decimal step)
+``<c> apb <offset> <value>``    APB write whose access phase is cycle c (hexadecimal
+                                offset and value without a prefix)
 ==============================  ==========================================================
 
 Without a ``time`` event ``i_sys_time`` is 0 in cycle *E* and counts up by 1.
+An ``apb`` event needs c of 3 or more, and two of them must lie at least 2
+cycles apart. The model follows such writes to PARITY_INJECT, PARITY_INJ_HI
+and the DMA window, and any other offset is a program error.
 
 2.5 Commit log
 --------------
@@ -101,3 +109,59 @@ zero above the store's size. Writes to r0 and p0 are not events.
 
 The memory image has the format of the load image and holds every checked region
 in address order.
+
+2.7 Parity in the model
+-----------------------
+
+The model keeps the parity of every VMEM byte and the delayed-store buffer of
+each half as the Vector Memory document, sections 4 and 5, describes them. A
+committed store can drain from the cycle after its commit, in the first cycle
+whose port slot is idle or is taken by a store. A store that takes over every
+byte of an older entry leaves that entry empty, and an empty entry is dropped.
+The model takes a vector load's parity trap when a byte of its access size
+comes from the RAM with bad parity. A checked byte with bad parity is a program
+error, because its read-back would be answered with SLVERR.
+
+3 Testbench Memory on the AXI Manager Port
+==========================================
+
+3.1 Map and responses
+---------------------
+
+``tb_axi_memory`` answers the 256-bit AXI manager port. Its address map is
+listed in the following table. A burst gets one response for all of its beats.
+
+==========================  =============  ==================================================
+Address                     Response       Contents
+==========================  =============  ==================================================
+0x8000_0000 to 0x8FFF_FFFF  OKAY           sparse byte memory, unwritten bytes read as zero
+0x9000_0000 to 0x9FFF_FFFF  SLVERR         nothing is written, read data is zero
+any other address           DECERR         nothing is written, read data is zero
+==========================  =============  ==================================================
+
+A burst that reaches beyond its region is answered with DECERR. The memory
+accepts write data ahead of its address. It answers at full rate by default:
+every ready is high, the first read beat follows the address handshake by one
+cycle, and a write response follows the last data beat by one cycle. The
+plusarg ``+axi_delay=N`` draws every ready, every read beat gap and every
+response latency from 0 to N cycles with the seed, and ``+axi_reorder=1``
+returns responses of different IDs out of order and interleaves their read
+beats. Responses of one ID always keep their order.
+
+3.2 Checks
+----------
+
+The checker in ``tb_axi_memory`` counts an error when:
+
+* AWVALID, WVALID or ARVALID falls, or its payload changes, before the
+  handshake;
+* a burst is not INCR, has a beat size other than 32 bytes, has more than 16
+  beats or crosses a 4 KiB boundary;
+* WLAST is wrong for the beat count of its burst;
+* more than 16 bursts, reads and writes together, are in flight, counted from
+  the address handshake to the last read beat or the write response;
+* RREADY is low in a cycle in which a read burst is outstanding.
+
+At the end of a run the memory prints its burst and beat counts, the peak
+number of bursts in flight and the longest run of cycles with a read beat and a
+write beat in each cycle.

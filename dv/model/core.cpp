@@ -290,6 +290,8 @@ void Model::kill_younger() {
     if (entry.issue <= fault) errors.push_back(entry);
   errors_.swap(errors);
 
+  system_kill(fault);
+
   std::vector<int64_t> issues;
   for (int64_t cycle : vector_issues_)
     if (cycle < fault) issues.push_back(cycle);
@@ -359,6 +361,7 @@ int Model::run(int64_t max_cycles) {
     if (kill) kill_younger();
     process_writes();
     if (kill) take_trap();
+    system_cycle();
 
     if (cycle_ == halted_cycle_) {
       log(cycle_, "H");
@@ -367,6 +370,7 @@ int Model::run(int64_t max_cycles) {
                     1u | (apb_trapped_ ? 4u : 0u), apb_trap_cause_, apb_trap_pc_,
                     apb_trap_tval_, apb_start_pc_);
       log(cycle_, text);
+      system_halt();
       break;
     }
 

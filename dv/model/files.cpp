@@ -79,17 +79,24 @@ bool Model::read_load(const std::string &path) {
         imem_[where] = value;
         imem_defined_[where] = 1;
       } else if (where >= AXI_DMEM && where < AXI_DMEM + DMEM_BYTES) {
+        if (in_background_dmem(uint32_t(where - AXI_DMEM)))
+          return "load image reaches the background DMEM region";
         for (Arch *state : {&vis_, &com_}) {
           state->dmem[where - AXI_DMEM] = value;
           state->dmem_defined[where - AXI_DMEM] = 1;
         }
       } else if (where >= AXI_VMEM && where < AXI_VMEM + VMEM_BYTES) {
+        if (in_background_vmem(uint32_t(where - AXI_VMEM)))
+          return "load image reaches the background VMEM region";
         for (Arch *state : {&vis_, &com_}) {
           state->vmem[where - AXI_VMEM] = value;
           state->vmem_defined[where - AXI_VMEM] = 1;
         }
       } else if (where >= AXI_TMEM && where < AXI_TMEM_END && !TEMPLATES_BUILT) {
         return "template memory is not built";
+      } else if (where >= EXT_BASE && where < EXT_END) {
+        if (in_background_ext(where)) return "load image reaches the background AXI region";
+        sys_.ext[where] = value;
       } else {
         return "address outside the map";
       }
@@ -110,20 +117,8 @@ bool Model::read_check(const std::string &path) {
 
 bool Model::read_apb(const std::string &path) {
   return read_pairs(path, "APB", messages, [this](uint64_t offset, uint64_t value) -> std::string {
-    switch (offset) {
-      case 0x004:
-        if (value & 0x6) return "CTRL.HALT and CTRL.STEP before RUN are not modelled";
-        trap_halt_ = (value >> 3) & 1;
-        break;
-      case 0x014: start_pc_ = uint32_t(value) & PC_MASK; break;
-      case 0x024:
-      case 0x028:
-        // Injected parity errors surface only as traps the model cannot predict
-        if (value)
-          std::fprintf(stderr, "mvd_model: warning: parity injection is not modelled\n");
-        break;
-      default: break;
-    }
+    std::string problem;
+    if (!apb_write(uint32_t(offset), uint32_t(value), true, problem)) return problem;
     return "";
   });
 }
@@ -152,6 +147,17 @@ bool Model::read_stim(const std::string &path) {
                            ": interrupt unit is not built");
         return false;
       }
+    } else if (event == "apb") {
+      // The access phase of the write is cycle c, so its setup phase is c - 1
+      std::string offset_text, value_text, extra;
+      uint64_t offset = 0, value = 0;
+      if (!(fields >> offset_text >> value_text) || (fields >> extra) ||
+          !parse_hex(offset_text, offset) || !parse_hex(value_text, value) || cycle < 2 ||
+          (offset & 3) || offset > 0xFFF || value > 0xFFFFFFFFULL) {
+        messages.push_back(path + ":" + std::to_string(number) + ": bad apb event");
+        return false;
+      }
+      sys_.apb_events.push_back({cycle, uint32_t(offset), uint32_t(value)});
     } else if (event == "time") {
       // i_sys_time reaches only the trigger unit, which is not built
       std::string value, step;
@@ -200,6 +206,16 @@ bool Model::write_image(const std::string &path) {
         } else if (where >= AXI_VMEM && where < AXI_VMEM + VMEM_BYTES) {
           value = com_.vmem[where - AXI_VMEM];
           defined = com_.vmem_defined[where - AXI_VMEM];
+          if (sys_.ram_bad[where - AXI_VMEM] && complete) {
+            char text[80];
+            std::snprintf(text, sizeof text, "checked byte 0x%08x has bad parity", where);
+            messages.push_back(text);
+            complete = false;
+          }
+        } else if (where >= EXT_BASE && where < EXT_END) {
+          auto found = sys_.ext.find(where);
+          defined = found != sys_.ext.end();
+          if (defined) value = found->second;
         }
         if (!defined && complete) {
           char text[64];

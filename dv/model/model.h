@@ -9,6 +9,8 @@
 #include <string>
 #include <vector>
 
+#include "system.h"
+
 namespace mvd {
 
 // =============================================================================
@@ -210,6 +212,26 @@ class Model {
   uint32_t precise_cause_ = 0;
   uint32_t precise_tval_ = 0;
   std::vector<Write> packet_writes_;
+
+  // VMEM ports, parity injection, APB events and DMA (system.cpp, dma.cpp)
+  System sys_;
+  Dma dma_;
+  void vmem_access(bool store, uint32_t address, const std::vector<uint32_t> &bytes,
+                   const std::vector<uint32_t> &written);
+  void dmem_access(uint32_t address, int size);
+  void system_kill(int64_t fault);
+  void system_cycle();
+  void system_halt();
+  void parity_checks();
+  void drain_buffers();
+  void apb_events();
+  bool apb_write(uint32_t offset, uint32_t value, bool before_run, std::string &problem);
+  bool dma_apb_write(uint32_t offset, uint32_t value, bool before_run, std::string &problem);
+  bool dma_csr(uint32_t number) const;
+  uint32_t dma_csr_read(uint32_t number);
+  void dma_csr_write(uint32_t number, uint32_t value);
+  void dma_cycle();
+  void dma_finish();
 
   std::vector<Write> pending_;
   std::vector<ModelError> errors_;

@@ -121,6 +121,7 @@ void Model::exec_sls(uint32_t word) {
     precise_tval_ = address;
     return;
   }
+  dmem_access(address, size);
 
   if (store) {
     uint32_t data = read_sreg(rd);

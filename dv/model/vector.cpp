@@ -424,6 +424,16 @@ void Model::exec_vl(int slot, uint32_t word) {
 
   auto byte_address = [half, offset](int k) { return half | ((offset + uint32_t(k)) & 0x1FFFF); };
 
+  // Port slot, parity and background regions
+  {
+    std::vector<uint32_t> bytes, written;
+    for (int k = 0; k < count; ++k) {
+      bytes.push_back(byte_address(k));
+      if (enable[k]) written.push_back(byte_address(k));
+    }
+    vmem_access(op == 0x02, half | offset, bytes, written);
+  }
+
   if (op == 0x01) {
     uint8_t data[VLEN_MAX] = {};
     bool undefined = false;

@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// tb_axi_memory.sv : behavioral AXI4 memory for the manager port
+// tb_axi_memory.sv : behavioral AXI4 memory and checker, manager port
 // -----------------------------------------------------------------------------
 
 module tb_axi_memory #(
@@ -8,7 +8,6 @@ module tb_axi_memory #(
 ) (
     input  logic                i_clk,
     input  logic                i_rst_n,
-    input  logic                i_requests_allowed,
     input  logic [    ID_W-1:0] i_awid,
     input  logic [        31:0] i_awaddr,
     input  logic [         7:0] i_awlen,
@@ -41,140 +40,393 @@ module tb_axi_memory #(
 );
 
   localparam int BYTES = DATA_W / 8;
+  localparam int MAX_BEATS = 16;
+  localparam int MAX_IN_FLIGHT = 16;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam logic [1:0] DECERR = 2'b11;
 
-  typedef struct packed {
+  // Address map of the memory
+  localparam logic [31:0] MEMORY_BASE = 32'h8000_0000;
+  localparam logic [31:0] MEMORY_END = 32'h9000_0000;
+  localparam logic [31:0] SLVERR_BASE = 32'h9000_0000;
+  localparam logic [31:0] SLVERR_END = 32'hA000_0000;
+
+  typedef struct {
     logic [ID_W-1:0] id;
     logic [31:0]     addr;
-    logic [7:0]      len;
+    int              beats;
+    int              beat;
+    logic [1:0]      resp;
+    longint          ready_cycle;
   } burst_t;
 
-  logic   [     7:0] memory       [longint unsigned];
+  typedef struct {
+    logic [DATA_W-1:0]   data;
+    logic [DATA_W/8-1:0] strb;
+    logic                last;
+  } wbeat_t;
 
-  burst_t            write_bursts [$];
-  burst_t            read_bursts  [$];
-  logic   [ID_W-1:0] write_done   [$];
-  int                write_beat_r;
-  int                read_beat_r;
+  typedef struct {
+    logic [ID_W-1:0] id;
+    logic [1:0]      resp;
+    longint          ready_cycle;
+  } bresp_t;
 
-  // Full-rate acceptance on every request channel
-  assign o_awready = 1'b1;
-  assign o_wready  = 1'b1;
-  assign o_arready = 1'b1;
+  logic [7:0] memory[longint unsigned];
+
+  burst_t write_bursts[$];
+  wbeat_t write_beats[$];
+  bresp_t write_responses[$];
+  burst_t read_bursts[$];
 
   // ===========================================================================
-  // Requests
+  // Settings and random draws
+  // ===========================================================================
+
+  // +axi_delay=N draws every ready, valid gap and response latency from 0 to
+  // N cycles, and N = 0 answers at full rate. +axi_reorder=1 returns responses
+  // of different IDs out of order and interleaves their read beats.
+  int          max_delay = 0;
+  bit          reorder = 1'b0;
+  int unsigned random_state = 32'h2545_F491;
+  longint      cycle = 0;
+  int          error_count = 0;
+
+  initial begin
+    int seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("axi_delay=%d", max_delay));
+    void'($value$plusargs("axi_reorder=%d", reorder));
+    random_state = 32'(seed) * 32'h85EB_CA6B + 32'h2545_F491;
+    if (random_state == 0) random_state = 32'h2545_F491;
+  end
+
+  function automatic int unsigned random_next();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state;
+  endfunction
+
+  function automatic int random_delay();
+    if (max_delay == 0) return 0;
+    return int'(random_next() % 32'(max_delay + 1));
+  endfunction
+
+  function automatic bit random_ready();
+    if (max_delay == 0) return 1'b1;
+    return random_next() % 32'(max_delay + 1) == 0;
+  endfunction
+
+  function automatic void fail(string message);
+    $error("AXI manager: %s", message);
+    error_count++;
+  endfunction
+
+  // ===========================================================================
+  // Back door
+  // ===========================================================================
+
+  function automatic bit in_memory(logic [31:0] address);
+    return address >= MEMORY_BASE && address < MEMORY_END;
+  endfunction
+
+  function automatic void write_word(logic [31:0] address, logic [63:0] word);
+    for (int index = 0; index < 8; index++)
+    memory[longint'(address)+index] = word[8*index+:8];
+  endfunction
+
+  function automatic logic [63:0] read_word(logic [31:0] address);
+    logic [63:0] word;
+    for (int index = 0; index < 8; index++) begin
+      longint unsigned where;
+      where = longint'(address) + longint'(index);
+      word[8*index+:8] = memory.exists(where) ? memory[where] : 8'h00;
+    end
+    return word;
+  endfunction
+
+  // A burst gets one response for all its beats, from the worst byte range it
+  // touches
+  function automatic logic [1:0] burst_response(logic [31:0] address, int beats);
+    longint unsigned last;
+    last = longint'(address) + longint'(beats * BYTES) - 1;
+    if (address >= SLVERR_BASE && last < longint'(SLVERR_END)) return SLVERR;
+    if (address >= MEMORY_BASE && last < longint'(MEMORY_END)) return OKAY;
+    return DECERR;
+  endfunction
+
+  // ===========================================================================
+  // Statistics
+  // ===========================================================================
+
+  int     in_flight = 0;
+  int     peak_in_flight = 0;
+  int     read_beat_count = 0;
+  int     write_beat_count = 0;
+  int     read_burst_count = 0;
+  int     write_burst_count = 0;
+  int     both_streak = 0;
+  int     longest_both_streak = 0;
+  longint first_beat_cycle = -1;
+  longint last_beat_cycle = -1;
+
+  function automatic void report();
+    $display("AXI manager: %0d read bursts, %0d read beats, %0d write bursts, %0d write beats",
+             read_burst_count, read_beat_count, write_burst_count, write_beat_count);
+    $display("AXI manager: peak bursts in flight %0d, longest run of cycles with a beat in %s",
+             peak_in_flight, $sformatf("both directions %0d", longest_both_streak));
+  endfunction
+
+  // ===========================================================================
+  // Channels
   // ===========================================================================
 
   always @(posedge i_clk) begin
+    bit read_beat;
+    bit write_beat;
+    cycle <= cycle + 1;
     if (!i_rst_n) begin
       write_bursts.delete();
+      write_beats.delete();
+      write_responses.delete();
       read_bursts.delete();
-      write_done.delete();
-      write_beat_r <= 0;
+      in_flight = 0;
+      o_awready <= 1'b0;
+      o_wready  <= 1'b0;
+      o_arready <= 1'b0;
+      o_bvalid  <= 1'b0;
+      o_bid     <= '0;
+      o_bresp   <= '0;
+      o_rvalid  <= 1'b0;
+      o_rid     <= '0;
+      o_rdata   <= '0;
+      o_rresp   <= '0;
+      o_rlast   <= 1'b0;
+      both_streak = 0;
     end else begin
-      if (!i_requests_allowed && (i_awvalid || i_wvalid || i_arvalid))
-        $error(
-            "AXI manager: request while the DMA is not built (aw %0b w %0b ar %0b)",
-            i_awvalid,
-            i_wvalid,
-            i_arvalid
-        );
+      read_beat  = o_rvalid && i_rready;
+      write_beat = i_wvalid && o_wready;
 
-      if (i_awvalid) write_bursts.push_back('{id: i_awid, addr: i_awaddr, len: i_awlen});
-      if (i_arvalid) read_bursts.push_back('{id: i_arid, addr: i_araddr, len: i_arlen});
+      // Address handshakes
+      if (i_awvalid && o_awready) begin
+        write_bursts.push_back('{id: i_awid, addr: i_awaddr, beats: int'(i_awlen) + 1, beat: 0,
+                                 resp: burst_response(i_awaddr, int'(i_awlen) + 1),
+                                 ready_cycle: 0});
+        in_flight++;
+        write_burst_count++;
+      end
+      if (i_arvalid && o_arready) begin
+        read_bursts.push_back('{id: i_arid, addr: i_araddr, beats: int'(i_arlen) + 1, beat: 0,
+                                resp: burst_response(i_araddr, int'(i_arlen) + 1),
+                                ready_cycle: cycle + 1 + longint'(random_delay())});
+        in_flight++;
+        read_burst_count++;
+      end
 
-      if (i_wvalid) begin
-        if (write_bursts.size() == 0) begin
-          $error("AXI manager: write data ahead of its address");
-        end else begin
-          for (int byte_index = 0; byte_index < BYTES; byte_index++) begin
-            longint unsigned address;
-            address = longint'(write_bursts[0].addr) + longint'(write_beat_r * BYTES)
-                + longint'(byte_index);
-            if (i_wstrb[byte_index]) memory[address] = i_wdata[8*byte_index+:8];
-          end
-          if (i_wlast != (write_beat_r == int'(write_bursts[0].len)))
-            $error(
-                "AXI manager: WLAST %0b on beat %0d of %0d",
-                i_wlast,
-                write_beat_r,
-                int'(write_bursts[0].len) + 1
-            );
-          if (i_wlast) begin
-            write_done.push_back(write_bursts[0].id);
-            void'(write_bursts.pop_front());
-            write_beat_r <= 0;
-          end else begin
-            write_beat_r <= write_beat_r + 1;
+      // Write data, which may arrive ahead of its address
+      if (write_beat) begin
+        write_beats.push_back('{data: i_wdata, strb: i_wstrb, last: i_wlast});
+        write_beat_count++;
+      end
+      while (write_bursts.size() != 0 && write_beats.size() != 0) begin
+        burst_t burst;
+        wbeat_t beat;
+        burst = write_bursts[0];
+        beat  = write_beats.pop_front();
+        if (burst.resp == OKAY) begin
+          for (int index = 0; index < BYTES; index++) begin
+            if (beat.strb[index])
+              memory[longint'(burst.addr)+longint'(burst.beat*BYTES+index)] =
+                  beat.data[8*index+:8];
           end
         end
+        if (beat.last != (burst.beat == burst.beats - 1))
+          fail($sformatf("WLAST %0b on beat %0d of %0d at 0x%08h", beat.last, burst.beat,
+                         burst.beats, burst.addr));
+        burst.beat++;
+        write_bursts[0] = burst;
+        if (burst.beat == burst.beats) begin
+          write_responses.push_back('{id: burst.id, resp: burst.resp,
+                                      ready_cycle: cycle + 1 + longint'(random_delay())});
+          void'(write_bursts.pop_front());
+        end
       end
+
+      // Read data, checked against the bursts in flight
+      if (read_beat) begin
+        read_beat_count++;
+        if (o_rlast) in_flight--;
+      end
+      if (o_bvalid && i_bready) in_flight--;
+
+      if (in_flight > peak_in_flight) peak_in_flight = in_flight;
+      if (in_flight > MAX_IN_FLIGHT)
+        fail($sformatf("%0d bursts in flight, above the limit of %0d", in_flight, MAX_IN_FLIGHT));
+
+      if (read_beat || write_beat) begin
+        if (first_beat_cycle < 0) first_beat_cycle = cycle;
+        last_beat_cycle = cycle;
+      end
+      both_streak = read_beat && write_beat ? both_streak + 1 : 0;
+      if (both_streak > longest_both_streak) longest_both_streak = both_streak;
+
+      // Write response, the oldest of its ID and in order unless reordering
+      if (!o_bvalid || i_bready) begin
+        int chosen;
+        chosen = -1;
+        for (int index = 0; index < write_responses.size(); index++) begin
+          bit oldest;
+          oldest = 1'b1;
+          for (int older = 0; older < index; older++)
+          if (write_responses[older].id == write_responses[index].id) oldest = 1'b0;
+          if (oldest && write_responses[index].ready_cycle <= cycle
+              && (chosen < 0 || (reorder && random_next() % 2 == 0)))
+            chosen = index;
+          if (!reorder) break;
+        end
+        if (chosen >= 0 && random_ready()) begin
+          o_bvalid <= 1'b1;
+          o_bid    <= write_responses[chosen].id;
+          o_bresp  <= write_responses[chosen].resp;
+          write_responses.delete(chosen);
+        end else begin
+          o_bvalid <= 1'b0;
+        end
+      end
+
+      // Read beat, from the oldest burst of its ID
+      if (!o_rvalid || i_rready) begin
+        int chosen;
+        chosen = -1;
+        for (int index = 0; index < read_bursts.size(); index++) begin
+          bit oldest;
+          oldest = 1'b1;
+          for (int older = 0; older < index; older++)
+          if (read_bursts[older].id == read_bursts[index].id) oldest = 1'b0;
+          if (oldest && read_bursts[index].ready_cycle <= cycle
+              && (chosen < 0 || (reorder && random_next() % 2 == 0)))
+            chosen = index;
+          if (!reorder) break;
+        end
+        if (chosen >= 0 && random_ready()) begin
+          burst_t burst;
+          burst = read_bursts[chosen];
+          o_rvalid <= 1'b1;
+          o_rid    <= burst.id;
+          o_rresp  <= burst.resp;
+          o_rlast  <= burst.beat == burst.beats - 1;
+          for (int index = 0; index < BYTES; index++) begin
+            longint unsigned where;
+            where = longint'(burst.addr) + longint'(burst.beat * BYTES + index);
+            o_rdata[8*index+:8] <= burst.resp == OKAY && memory.exists(where) ?
+                memory[where] : 8'h00;
+          end
+          burst.beat++;
+          if (burst.beat == burst.beats) read_bursts.delete(chosen);
+          else read_bursts[chosen] = burst;
+        end else begin
+          o_rvalid <= 1'b0;
+        end
+      end
+
+      o_awready <= random_ready();
+      o_wready  <= random_ready();
+      o_arready <= random_ready();
     end
   end
 
   // ===========================================================================
-  // Responses
+  // Protocol checker
   // ===========================================================================
+
+  // Previous cycle, for the hold rules
+  logic                prev_awvalid = 1'b0;
+  logic                prev_awready = 1'b0;
+  logic [    ID_W-1:0] prev_awid;
+  logic [        31:0] prev_awaddr;
+  logic [         7:0] prev_awlen;
+  logic                prev_wvalid = 1'b0;
+  logic                prev_wready = 1'b0;
+  logic [  DATA_W-1:0] prev_wdata;
+  logic [DATA_W/8-1:0] prev_wstrb;
+  logic                prev_wlast;
+  logic                prev_arvalid = 1'b0;
+  logic                prev_arready = 1'b0;
+  logic [    ID_W-1:0] prev_arid;
+  logic [        31:0] prev_araddr;
+  logic [         7:0] prev_arlen;
+  int                  reads_issued = 0;
+
+  function automatic void check_request(string channel, logic [31:0] address, logic [7:0] len,
+                                        logic [2:0] size, logic [1:0] burst);
+    if (burst !== 2'b01) fail($sformatf("%s burst type %b, only INCR is allowed", channel, burst));
+    if (size !== 3'($clog2(BYTES)))
+      fail($sformatf("%s size %0d, the beat is %0d bytes", channel, size, BYTES));
+    if (int'(len) + 1 > MAX_BEATS)
+      fail($sformatf("%s burst of %0d beats at 0x%08h", channel, int'(len) + 1, address));
+    if (int'(address[11:0]) + (int'(len) + 1) * BYTES > 4096)
+      fail($sformatf("%s burst at 0x%08h of %0d beats crosses 4 KiB", channel, address,
+                     int'(len) + 1));
+  endfunction
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_bvalid <= 1'b0;
-      o_bid    <= '0;
-      o_bresp  <= '0;
-    end else if (!o_bvalid || i_bready) begin
-      o_bvalid <= write_done.size() != 0;
-      if (write_done.size() != 0) o_bid <= write_done.pop_front();
-      o_bresp <= 2'b00;
+      prev_awvalid <= 1'b0;
+      prev_wvalid  <= 1'b0;
+      prev_arvalid <= 1'b0;
+      reads_issued = 0;
+    end else begin
+      if ($isunknown({i_awvalid, i_wvalid, i_arvalid, i_bready, i_rready}))
+        fail("valid or ready unknown");
+
+      // Valid held until ready, with a stable payload
+      if (prev_awvalid && !prev_awready && (!i_awvalid || i_awid !== prev_awid
+          || i_awaddr !== prev_awaddr || i_awlen !== prev_awlen))
+        fail("write address dropped or changed before AWREADY");
+      if (prev_wvalid && !prev_wready && (!i_wvalid || i_wdata !== prev_wdata
+          || i_wstrb !== prev_wstrb || i_wlast !== prev_wlast))
+        fail("write data dropped or changed before WREADY");
+      if (prev_arvalid && !prev_arready && (!i_arvalid || i_arid !== prev_arid
+          || i_araddr !== prev_araddr || i_arlen !== prev_arlen))
+        fail("read address dropped or changed before ARREADY");
+
+      if (i_awvalid) check_request("write", i_awaddr, i_awlen, i_awsize, i_awburst);
+      if (i_arvalid) check_request("read", i_araddr, i_arlen, i_arsize, i_arburst);
+
+      // The DMA issues a read only with room for all of it
+      if (reads_issued != 0 && !i_rready) fail("RREADY low while a read burst is outstanding");
+      if (i_arvalid && o_arready) reads_issued++;
+      if (o_rvalid && i_rready && o_rlast) reads_issued--;
+
+      prev_awvalid <= i_awvalid;
+      prev_awready <= o_awready;
+      prev_awid    <= i_awid;
+      prev_awaddr  <= i_awaddr;
+      prev_awlen   <= i_awlen;
+      prev_wvalid  <= i_wvalid;
+      prev_wready  <= o_wready;
+      prev_wdata   <= i_wdata;
+      prev_wstrb   <= i_wstrb;
+      prev_wlast   <= i_wlast;
+      prev_arvalid <= i_arvalid;
+      prev_arready <= o_arready;
+      prev_arid    <= i_arid;
+      prev_araddr  <= i_araddr;
+      prev_arlen   <= i_arlen;
     end
   end
 
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_rvalid    <= 1'b0;
-      o_rid       <= '0;
-      o_rdata     <= '0;
-      o_rresp     <= '0;
-      o_rlast     <= 1'b0;
-      read_beat_r <= 0;
-    end else if (!o_rvalid || i_rready) begin
-      o_rvalid <= read_bursts.size() != 0;
-      if (read_bursts.size() != 0) begin
-        o_rid   <= read_bursts[0].id;
-        o_rresp <= 2'b00;
-        o_rlast <= read_beat_r == int'(read_bursts[0].len);
-        for (int byte_index = 0; byte_index < BYTES; byte_index++) begin
-          longint unsigned address;
-          address = longint'(read_bursts[0].addr) + longint'(read_beat_r * BYTES)
-              + longint'(byte_index);
-          o_rdata[8*byte_index+:8] <= memory.exists(address) ? memory[address] : 8'h00;
-        end
-        if (read_beat_r == int'(read_bursts[0].len)) begin
-          void'(read_bursts.pop_front());
-          read_beat_r <= 0;
-        end else begin
-          read_beat_r <= read_beat_r + 1;
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-
-  aw_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_awvalid, i_wvalid, i_arvalid, i_bready, i_rready}
-  ));
-  aw_incr :
+  a_aw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_awvalid |-> i_awburst == 2'b01 && i_awsize == 3'($clog2(
-      BYTES
-  )));
-  ar_incr :
+      i_awvalid && !o_awready |=> i_awvalid && $stable({i_awid, i_awaddr, i_awlen}));
+  a_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_arvalid |-> i_arburst == 2'b01 && i_arsize == 3'($clog2(
-      BYTES
-  )));
+      i_wvalid && !o_wready |=> i_wvalid && $stable({i_wdata, i_wstrb, i_wlast}));
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_arvalid && !o_arready |=> i_arvalid && $stable({i_arid, i_araddr, i_arlen}));
 
 endmodule

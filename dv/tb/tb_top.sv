@@ -244,14 +244,12 @@ module tb_top;
       .i_pslverr(pslverr)
   );
 
-  // The DMA is not built, so any manager request is an error for now.
   tb_axi_memory #(
       .DATA_W(256),
       .ID_W  (4)
   ) u_axi_memory (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
-      .i_requests_allowed(1'b0),
       .i_awid            (m_awid),
       .i_awaddr          (m_awaddr),
       .i_awlen           (m_awlen),
@@ -616,6 +614,7 @@ module tb_top;
   } stim_event_t;
 
   stim_event_t        stim_events       [$];
+  stim_event_t        apb_events        [$];
   logic        [63:0] time_base = 64'd0;
   longint             time_step = 1;
   longint             time_start = 0;
@@ -639,6 +638,33 @@ module tb_top;
         void'(stim_events.pop_front());
       end
       sys_time <= time_base + 64'(time_step * (next_rel - time_start));
+    end
+  end
+
+  // APB writes of the stimulus, with the access phase in their exact cycle.
+  // The host task is idle during the run, so this block owns the bus then.
+  always @(posedge clk) begin
+    if (run_known && rst_n && apb_events.size() != 0) begin
+      if (cycle + 1 == run_cycle + apb_events[0].cycle - 1) begin
+        psel    <= 1'b1;
+        penable <= 1'b0;
+        pwrite  <= 1'b1;
+        paddr   <= 12'(apb_events[0].line);
+        pwdata  <= apb_events[0].value[31:0];
+        pstrb   <= 4'hF;
+        pprot   <= 3'b000;
+      end else if (cycle + 1 == run_cycle + apb_events[0].cycle) begin
+        penable <= 1'b1;
+      end else if (cycle == run_cycle + apb_events[0].cycle) begin
+        if (!pready || pslverr) begin
+          $error("stimulus APB write 0x%03h at cycle %0d: PREADY %b PSLVERR %b",
+                 apb_events[0].line, apb_events[0].cycle, pready, pslverr);
+          error_count++;
+        end
+        psel    <= 1'b0;
+        penable <= 1'b0;
+        void'(apb_events.pop_front());
+      end
     end
   end
 
@@ -797,6 +823,12 @@ module tb_top;
       end
       line_count++;
 
+      // Words of the manager-side memory go in through its back door
+      if (u_axi_memory.in_memory(address)) begin
+        u_axi_memory.write_word(address, word);
+        continue;
+      end
+
       // A burst stays inside one 4 KiB page and holds at most 256 beats
       if (burst_data.size() != 0 && (address != burst_addr + 32'(8 * burst_data.size())
           || address[11:0] == 12'h000 || burst_data.size() == 256)) begin
@@ -879,6 +911,13 @@ module tb_top;
         item.is_time = 1;
         item.value   = value;
         item.step    = step;
+      end else if (kind == "apb" && $sscanf(
+              line, "%d %s %h %h", event_cycle, kind, first, value
+          ) == 4 && event_cycle >= 3 && first >= 0 && first < 4096 && first % 4 == 0) begin
+        item.line  = first;
+        item.value = value;
+        apb_events.push_back(item);
+        continue;
       end else begin
         $error("stimulus %s: unknown event '%s'", path, line);
         error_count++;
@@ -893,6 +932,14 @@ module tb_top;
     end
     $fclose(file);
     stim_events.sort() with (item.cycle);
+    apb_events.sort() with (item.cycle);
+    for (int index = 1; index < apb_events.size(); index++) begin
+      if (apb_events[index].cycle < apb_events[index-1].cycle + 2) begin
+        $error("stimulus %s: APB events at cycles %0d and %0d overlap", path,
+               apb_events[index-1].cycle, apb_events[index].cycle);
+        error_count++;
+      end
+    end
   endtask
 
   task automatic read_back(input string check_path, input string image_path);
@@ -920,6 +967,12 @@ module tb_top;
     while ($fscanf(
         check_file, "%h %h\n", address, length
     ) == 2) begin
+      if (u_axi_memory.in_memory(address)) begin
+        for (logic [31:0] offset = 0; offset < length; offset += 8)
+        $fwrite(image_file, "%08h %016h\n", address + offset,
+                u_axi_memory.read_word(address + offset));
+        continue;
+      end
       while (length != 0) begin
         beats = int'(length / 8);
         if (beats > 256) beats = 256;
@@ -970,6 +1023,8 @@ module tb_top;
     finished = 1'b1;
     if (log_file != 0) $fclose(log_file);
     log_file = 0;
+    u_axi_memory.report();
+    error_count += u_axi_memory.error_count;
     if (error_count == 0) $display("TB RESULT: PASS");
     else $display("TB RESULT: FAIL (%0d errors)", error_count);
     $finish;

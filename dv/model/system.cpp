@@ -1,0 +1,246 @@
+// -----------------------------------------------------------------------------
+// system.cpp : VMEM port slots, parity injection and APB events
+// -----------------------------------------------------------------------------
+
+#include <algorithm>
+#include <cstdio>
+
+#include "model.h"
+#include "units.h"
+
+namespace mvd {
+
+// =============================================================================
+// Background regions
+// =============================================================================
+
+bool in_background_vmem(uint32_t address) {
+  address &= VMEM_BYTES - 1;
+  return (address >= BG_VMEM_BASE && address < BG_VMEM_END) ||
+         (address >= BG_VMEM_BASE - 0x20000 && address < BG_VMEM_END - 0x20000);
+}
+
+bool in_background_dmem(uint32_t address) {
+  address &= DMEM_BYTES - 1;
+  return (address >= BG_DMEM_BASE && address < BG_DMEM_END) ||
+         (address >= BG_DMEM_BASE - 0x8000 && address < BG_DMEM_END - 0x8000);
+}
+
+bool in_background_ext(uint64_t address) { return address >= BG_EXT_BASE && address < BG_EXT_END; }
+
+void Model::dmem_access(uint32_t address, int size) {
+  for (int k = 0; k < size; ++k) {
+    if (in_background_dmem(address + uint32_t(k))) {
+      char text[64];
+      std::snprintf(text, sizeof text, "access to DMEM byte 0x%04x of the background DMA",
+                    address + uint32_t(k));
+      error(text);
+      return;
+    }
+  }
+}
+
+// =============================================================================
+// Vector load and store slots
+// =============================================================================
+
+void Model::vmem_access(bool store, uint32_t address, const std::vector<uint32_t> &bytes,
+                        const std::vector<uint32_t> &written) {
+  int half = (address >> 17) & 1;
+  sys_.slots.push_back({issue_, half, store});
+  for (uint32_t where : bytes) {
+    if (in_background_vmem(where)) {
+      char text[64];
+      std::snprintf(text, sizeof text, "access to VMEM byte 0x%05x of the background DMA", where);
+      error(text);
+      break;
+    }
+  }
+  if (store) {
+    sys_.committing.push_back({issue_, half, written});
+  } else {
+    sys_.checks.push_back({issue_, issue_pc_, address, bytes});
+  }
+}
+
+void Model::system_kill(int64_t fault) {
+  // Packets issued two or more cycles after the fault never reach their port
+  // slot, while the one right after it has already used it
+  auto late_slot = [fault](const SlotUse &slot) { return slot.issue >= fault + 2; };
+  sys_.slots.erase(std::remove_if(sys_.slots.begin(), sys_.slots.end(), late_slot),
+                   sys_.slots.end());
+  auto younger_store = [fault](const StoreEntry &entry) { return entry.issue >= fault; };
+  sys_.committing.erase(
+      std::remove_if(sys_.committing.begin(), sys_.committing.end(), younger_store),
+      sys_.committing.end());
+  auto younger_load = [fault](const LoadCheck &check) { return check.issue >= fault; };
+  sys_.checks.erase(std::remove_if(sys_.checks.begin(), sys_.checks.end(), younger_load),
+                    sys_.checks.end());
+}
+
+// A load whose lookup falls in this cycle takes buffered bytes unchecked and
+// checks the parity of every other byte of its access size
+void Model::parity_checks() {
+  std::vector<LoadCheck> kept;
+  for (LoadCheck &check : sys_.checks) {
+    if (check.issue + 3 != cycle_) {
+      kept.push_back(check);
+      continue;
+    }
+    int half = (check.address >> 17) & 1;
+    bool bad = false;
+    for (uint32_t where : check.bytes) {
+      bool buffered = false;
+      for (const StoreEntry &entry : sys_.buffer[half])
+        if (std::find(entry.bytes.begin(), entry.bytes.end(), where) != entry.bytes.end())
+          buffered = true;
+      if (!buffered && sys_.ram_bad[where]) bad = true;
+    }
+    if (!bad) continue;
+    if (trap_.active && trap_.cycle <= check.issue) continue;
+    if (trap_.active) {
+      char text[32];
+      std::snprintf(text, sizeof text, "T %02x %03x %08x", trap_.cause, trap_.pc, trap_.tval);
+      char head[24];
+      std::snprintf(head, sizeof head, "%08lld ", (long long)(trap_.cycle + 3));
+      auto line = std::find(log_.begin(), log_.end(), head + std::string(text));
+      if (line != log_.end()) log_.erase(line);
+    }
+    trap_ = {true, false, check.issue, TRAP_VMEM_PARITY, check.pc, check.address & 0x3FFFF};
+    char text[32];
+    std::snprintf(text, sizeof text, "T %02x %03x %08x", TRAP_VMEM_PARITY, check.pc,
+                  check.address & 0x3FFFF);
+    log(cycle_, text);
+  }
+  sys_.checks.swap(kept);
+}
+
+// =============================================================================
+// Delayed-store buffers
+// =============================================================================
+
+void Model::drain_buffers() {
+  for (int half = 0; half < 2; ++half) {
+    bool used = false;
+    bool store_slot = false;
+    for (const SlotUse &slot : sys_.slots) {
+      if (slot.issue + 2 != cycle_ || slot.half != half) continue;
+      used = true;
+      store_slot |= slot.store;
+    }
+    std::vector<StoreEntry> &buffer = sys_.buffer[half];
+    if ((used && !store_slot) || buffer.empty()) continue;
+    for (uint32_t where : buffer.front().bytes)
+      sys_.ram_bad[where] = (sys_.parity_inject >> (where % uint32_t(vbytes_))) & 1;
+    buffer.erase(buffer.begin());
+  }
+
+  // A store enters its buffer at commit and can drain from the next cycle. It
+  // takes its bytes out of older entries, and an entry left empty is dropped.
+  std::vector<StoreEntry> waiting;
+  for (StoreEntry &entry : sys_.committing) {
+    if (entry.issue + 4 != cycle_) {
+      waiting.push_back(entry);
+      continue;
+    }
+    std::vector<StoreEntry> &buffer = sys_.buffer[entry.half];
+    for (StoreEntry &older : buffer) {
+      auto taken = [&entry](uint32_t where) {
+        return std::find(entry.bytes.begin(), entry.bytes.end(), where) != entry.bytes.end();
+      };
+      older.bytes.erase(std::remove_if(older.bytes.begin(), older.bytes.end(), taken),
+                        older.bytes.end());
+    }
+    buffer.erase(std::remove_if(buffer.begin(), buffer.end(),
+                                [](const StoreEntry &older) { return older.bytes.empty(); }),
+                 buffer.end());
+    if (!entry.bytes.empty()) buffer.push_back(entry);
+  }
+  sys_.committing.swap(waiting);
+
+  auto past = [this](const SlotUse &slot) { return slot.issue + 2 <= cycle_; };
+  sys_.slots.erase(std::remove_if(sys_.slots.begin(), sys_.slots.end(), past), sys_.slots.end());
+}
+
+// =============================================================================
+// APB writes
+// =============================================================================
+
+bool Model::apb_write(uint32_t offset, uint32_t value, bool before_run, std::string &problem) {
+  switch (offset) {
+    case APB_CTRL:
+      if (!before_run) {
+        problem = "CTRL write during the run is not modelled";
+        return false;
+      }
+      if (value & 0x6) {
+        problem = "CTRL.HALT and CTRL.STEP before RUN are not modelled";
+        return false;
+      }
+      trap_halt_ = (value >> 3) & 1;
+      return true;
+    case APB_START_PC:
+      if (!before_run) {
+        problem = "START_PC write during the run is not modelled";
+        return false;
+      }
+      start_pc_ = value & PC_MASK;
+      return true;
+    case APB_PARITY_INJECT:
+      sys_.parity_inject = (sys_.parity_inject & ~0xFFFFFFFFULL) | value;
+      return true;
+    case APB_PARITY_INJ_HI:
+      sys_.parity_inject = (sys_.parity_inject & 0xFFFFFFFFULL) | (uint64_t(value) << 32);
+      return true;
+    default:
+      if (offset >= APB_DMA_BASE && offset < APB_DMA_END)
+        return dma_apb_write(offset, value, before_run, problem);
+      if (!before_run) {
+        problem = "APB write during the run to an offset the model does not follow";
+        return false;
+      }
+      return true;
+  }
+}
+
+// Mid-run APB writes take effect at the end of their access cycle
+void Model::apb_events() {
+  for (const ApbEvent &event : sys_.apb_events) {
+    if (event.cycle != cycle_) continue;
+    std::string problem;
+    if (!apb_write(event.offset, event.value, false, problem)) fatal(problem);
+  }
+}
+
+// Called once a cycle after the commits of the cycle
+void Model::system_cycle() {
+  parity_checks();
+  drain_buffers();
+  dma_cycle();
+  apb_events();
+}
+
+// Stores left in the buffers drain after the halt with the injection of the
+// moment, and the DMA then runs to its end
+void Model::system_halt() {
+  for (const StoreEntry &entry : sys_.committing)
+    if (entry.issue + 4 <= cycle_) sys_.buffer[entry.half].push_back(entry);
+  for (auto &buffer : sys_.buffer) {
+    for (const StoreEntry &entry : buffer)
+      for (uint32_t where : entry.bytes)
+        sys_.ram_bad[where] = (sys_.parity_inject >> (where % uint32_t(vbytes_))) & 1;
+    buffer.clear();
+  }
+  for (const ApbEvent &event : sys_.apb_events) {
+    if (event.cycle > cycle_) {
+      char text[80];
+      std::snprintf(text, sizeof text, "APB event of cycle %lld comes after the halt",
+                    (long long)event.cycle);
+      messages.push_back(text);
+      fatal_ = true;
+    }
+  }
+  dma_finish();
+}
+
+}  // namespace mvd

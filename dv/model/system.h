@@ -1,0 +1,96 @@
+// -----------------------------------------------------------------------------
+// system.h : VMEM ports, parity, APB events and DMA state
+// -----------------------------------------------------------------------------
+
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace mvd {
+
+// =============================================================================
+// Testbench memory on the AXI manager port
+// =============================================================================
+
+constexpr uint64_t EXT_BASE = 0x80000000;
+constexpr uint64_t EXT_END = 0x90000000;
+constexpr uint64_t EXT_SLVERR_BASE = 0x90000000;
+constexpr uint64_t EXT_SLVERR_END = 0xA0000000;
+
+// Regions that the testbench's background channels own
+constexpr uint32_t BG_VMEM_BASE = 0x38000;
+constexpr uint32_t BG_VMEM_END = 0x39000;
+constexpr uint32_t BG_DMEM_BASE = 0xD000;
+constexpr uint32_t BG_DMEM_END = 0xD800;
+constexpr uint64_t BG_EXT_BASE = 0x8F000000;
+constexpr uint64_t BG_EXT_END = 0x90000000;
+
+bool in_background_vmem(uint32_t address);
+bool in_background_dmem(uint32_t address);
+bool in_background_ext(uint64_t address);
+
+// APB offsets the model follows
+constexpr uint32_t APB_CTRL = 0x004;
+constexpr uint32_t APB_START_PC = 0x014;
+constexpr uint32_t APB_PARITY_INJECT = 0x024;
+constexpr uint32_t APB_PARITY_INJ_HI = 0x028;
+constexpr uint32_t APB_DMA_BASE = 0x400;
+constexpr uint32_t APB_DMA_END = 0x800;
+
+// =============================================================================
+// VMEM port state
+// =============================================================================
+
+// A committed store waiting in the delayed-store buffer of its half
+struct StoreEntry {
+  int64_t issue = 0;
+  int half = 0;
+  std::vector<uint32_t> bytes;
+};
+
+// The age-2 port slot of a vector load or store
+struct SlotUse {
+  int64_t issue = 0;
+  int half = 0;
+  bool store = false;
+};
+
+// Bytes of a vector load, parity checked once the buffer lookup is known
+struct LoadCheck {
+  int64_t issue = 0;
+  uint32_t pc = 0;
+  uint32_t address = 0;
+  std::vector<uint32_t> bytes;
+};
+
+struct ApbEvent {
+  int64_t cycle = 0;
+  uint32_t offset = 0;
+  uint32_t value = 0;
+};
+
+// =============================================================================
+// DMA
+// =============================================================================
+
+struct Dma {
+  bool built = false;
+};
+
+struct System {
+  uint64_t parity_inject = 0;
+  std::vector<uint8_t> ram_bad = std::vector<uint8_t>(0x40000, 0);
+  std::vector<StoreEntry> committing;
+  std::vector<StoreEntry> buffer[2];
+  std::vector<SlotUse> slots;
+  std::vector<LoadCheck> checks;
+  std::vector<ApbEvent> apb_events;
+  std::map<uint64_t, uint8_t> ext;
+  std::string trap_text;
+  bool background = false;
+};
+
+}  // namespace mvd
