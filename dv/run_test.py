@@ -18,6 +18,8 @@ KNOWN_FAILURES = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
 LANES = 16
 SHOWN_LINES = 8
 BUS_TEST_CYCLES = 50000
+# Program tests run beside the testbench's background DMA unless they opt out
+BACKGROUND_DEFAULT = False
 
 
 class TestFailure(Exception):
@@ -74,20 +76,40 @@ def source_of(test, work):
     return source
 
 
+def test_options(source):
+    """Reads the ';!' lines of a program: 'background off' runs it without the
+    background DMA, and 'plusargs' adds simulator plusargs."""
+    background = BACKGROUND_DEFAULT
+    plusargs = []
+    with open(source) as text:
+        for line in text:
+            if not line.startswith(";!"):
+                continue
+            words = line[2:].split()
+            if words == ["background", "off"]:
+                background = False
+            elif words[:1] == ["plusargs"] and len(words) > 1:
+                plusargs += words[1:]
+            else:
+                raise TestFailure("unknown test option: %s" % line.strip())
+    return background, plusargs
+
+
 def assemble(source, prefix, work):
     log = os.path.join(work, "assemble.log")
     if run([sys.executable, ASSEMBLER, source, "-o", prefix], log, "assemble") != 0:
         raise TestFailure("assembler failed:\n" + tail(log))
 
 
-def run_model(model, prefix, work, max_cycles):
+def run_model(model, prefix, work, max_cycles, background):
     if not os.path.exists(model):
         raise TestFailure("reference model %s not built" % model)
     log = os.path.join(work, "model.log")
     command = [model, "--lanes", str(LANES), "--load", prefix + ".load",
                "--check", prefix + ".check", "--apb", prefix + ".apb",
                "--stim", prefix + ".stim", "--log", os.path.join(work, "model.commit"),
-               "--image", os.path.join(work, "model.img"), "--max-cycles", str(max_cycles)]
+               "--image", os.path.join(work, "model.img"), "--max-cycles", str(max_cycles),
+               "--background", "1" if background else "0"]
     status = run(command, log, "model")
     if status != 0:
         kind = {1: "program error", 2: "watchdog"}.get(status, "exit %d" % status)
@@ -189,8 +211,10 @@ def main():
             source = source_of(args.test, work)
             prefix = os.path.join(work, args.test)
             assemble(source, prefix, work)
-            run_model(args.model, prefix, work, args.max_cycles)
-            plusargs = common + ["+load=" + prefix + ".load", "+check=" + prefix + ".check",
+            background, extra = test_options(source)
+            run_model(args.model, prefix, work, args.max_cycles, background)
+            plusargs = common + extra + ["+background=%d" % background,
+                                         "+load=" + prefix + ".load", "+check=" + prefix + ".check",
                                  "+apb=" + prefix + ".apb", "+stim=" + prefix + ".stim",
                                  "+log=" + os.path.join(work, sim_name + ".commit"),
                                  "+image=" + os.path.join(work, sim_name + ".img")]

@@ -89,6 +89,7 @@ void usage() {
   std::fprintf(stderr,
                "usage: mvd_model --lanes N --load F.load --check F.check [--apb F.apb]\n"
                "                 [--stim F.stim] --log OUT.log --image OUT.img [--max-cycles N]\n"
+               "                 [--background 0|1]\n"
                "       mvd_model --self-test < operations\n");
 }
 
@@ -102,6 +103,7 @@ int main(int argc, char **argv) {
   int lanes = 16;
   long long max_cycles = 100000;
   std::string load, check, apb, stim, log, image;
+  bool background = false;
 
   for (int index = 1; index < argc; ++index) {
     std::string option = argv[index];
@@ -119,6 +121,7 @@ int main(int argc, char **argv) {
     else if (option == "--log") log = value;
     else if (option == "--image") image = value;
     else if (option == "--max-cycles") max_cycles = std::atoll(value.c_str());
+    else if (option == "--background") background = std::atoi(value.c_str()) != 0;
     else {
       usage();
       return 1;
@@ -131,6 +134,7 @@ int main(int argc, char **argv) {
   }
 
   mvd::Model model(lanes);
+  model.set_background(background);
   bool ready = model.read_load(load) && model.read_check(check) &&
                (apb.empty() || model.read_apb(apb)) && (stim.empty() || model.read_stim(stim));
   int status = mvd::EXIT_PROGRAM_ERROR;

@@ -126,6 +126,9 @@ class Model {
 
   std::vector<std::string> messages;
 
+  // The testbench runs its background DMA on channels 4 to 7
+  void set_background(bool on) { sys_.background = on; }
+
  private:
   // Run control
   void kill_younger();
@@ -218,7 +221,7 @@ class Model {
   Dma dma_;
   void vmem_access(bool store, uint32_t address, const std::vector<uint32_t> &bytes,
                    const std::vector<uint32_t> &written);
-  void dmem_access(uint32_t address, int size);
+  void dmem_access(uint32_t address, int size, bool store);
   void system_kill(int64_t fault);
   void system_cycle();
   void system_halt();
@@ -232,6 +235,15 @@ class Model {
   void dma_csr_write(uint32_t number, uint32_t value);
   void dma_cycle();
   void dma_finish();
+  void dma_error(const DmaWrite &write, const std::string &text);
+  void dma_apply(const DmaWrite &write);
+  void dma_start(int number);
+  uint32_t dma_status(int number) const;
+  uint8_t dma_read(uint32_t endpoint, uint64_t address, bool &defined);
+  void dma_write(uint32_t endpoint, uint64_t address, uint8_t value, bool defined);
+  void dma_forget(const DmaChannel &channel);
+  void dma_transfer(int number);
+  bool dma_owns(uint32_t endpoint, uint64_t address, bool write) const;
 
   std::vector<Write> pending_;
   std::vector<ModelError> errors_;

@@ -121,7 +121,7 @@ void Model::exec_sls(uint32_t word) {
     precise_tval_ = address;
     return;
   }
-  dmem_access(address, size);
+  dmem_access(address, size, store);
 
   if (store) {
     uint32_t data = read_sreg(rd);
@@ -167,6 +167,7 @@ uint32_t Model::read_csr(uint32_t number) {
   check_read(K_CSR + int(number));
   if (number >= 0x008 && number <= 0x00A && issue_ <= bfp_csr_commit_[number - 0x008])
     error("csrr of " + key_name(K_CSR + int(number)) + " within 5 cycles of its write");
+  if (dma_csr(number)) return dma_csr_read(number);
   const Arch &s = vis_;
   if (number >= 0x040 && number < 0x068) {
     int field = int(number - 0x040) / 8;
@@ -199,6 +200,7 @@ uint32_t Model::read_csr(uint32_t number) {
 }
 
 void Model::write_csr(uint32_t number, uint32_t value) {
+  if (dma_csr(number)) dma_csr_write(number, value);
   if (number >= 0x008 && number <= 0x00A) bfp_csr_commit_[number - 0x008] = issue_ + 4;
   Write write;
   write.vis = issue_ + ((number >= 0x040 && number < 0x068) ? 1 : 4);

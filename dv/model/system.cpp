@@ -28,8 +28,15 @@ bool in_background_dmem(uint32_t address) {
 
 bool in_background_ext(uint64_t address) { return address >= BG_EXT_BASE && address < BG_EXT_END; }
 
-void Model::dmem_access(uint32_t address, int size) {
+void Model::dmem_access(uint32_t address, int size, bool store) {
   for (int k = 0; k < size; ++k) {
+    if (dma_owns(DMA_DMEM, address + uint32_t(k), store)) {
+      char text[64];
+      std::snprintf(text, sizeof text, "access to DMEM byte 0x%04x of a running DMA channel",
+                    address + uint32_t(k));
+      error(text);
+      return;
+    }
     if (in_background_dmem(address + uint32_t(k))) {
       char text[64];
       std::snprintf(text, sizeof text, "access to DMEM byte 0x%04x of the background DMA",
@@ -48,6 +55,15 @@ void Model::vmem_access(bool store, uint32_t address, const std::vector<uint32_t
                         const std::vector<uint32_t> &written) {
   int half = (address >> 17) & 1;
   sys_.slots.push_back({issue_, half, store});
+  for (uint32_t where : bytes) {
+    if (dma_owns(DMA_VMEM, where, store)) {
+      char text[64];
+      std::snprintf(text, sizeof text, "access to VMEM byte 0x%05x of a running DMA channel",
+                    where);
+      error(text);
+      break;
+    }
+  }
   for (uint32_t where : bytes) {
     if (in_background_vmem(where)) {
       char text[64];
@@ -73,6 +89,9 @@ void Model::system_kill(int64_t fault) {
   sys_.committing.erase(
       std::remove_if(sys_.committing.begin(), sys_.committing.end(), younger_store),
       sys_.committing.end());
+  auto killed_csrw = [fault](const DmaWrite &write) { return write.core && write.issue >= fault; };
+  dma_.writes.erase(std::remove_if(dma_.writes.begin(), dma_.writes.end(), killed_csrw),
+                    dma_.writes.end());
   auto younger_load = [fault](const LoadCheck &check) { return check.issue >= fault; };
   sys_.checks.erase(std::remove_if(sys_.checks.begin(), sys_.checks.end(), younger_load),
                     sys_.checks.end());
@@ -187,9 +206,11 @@ bool Model::apb_write(uint32_t offset, uint32_t value, bool before_run, std::str
       start_pc_ = value & PC_MASK;
       return true;
     case APB_PARITY_INJECT:
+      dma_.inject_changed |= !dma_.start_order.empty();
       sys_.parity_inject = (sys_.parity_inject & ~0xFFFFFFFFULL) | value;
       return true;
     case APB_PARITY_INJ_HI:
+      dma_.inject_changed |= !dma_.start_order.empty();
       sys_.parity_inject = (sys_.parity_inject & 0xFFFFFFFFULL) | (uint64_t(value) << 32);
       return true;
     default:
@@ -216,8 +237,8 @@ void Model::apb_events() {
 void Model::system_cycle() {
   parity_checks();
   drain_buffers();
-  dma_cycle();
   apb_events();
+  dma_cycle();
 }
 
 // Stores left in the buffers drain after the halt with the injection of the

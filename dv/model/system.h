@@ -76,8 +76,64 @@ struct ApbEvent {
 // DMA
 // =============================================================================
 
+constexpr int DMA_CHANNELS = 8;
+constexpr int DMA_BACKGROUND_FIRST = 4;
+constexpr uint32_t DMA_CSR_BASE = 0x100;
+constexpr uint32_t DMA_CSR_END = 0x200;
+constexpr uint32_t DMA_SUMMARY = 0x200;
+constexpr int DMA_REGISTERS = 12;
+
+enum DmaRegister {
+  DMA_SRC = 0,
+  DMA_DST,
+  DMA_ACNT,
+  DMA_BCNT,
+  DMA_CCNT,
+  DMA_SRC_BSTRIDE,
+  DMA_DST_BSTRIDE,
+  DMA_SRC_CSTRIDE,
+  DMA_DST_CSTRIDE,
+  DMA_CFG,
+  DMA_CTRL,
+  DMA_STATUS
+};
+
+enum DmaEndpoint { DMA_AXI = 0, DMA_VMEM = 1, DMA_DMEM = 2 };
+
+enum DmaCause {
+  DMA_CAUSE_NONE = 0,
+  DMA_CAUSE_SLVERR = 1,
+  DMA_CAUSE_DECERR = 2,
+  DMA_CAUSE_PARITY = 3,
+  DMA_CAUSE_INVALID = 4,
+  DMA_CAUSE_STOPPED = 5
+};
+
+// A register write in the DMA window, by offset from APB 0x400
+struct DmaWrite {
+  int64_t cycle = 0;
+  int64_t issue = -1;
+  uint32_t offset = 0;
+  uint32_t value = 0;
+  bool core = false;
+};
+
+struct DmaChannel {
+  uint32_t reg[DMA_REGISTERS] = {};
+  bool started = false;
+  bool done = false;
+  bool failed = false;
+  uint32_t cause = 0;
+  std::vector<uint64_t> source_bytes;
+  std::vector<uint64_t> destination_bytes;
+};
+
 struct Dma {
-  bool built = false;
+  DmaChannel channel[DMA_CHANNELS];
+  std::vector<DmaWrite> writes;
+  std::vector<int> start_order;
+  uint64_t inject_at_start = 0;
+  bool inject_changed = false;
 };
 
 struct System {

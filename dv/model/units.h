@@ -66,4 +66,8 @@ constexpr bool BCQ_BUILT = false;
 constexpr bool IRQ_BUILT = false;
 constexpr bool TEMPLATES_BUILT = false;
 
+// The DMA window reads as 0 and the DMA status is not logged while the DMA
+// is not built
+constexpr bool DMA_BUILT = false;
+
 }  // namespace mvd

@@ -12,6 +12,7 @@ module tb_top;
   localparam int RESET_CYCLES = 8;
   localparam int DRAIN_CYCLES = 16;
   localparam int MAX_DELAY = 3;
+  localparam bit DMA_BUILT = 1'b0;
 
   // ===========================================================================
   // Clock, reset and cycle count
@@ -641,30 +642,290 @@ module tb_top;
     end
   end
 
-  // APB writes of the stimulus, with the access phase in their exact cycle.
-  // The host task is idle during the run, so this block owns the bus then.
-  always @(posedge clk) begin
-    if (run_known && rst_n && apb_events.size() != 0) begin
-      if (cycle + 1 == run_cycle + apb_events[0].cycle - 1) begin
-        psel    <= 1'b1;
-        penable <= 1'b0;
-        pwrite  <= 1'b1;
-        paddr   <= 12'(apb_events[0].line);
-        pwdata  <= apb_events[0].value[31:0];
-        pstrb   <= 4'hF;
-        pprot   <= 3'b000;
-      end else if (cycle + 1 == run_cycle + apb_events[0].cycle) begin
-        penable <= 1'b1;
-      end else if (cycle == run_cycle + apb_events[0].cycle) begin
-        if (!pready || pslverr) begin
-          $error("stimulus APB write 0x%03h at cycle %0d: PREADY %b PSLVERR %b",
-                 apb_events[0].line, apb_events[0].cycle, pready, pslverr);
-          error_count++;
-        end
-        psel    <= 1'b0;
-        penable <= 1'b0;
-        void'(apb_events.pop_front());
+  // ===========================================================================
+  // DMA registers and background traffic
+  // ===========================================================================
+
+  localparam int DMA_CHANNELS = 8;
+  localparam int BACKGROUND_FIRST = 4;
+  localparam int POLL_INTERVAL = 16;
+  localparam logic [11:0] DMA_WINDOW = 12'h400;
+  localparam logic [11:0] DMA_SUMMARY = 12'h600;
+  localparam logic [11:0] DMA_SRC = 12'h00;
+  localparam logic [11:0] DMA_DST = 12'h04;
+  localparam logic [11:0] DMA_ACNT = 12'h08;
+  localparam logic [11:0] DMA_BCNT = 12'h0C;
+  localparam logic [11:0] DMA_CCNT = 12'h10;
+  localparam logic [11:0] DMA_SRC_BSTRIDE = 12'h14;
+  localparam logic [11:0] DMA_DST_BSTRIDE = 12'h18;
+  localparam logic [11:0] DMA_SRC_CSTRIDE = 12'h1C;
+  localparam logic [11:0] DMA_DST_CSTRIDE = 12'h20;
+  localparam logic [11:0] DMA_CFG = 12'h24;
+  localparam logic [11:0] DMA_CTRL = 12'h28;
+  localparam logic [11:0] DMA_STATUS = 12'h2C;
+  localparam logic [31:0] DMA_STATUS_DONE = 32'h2;
+  localparam int DMA_IDLE_LIMIT = 2_000_000;
+
+  // Background regions, each 4 KiB in the VMEM and 2 KiB in the DMEM. The
+  // channels read one half of each memory and write the other.
+  localparam logic [31:0] BG_VMEM_SOURCE = AXI_VMEM_BASE + 32'h0001_8000;
+  localparam logic [31:0] BG_VMEM_TARGET = AXI_VMEM_BASE + 32'h0003_8000;
+  localparam logic [31:0] BG_DMEM_SOURCE = AXI_DMEM_BASE + 32'h0000_5000;
+  localparam logic [31:0] BG_DMEM_TARGET = AXI_DMEM_BASE + 32'h0000_D000;
+  localparam logic [31:0] BG_AXI_TO_VMEM = 32'h8F00_0000;
+  localparam logic [31:0] BG_VMEM_TO_AXI = 32'h8F01_0000;
+  localparam logic [31:0] BG_AXI_TO_DMEM = 32'h8F02_0000;
+  localparam logic [31:0] BG_DMEM_TO_AXI = 32'h8F03_0000;
+  localparam int BG_FRAMES = 8;
+
+  typedef struct {
+    logic [31:0] source;
+    logic [31:0] target;
+    logic [31:0] local_source;
+    logic [31:0] local_target;
+    int          bytes;
+    logic [31:0] config_word;
+  } background_channel_t;
+
+  // Channels 4 to 7: AXI to VMEM, VMEM to AXI, AXI to DMEM, DMEM to AXI
+  background_channel_t background[4] = '{
+      '{BG_AXI_TO_VMEM, BG_VMEM_TARGET - AXI_VMEM_BASE, 32'h0, BG_VMEM_TARGET, 4096, 32'h4},
+      '{BG_VMEM_SOURCE - AXI_VMEM_BASE, BG_VMEM_TO_AXI, BG_VMEM_SOURCE, 32'h0, 4096, 32'h1},
+      '{BG_AXI_TO_DMEM, BG_DMEM_TARGET - AXI_DMEM_BASE, 32'h0, BG_DMEM_TARGET, 2048, 32'h8},
+      '{BG_DMEM_SOURCE - AXI_DMEM_BASE, BG_DMEM_TO_AXI, BG_DMEM_SOURCE, 32'h0, 2048, 32'h2}
+  };
+
+  bit  background_on = 1'b0;
+  bit  parity_injected = 1'b0;
+  int  background_seed = 1;
+
+  function automatic logic [11:0] dma_register(int channel, logic [11:0] offset);
+    return DMA_WINDOW + 12'(channel * 'h40) + offset;
+  endfunction
+
+  // Independent pattern of each background source
+  function automatic logic [63:0] background_word(int channel, int offset);
+    logic [63:0] word;
+    for (int index = 0; index < 8; index++)
+    word[8*index+:8] = 8'((offset + index) * 37 + channel * 101 + background_seed * 13
+                          + ((offset + index) >> 8) * 7);
+    return word;
+  endfunction
+
+  task automatic local_fill(input logic [31:0] address, input int bytes, input int channel,
+                            input bit inverted);
+    logic [63:0] data[$];
+    logic [ 1:0] resp;
+    for (int offset = 0; offset < bytes; offset += 256) begin
+      data.delete();
+      for (int word = 0; word < 32; word++)
+      data.push_back(inverted ? ~background_word(channel, offset + 8 * word)
+                              : background_word(channel, offset + 8 * word));
+      axi_write(4'(channel), address + 32'(offset), data, full_strobes(32), 1'b0, resp);
+      if (resp !== 2'b00) begin
+        $error("background fill at 0x%08h answered %b", address + 32'(offset), resp);
+        error_count++;
       end
+    end
+  endtask
+
+  task automatic background_start();
+    for (int index = 0; index < 4; index++) begin
+      int channel;
+      channel = BACKGROUND_FIRST + index;
+
+      // Sources hold the pattern and targets its inverse
+      for (int offset = 0; offset < background[index].bytes; offset += 8) begin
+        if (background[index].local_source == 0)
+          u_axi_memory.write_word(background[index].source + 32'(offset),
+                                  background_word(channel, offset));
+        else u_axi_memory.write_word(background[index].target + 32'(offset),
+                                     ~background_word(channel, offset));
+      end
+      if (background[index].local_source != 0)
+        local_fill(background[index].local_source, background[index].bytes, channel, 1'b0);
+      else local_fill(background[index].local_target, background[index].bytes, channel, 1'b1);
+
+      apb_write(dma_register(channel, DMA_SRC), background[index].source);
+      apb_write(dma_register(channel, DMA_DST), background[index].target);
+      apb_write(dma_register(channel, DMA_ACNT), 32'(background[index].bytes));
+      apb_write(dma_register(channel, DMA_BCNT), 32'h1);
+      apb_write(dma_register(channel, DMA_CCNT), 32'(BG_FRAMES));
+      apb_write(dma_register(channel, DMA_SRC_BSTRIDE), 32'h0);
+      apb_write(dma_register(channel, DMA_DST_BSTRIDE), 32'h0);
+      apb_write(dma_register(channel, DMA_SRC_CSTRIDE), 32'h0);
+      apb_write(dma_register(channel, DMA_DST_CSTRIDE), 32'h0);
+      apb_write(dma_register(channel, DMA_CFG), background[index].config_word);
+      apb_write(dma_register(channel, DMA_CTRL), 32'h1);
+    end
+  endtask
+
+  task automatic dma_wait_idle();
+    logic [31:0] summary;
+    int          polls;
+    polls = 0;
+    forever begin
+      apb_read(DMA_SUMMARY, summary);
+      if (summary[7:0] == 8'h00 || summary === 'x) break;
+      polls++;
+      if (polls * 4 > DMA_IDLE_LIMIT) begin
+        $error("DMA still busy (SUMMARY 0x%08h) long after the halt", summary);
+        error_count++;
+        break;
+      end
+      repeat (POLL_INTERVAL) @(posedge clk);
+    end
+  endtask
+
+  // Status of the channels the program owns, logged at the halt cycle
+  task automatic log_dma_status();
+    logic [31:0] status;
+    for (int channel = 0; channel < (background_on ? BACKGROUND_FIRST : DMA_CHANNELS); channel++)
+    begin
+      apb_read(dma_register(channel, DMA_STATUS), status);
+      $fwrite(log_file, "%08d G %01h %02h\n", halt_cycle, channel, status[7:0]);
+    end
+  endtask
+
+  // Every background target must hold its source pattern
+  task automatic background_check();
+    logic [31:0] status;
+    logic [63:0] data   [$];
+    logic [ 1:0] resp;
+    int          wrong;
+    for (int index = 0; index < 4; index++) begin
+      int channel;
+      channel = BACKGROUND_FIRST + index;
+      apb_read(dma_register(channel, DMA_STATUS), status);
+      if (status[7:0] !== DMA_STATUS_DONE[7:0]) begin
+        $error("background channel %0d ended with STATUS 0x%02h", channel, status[7:0]);
+        error_count++;
+      end
+      wrong = 0;
+      if (background[index].local_target == 0) begin
+        for (int offset = 0; offset < background[index].bytes; offset += 8)
+        if (u_axi_memory.read_word(background[index].target + 32'(offset))
+            !== background_word(channel, offset))
+          wrong++;
+      end else begin
+        for (int offset = 0; offset < background[index].bytes; offset += 256) begin
+          axi_read(4'(channel), background[index].local_target + 32'(offset), 32, 1'b0, data,
+                   resp);
+          // Parity injection also inverts the parity of background writes
+          if (resp !== 2'b00 && !(resp === 2'b10 && parity_injected)) begin
+            $error("background read-back at 0x%08h answered %b",
+                   background[index].local_target + 32'(offset), resp);
+            error_count++;
+          end
+          foreach (data[word])
+          if (data[word] !== background_word(channel, offset + 8 * word)) wrong++;
+        end
+      end
+      if (wrong != 0) begin
+        $error("background channel %0d: %0d words of its target differ from the source",
+               channel, wrong);
+        error_count++;
+      end
+    end
+    $display("background: %0d re-arms during the run, %0d read and %0d write beats on the %s",
+             rearm_count, run_read_beats, run_write_beats,
+             $sformatf("manager port in %0d cycles", halt_cycle));
+  endtask
+
+  // Manager-port beats between the run cycle and the halt
+  int run_read_beats = 0;
+  int run_write_beats = 0;
+  always @(posedge clk) begin
+    if (run_known && cycle >= run_cycle && !halted_seen) begin
+      if (m_rvalid && m_rready) run_read_beats++;
+      if (m_wvalid && m_wready) run_write_beats++;
+    end
+  end
+
+  // ===========================================================================
+  // Run-time APB: stimulus writes and background re-arming
+  // ===========================================================================
+
+  // Between RUN and the halt this block owns the APB port. Stimulus writes
+  // have their access phase in their exact cycle, and the background poller
+  // uses the bus only where it cannot meet one of them.
+  typedef enum logic [1:0] {
+    BUS_IDLE,
+    BUS_SETUP,
+    BUS_ACCESS
+  } runtime_state_t;
+
+  bit             runtime_bus = 1'b0;
+  bit             runtime_stop = 1'b0;
+  runtime_state_t runtime_state = BUS_IDLE;
+  bit             runtime_stim = 1'b0;
+  bit             runtime_write = 1'b0;
+  logic    [11:0] runtime_addr;
+  longint         poll_due = 0;
+  int             rearm_channel = -1;
+  int             rearm_count = 0;
+
+  function automatic bit stim_near(longint next_setup);
+    return apb_events.size() != 0 && run_cycle + apb_events[0].cycle - 1 <= next_setup + 2;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!runtime_bus || !rst_n) begin
+      runtime_state <= BUS_IDLE;
+    end else begin
+      case (runtime_state)
+        BUS_IDLE: begin
+          if (apb_events.size() != 0 && cycle + 1 == run_cycle + apb_events[0].cycle - 1) begin
+            psel          <= 1'b1;
+            penable       <= 1'b0;
+            pwrite        <= 1'b1;
+            paddr         <= 12'(apb_events[0].line);
+            pwdata        <= apb_events[0].value[31:0];
+            pstrb         <= 4'hF;
+            pprot         <= 3'b000;
+            runtime_stim  <= 1'b1;
+            runtime_state <= BUS_SETUP;
+          end else if (background_on && !runtime_stop && cycle >= poll_due
+                       && !stim_near(cycle + 1)) begin
+            psel          <= 1'b1;
+            penable       <= 1'b0;
+            pwrite        <= rearm_channel >= 0;
+            paddr         <= rearm_channel >= 0 ? dma_register(rearm_channel, DMA_CTRL) : DMA_SUMMARY;
+            pwdata        <= 32'h1;
+            pstrb         <= rearm_channel >= 0 ? 4'hF : 4'h0;
+            pprot         <= 3'b000;
+            runtime_stim  <= 1'b0;
+            runtime_write <= rearm_channel >= 0;
+            runtime_state <= BUS_SETUP;
+          end
+        end
+        BUS_SETUP: begin
+          penable       <= 1'b1;
+          runtime_state <= BUS_ACCESS;
+        end
+        default: begin
+          if (!pready || pslverr) begin
+            $error("run-time APB %s 0x%03h: PREADY %b PSLVERR %b",
+                   runtime_stim || runtime_write ? "write" : "read", paddr, pready, pslverr);
+            error_count++;
+          end
+          if (runtime_stim) begin
+            void'(apb_events.pop_front());
+          end else if (runtime_write) begin
+            rearm_count++;
+            rearm_channel = -1;
+            poll_due      = cycle + 1;
+          end else begin
+            // Re-arm the lowest background channel that has finished
+            for (int channel = DMA_CHANNELS - 1; channel >= BACKGROUND_FIRST; channel--)
+              if (!prdata[channel]) rearm_channel = channel;
+            poll_due = rearm_channel >= 0 ? cycle + 1 : cycle + POLL_INTERVAL;
+          end
+          psel          <= 1'b0;
+          penable       <= 1'b0;
+          runtime_state <= BUS_IDLE;
+        end
+      endcase
     end
   end
 
@@ -865,7 +1126,11 @@ module tb_top;
       error_count++;
       return;
     end
-    while ($fscanf(file, "%h %h\n", offset, value) == 2) apb_write(offset, value);
+    while ($fscanf(file, "%h %h\n", offset, value) == 2) begin
+      apb_write(offset, value);
+      if ((offset == APB_PARITY_INJ_LO || offset == APB_PARITY_INJ_HI) && value != 0)
+        parity_injected = 1'b1;
+    end
     if (!$feof(file)) begin
       $error("APB set-up %s: unparsed line", path);
       error_count++;
@@ -1094,6 +1359,13 @@ module tb_top;
     if ($value$plusargs("stim=%s", stim_path)) read_stimulus(stim_path);
     load_image(load_path);
     if ($value$plusargs("apb=%s", apb_path)) apply_apb_setup(apb_path);
+    foreach (apb_events[index])
+    if ((apb_events[index].line == APB_PARITY_INJ_LO || apb_events[index].line == APB_PARITY_INJ_HI)
+        && apb_events[index].value != 0)
+      parity_injected = 1'b1;
+    void'($value$plusargs("background=%d", background_on));
+    background_seed = seed;
+    if (background_on) background_start();
 
     apb_read(APB_STATUS, status);
     if (status[0] !== 1'b1) begin
@@ -1109,10 +1381,27 @@ module tb_top;
       $error("APB RUN write: PSLVERR");
       error_count++;
     end
+    runtime_bus = 1'b1;
 
     wait (halted_seen);
+    runtime_stop = 1'b1;
     repeat (DRAIN_CYCLES) @(posedge clk);
+    wait (runtime_state == BUS_IDLE);
+    @(posedge clk);
+    runtime_bus = 1'b0;
+    if (apb_events.size() != 0) begin
+      $error("%0d stimulus APB writes fall after the halt", apb_events.size());
+      error_count++;
+    end
     log_apb_status();
+    if (DMA_BUILT) begin
+      dma_wait_idle();
+      log_dma_status();
+      if (background_on) background_check();
+    end else if (background_on) begin
+      $error("+background=1 needs the DMA");
+      error_count++;
+    end
     read_back(check_path, image_path);
   endtask
 
