@@ -14,6 +14,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 CASES_DIR = os.path.join(ROOT, "dv", "tests", "cases")
 GEN_DIR = os.path.join(ROOT, "dv", "gen")
 ASSEMBLER = os.path.join(ROOT, "dv", "asm", "mvdasm.py")
+DMA_REFERENCE = os.path.join(ROOT, "dv", "dma_reference.py")
 KNOWN_FAILURES = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
 LANES = 16
 SHOWN_LINES = 8
@@ -78,9 +79,11 @@ def source_of(test, work):
 
 def test_options(source):
     """Reads the ';!' lines of a program: 'background off' runs it without the
-    background DMA, and 'plusargs' adds simulator plusargs."""
+    background DMA, 'plusargs' adds simulator plusargs, and 'reference dma'
+    checks the DMA results with dv/dma_reference.py and its arguments."""
     background = BACKGROUND_DEFAULT
     plusargs = []
+    reference = None
     with open(source) as text:
         for line in text:
             if not line.startswith(";!"):
@@ -90,9 +93,11 @@ def test_options(source):
                 background = False
             elif words[:1] == ["plusargs"] and len(words) > 1:
                 plusargs += words[1:]
+            elif words[:2] == ["reference", "dma"]:
+                reference = words[2:]
             else:
                 raise TestFailure("unknown test option: %s" % line.strip())
-    return background, plusargs
+    return background, plusargs, reference
 
 
 def assemble(source, prefix, work):
@@ -175,6 +180,16 @@ def check_numeric(test, prefix, image, work):
         raise TestFailure("NumPy check failed:\n" + tail(log))
 
 
+def check_dma(prefix, work, sim_name, arguments):
+    """Checks the DMA status and destinations against the Python reference."""
+    log = os.path.join(work, "dma_reference.log")
+    command = [sys.executable, DMA_REFERENCE, "--load", prefix + ".load", "--apb", prefix + ".apb",
+               "--stim", prefix + ".stim", "--log", os.path.join(work, sim_name + ".commit"),
+               "--image", os.path.join(work, sim_name + ".img")] + arguments
+    if run(command, log, "DMA reference") != 0:
+        raise TestFailure("DMA reference check failed:\n" + tail(log))
+
+
 # =============================================================================
 # Main
 # =============================================================================
@@ -211,9 +226,9 @@ def main():
             source = source_of(args.test, work)
             prefix = os.path.join(work, args.test)
             assemble(source, prefix, work)
-            background, extra = test_options(source)
+            background, extra, reference = test_options(source)
             run_model(args.model, prefix, work, args.max_cycles, background)
-            plusargs = common + extra + ["+background=%d" % background,
+            plusargs = extra + common + ["+background=%d" % background,
                                          "+load=" + prefix + ".load", "+check=" + prefix + ".check",
                                  "+apb=" + prefix + ".apb", "+stim=" + prefix + ".stim",
                                  "+log=" + os.path.join(work, sim_name + ".commit"),
@@ -230,6 +245,8 @@ def main():
             compare(os.path.join(work, "model.img"), os.path.join(work, sim_name + ".img"),
                     "memory image")
             check_numeric(args.test, prefix, os.path.join(work, sim_name + ".img"), work)
+            if reference is not None:
+                check_dma(prefix, work, sim_name, reference)
         verdict = "PASS"
         detail = ""
     except TestFailure as failure:

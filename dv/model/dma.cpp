@@ -205,13 +205,28 @@ void Model::dma_start(int number) {
   channel.source_bytes.assign(sources.begin(), sources.end());
   channel.destination_bytes.assign(destinations.begin(), destinations.end());
 
+  char text[96];
+  for (uint64_t key : channel.destination_bytes) {
+    uint32_t endpoint = uint32_t(key >> 40);
+    uint64_t address = (key & ((1ULL << 40) - 1)) * CHUNK;
+    bool background = endpoint == DMA_VMEM   ? in_background_vmem(uint32_t(address))
+                      : endpoint == DMA_DMEM ? in_background_dmem(uint32_t(address))
+                                             : in_background_ext(address);
+    if (background) {
+      std::snprintf(text, sizeof text, "DMA channel %d writes a region of the background DMA",
+                    number);
+      messages.push_back(text);
+      fatal_ = true;
+      break;
+    }
+  }
+
   auto meets = [](const std::vector<uint64_t> &first, const std::vector<uint64_t> &second) {
     std::vector<uint64_t> common;
     std::set_intersection(first.begin(), first.end(), second.begin(), second.end(),
                           std::back_inserter(common));
     return !common.empty();
   };
-  char text[96];
   if (meets(channel.source_bytes, channel.destination_bytes)) {
     std::snprintf(text, sizeof text, "DMA channel %d reads bytes that it also writes", number);
     messages.push_back(text);

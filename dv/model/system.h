@@ -25,8 +25,8 @@ constexpr uint32_t BG_VMEM_BASE = 0x38000;
 constexpr uint32_t BG_VMEM_END = 0x39000;
 constexpr uint32_t BG_DMEM_BASE = 0xD000;
 constexpr uint32_t BG_DMEM_END = 0xD800;
-constexpr uint64_t BG_EXT_BASE = 0x8F000000;
-constexpr uint64_t BG_EXT_END = 0x90000000;
+constexpr uint64_t BG_EXT_BASE = 0x8E000000;
+constexpr uint64_t BG_EXT_END = 0x8F000000;
 
 bool in_background_vmem(uint32_t address);
 bool in_background_dmem(uint32_t address);

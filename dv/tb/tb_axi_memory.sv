@@ -85,9 +85,14 @@ module tb_axi_memory #(
   // ===========================================================================
 
   // +axi_delay=N draws every ready, valid gap and response latency from 0 to
-  // N cycles, and N = 0 answers at full rate. +axi_reorder=1 returns responses
-  // of different IDs out of order and interleaves their read beats.
+  // N cycles, and N = 0 answers at full rate. +axi_latency=N adds N cycles to
+  // every response. +axi_reorder=1 returns responses of different IDs out of
+  // order and interleaves their read beats. +axi_expect_peak=N and
+  // +axi_expect_run=N turn the statistics into checks.
   int          max_delay = 0;
+  int          latency = 0;
+  int          expect_peak = -1;
+  int          expect_run = -1;
   bit          reorder = 1'b0;
   int unsigned random_state = 32'h2545_F491;
   longint      cycle = 0;
@@ -99,6 +104,9 @@ module tb_axi_memory #(
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("axi_delay=%d", max_delay));
     void'($value$plusargs("axi_reorder=%d", reorder));
+    void'($value$plusargs("axi_latency=%d", latency));
+    void'($value$plusargs("axi_expect_peak=%d", expect_peak));
+    void'($value$plusargs("axi_expect_run=%d", expect_run));
     random_state = 32'(seed) * 32'h85EB_CA6B + 32'h2545_F491;
     if (random_state == 0) random_state = 32'h2545_F491;
   end
@@ -178,6 +186,11 @@ module tb_axi_memory #(
              read_burst_count, read_beat_count, write_burst_count, write_beat_count);
     $display("AXI manager: peak bursts in flight %0d, longest run of cycles with a beat in %s",
              peak_in_flight, $sformatf("both directions %0d", longest_both_streak));
+    if (expect_peak >= 0 && peak_in_flight != expect_peak)
+      fail($sformatf("peak of %0d bursts in flight, expected %0d", peak_in_flight, expect_peak));
+    if (expect_run >= 0 && longest_both_streak < expect_run)
+      fail($sformatf("longest run of full-rate cycles in both directions is %0d, below %0d",
+                     longest_both_streak, expect_run));
   endfunction
 
   // ===========================================================================
@@ -221,7 +234,7 @@ module tb_axi_memory #(
       if (i_arvalid && o_arready) begin
         read_bursts.push_back('{id: i_arid, addr: i_araddr, beats: int'(i_arlen) + 1, beat: 0,
                                 resp: burst_response(i_araddr, int'(i_arlen) + 1),
-                                ready_cycle: cycle + 1 + longint'(random_delay())});
+                                ready_cycle: cycle + 1 + longint'(latency + random_delay())});
         in_flight++;
         read_burst_count++;
       end
@@ -250,7 +263,7 @@ module tb_axi_memory #(
         write_bursts[0] = burst;
         if (burst.beat == burst.beats) begin
           write_responses.push_back('{id: burst.id, resp: burst.resp,
-                                      ready_cycle: cycle + 1 + longint'(random_delay())});
+                                      ready_cycle: cycle + 1 + longint'(latency + random_delay())});
           void'(write_bursts.pop_front());
         end
       end
@@ -374,6 +387,10 @@ module tb_axi_memory #(
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
+      // No transfer starts and no response is taken while the DMA is in reset
+      if (cycle > 2 && {i_awvalid, i_wvalid, i_arvalid, i_bready, i_rready} !== 5'b0)
+        fail($sformatf("valid or ready asserted in reset (aw %b w %b ar %b b %b r %b)",
+                       i_awvalid, i_wvalid, i_arvalid, i_bready, i_rready));
       prev_awvalid <= 1'b0;
       prev_wvalid  <= 1'b0;
       prev_arvalid <= 1'b0;

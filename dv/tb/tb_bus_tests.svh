@@ -320,8 +320,81 @@ endtask
 // Dispatch
 // ===========================================================================
 
+// ===========================================================================
+// Reset in the middle of DMA traffic on the manager port
+// ===========================================================================
+
+localparam logic [31:0] DMA_TEST_SOURCE = 32'h8000_0000;
+localparam logic [31:0] DMA_TEST_TARGET = 32'h0001_0000;
+localparam int DMA_TEST_BYTES = 'h4000;
+
+task automatic dma_read_back_expect(input logic [31:0] source, input logic [31:0] target,
+                                    input int bytes);
+  logic [63:0] data[$];
+  logic [ 1:0] resp;
+  for (int offset = 0; offset < bytes; offset += 256) begin
+    axi_read(4'h9, AXI_VMEM_BASE + target + 32'(offset), 32, 1'b0, data, resp);
+    if (resp !== 2'b00) bus_fail($sformatf("VMEM read-back at 0x%05h answered %b",
+                                           target + 32'(offset), resp));
+    foreach (data[word]) begin
+      if (data[word] !== u_axi_memory.read_word(source + 32'(offset + 8 * word))) begin
+        bus_fail($sformatf("VMEM 0x%05h holds 0x%016h, expected 0x%016h",
+                           target + 32'(offset + 8 * word), data[word],
+                           u_axi_memory.read_word(source + 32'(offset + 8 * word))));
+        return;
+      end
+    end
+  end
+endtask
+
+task automatic bus_test_dma_reset();
+  logic [31:0] value;
+  int          bursts_at_reset;
+  logic [11:0] offsets         [5] = '{DMA_DST, DMA_ACNT, DMA_BCNT, DMA_CCNT, DMA_CFG};
+
+  for (int offset = 0; offset < 2 * DMA_TEST_BYTES; offset += 8)
+  u_axi_memory.write_word(DMA_TEST_SOURCE + 32'(offset), {random_next(), random_next()});
+
+  // A long AXI to VMEM transfer, cut by a reset with bursts in flight
+  dma_program(0, DMA_TEST_SOURCE, DMA_TEST_TARGET, DMA_TEST_BYTES, 1, 1, 32'h4);
+  wait (u_axi_memory.read_beat_count > 40);
+  if (u_axi_memory.in_flight == 0) bus_fail("no burst in flight when the reset came");
+  reset_dut(4);
+
+  // Setup phase in the first cycle after reset, then read back
+  apb_write(dma_register(0, DMA_SRC), DMA_TEST_SOURCE + 32'(DMA_TEST_BYTES));
+  if (psel_at_exit !== 1'b1) bus_fail("APB setup phase not in the first cycle after reset");
+  apb_read(dma_register(0, DMA_SRC), value);
+  if (value !== DMA_TEST_SOURCE + 32'(DMA_TEST_BYTES))
+    bus_fail($sformatf("SRC read 0x%08h after the write", value));
+
+  // Reset ended the transfer, and the registers hold their reset values
+  apb_read(DMA_SUMMARY, value);
+  if (value !== 32'h0) bus_fail($sformatf("SUMMARY read 0x%08h after reset", value));
+  apb_read(dma_register(0, DMA_STATUS), value);
+  if (value !== 32'h0) bus_fail($sformatf("STATUS read 0x%08h after reset", value));
+  foreach (offsets[index]) begin
+    apb_read(dma_register(0, offsets[index]), value);
+    if (value !== 32'h0)
+      bus_fail($sformatf("register 0x%02h read 0x%08h after reset", offsets[index], value));
+  end
+  bursts_at_reset = u_axi_memory.read_burst_count;
+  repeat (64) @(posedge clk);
+  if (u_axi_memory.read_burst_count != bursts_at_reset)
+    bus_fail("the manager port issued a read burst after reset without a START");
+
+  // A new transfer runs to its end and its data arrives
+  dma_program(0, DMA_TEST_SOURCE + 32'(DMA_TEST_BYTES), DMA_TEST_TARGET, DMA_TEST_BYTES, 1, 1,
+              32'h4);
+  dma_wait_idle();
+  apb_read(dma_register(0, DMA_STATUS), value);
+  if (value !== DMA_STATUS_DONE) bus_fail($sformatf("STATUS read 0x%08h at the end", value));
+  dma_read_back_expect(DMA_TEST_SOURCE + 32'(DMA_TEST_BYTES), DMA_TEST_TARGET, DMA_TEST_BYTES);
+endtask
+
 task automatic run_bus_test(input string name);
   case (name)
+    "dma_reset": bus_test_dma_reset();
     "reset_axi": bus_test_reset_axi();
     "reset_apb": bus_test_reset_apb();
     "decerr":    bus_test_decerr();

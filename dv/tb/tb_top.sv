@@ -672,10 +672,10 @@ module tb_top;
   localparam logic [31:0] BG_VMEM_TARGET = AXI_VMEM_BASE + 32'h0003_8000;
   localparam logic [31:0] BG_DMEM_SOURCE = AXI_DMEM_BASE + 32'h0000_5000;
   localparam logic [31:0] BG_DMEM_TARGET = AXI_DMEM_BASE + 32'h0000_D000;
-  localparam logic [31:0] BG_AXI_TO_VMEM = 32'h8F00_0000;
-  localparam logic [31:0] BG_VMEM_TO_AXI = 32'h8F01_0000;
-  localparam logic [31:0] BG_AXI_TO_DMEM = 32'h8F02_0000;
-  localparam logic [31:0] BG_DMEM_TO_AXI = 32'h8F03_0000;
+  localparam logic [31:0] BG_AXI_TO_VMEM = 32'h8E00_0000;
+  localparam logic [31:0] BG_VMEM_TO_AXI = 32'h8E01_0000;
+  localparam logic [31:0] BG_AXI_TO_DMEM = 32'h8E02_0000;
+  localparam logic [31:0] BG_DMEM_TO_AXI = 32'h8E03_0000;
   localparam int BG_FRAMES = 8;
 
   typedef struct {
@@ -729,6 +729,22 @@ module tb_top;
     end
   endtask
 
+  task automatic dma_program(input int channel, input logic [31:0] source,
+                             input logic [31:0] target, input int acnt, input int bcnt,
+                             input int ccnt, input logic [31:0] config_word);
+    apb_write(dma_register(channel, DMA_SRC), source);
+    apb_write(dma_register(channel, DMA_DST), target);
+    apb_write(dma_register(channel, DMA_ACNT), 32'(acnt));
+    apb_write(dma_register(channel, DMA_BCNT), 32'(bcnt));
+    apb_write(dma_register(channel, DMA_CCNT), 32'(ccnt));
+    apb_write(dma_register(channel, DMA_SRC_BSTRIDE), 32'h0);
+    apb_write(dma_register(channel, DMA_DST_BSTRIDE), 32'h0);
+    apb_write(dma_register(channel, DMA_SRC_CSTRIDE), 32'h0);
+    apb_write(dma_register(channel, DMA_DST_CSTRIDE), 32'h0);
+    apb_write(dma_register(channel, DMA_CFG), config_word);
+    apb_write(dma_register(channel, DMA_CTRL), 32'h1);
+  endtask
+
   task automatic background_start();
     for (int index = 0; index < 4; index++) begin
       int channel;
@@ -746,17 +762,8 @@ module tb_top;
         local_fill(background[index].local_source, background[index].bytes, channel, 1'b0);
       else local_fill(background[index].local_target, background[index].bytes, channel, 1'b1);
 
-      apb_write(dma_register(channel, DMA_SRC), background[index].source);
-      apb_write(dma_register(channel, DMA_DST), background[index].target);
-      apb_write(dma_register(channel, DMA_ACNT), 32'(background[index].bytes));
-      apb_write(dma_register(channel, DMA_BCNT), 32'h1);
-      apb_write(dma_register(channel, DMA_CCNT), 32'(BG_FRAMES));
-      apb_write(dma_register(channel, DMA_SRC_BSTRIDE), 32'h0);
-      apb_write(dma_register(channel, DMA_DST_BSTRIDE), 32'h0);
-      apb_write(dma_register(channel, DMA_SRC_CSTRIDE), 32'h0);
-      apb_write(dma_register(channel, DMA_DST_CSTRIDE), 32'h0);
-      apb_write(dma_register(channel, DMA_CFG), background[index].config_word);
-      apb_write(dma_register(channel, DMA_CTRL), 32'h1);
+      dma_program(channel, background[index].source, background[index].target,
+                  background[index].bytes, 1, BG_FRAMES, background[index].config_word);
     end
   endtask
 
