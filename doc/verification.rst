@@ -93,6 +93,9 @@ T      cause (2), PC (3), TVAL (8)                  trap taken, or interrupt ent
 H      (none)                                       ``o_halted`` rises
 S      STATUS (2), TRAP_CAUSE (2), TRAP_PC (3),     APB registers read after the halt, logged
        TRAP_TVAL (8), START_PC (3)                  at the cycle of H
+G      channel (1), STATUS (2)                      DMA channel status read once every channel
+                                                    is idle after the halt, logged at the
+                                                    cycle of H
 =====  ===========================================  ==========================================
 
 An interrupt entry is logged as a T event whose cause is 0x20 plus the line,
@@ -110,7 +113,21 @@ zero above the store's size. Writes to r0 and p0 are not events.
 The memory image has the format of the load image and holds every checked region
 in address order.
 
-2.7 Parity in the model
+2.7 Test options
+----------------
+
+A program line that starts with ``;!`` gives an option to the test runner. The
+options are listed in the following table.
+
+==============================  ==========================================================
+Option                          Meaning
+==============================  ==========================================================
+``;! background off``           run without the background DMA of section 4
+``;! plusargs <plusargs>``      add simulator plusargs, ahead of those of the runner
+``;! reference dma <args>``     check the DMA results with ``dv/dma_reference.py``
+==============================  ==========================================================
+
+2.8 Parity in the model
 -----------------------
 
 The model keeps the parity of every VMEM byte and the delayed-store buffer of
@@ -165,3 +182,82 @@ The checker in ``tb_axi_memory`` counts an error when:
 At the end of a run the memory prints its burst and beat counts, the peak
 number of bursts in flight and the longest run of cycles with a read beat and a
 write beat in each cycle.
+
+4 Background DMA
+================
+
+Every program test runs beside DMA traffic on regions that no program touches,
+unless the program opts out. Before it writes CTRL.RUN the testbench fills the
+background sources, fills the targets with the inverted pattern, and programs
+channels 4 to 7 through APB. Each channel moves its whole region in one row,
+eight times over with frame strides of zero. Between RUN and the halt the
+testbench polls the DMA SUMMARY register every 16 cycles and starts again each
+background channel that has finished, in APB cycles that no stimulus write
+needs. After the halt it stops re-arming, waits until every channel is idle,
+and checks that each background channel ended with DONE and that every target
+holds its source pattern. A VMEM target read back with SLVERR is accepted only
+in a test that injects parity, because the injection also inverts the parity
+of background writes. The channels and regions are listed in the following
+table.
+
+=======  =========================  =========================  =======
+Channel  Source                     Target                     Bytes
+=======  =========================  =========================  =======
+4        AXI 0x8E00_0000            VMEM 0x38000 (half 1)      4,096
+5        VMEM 0x18000 (half 0)      AXI 0x8E01_0000            4,096
+6        AXI 0x8E02_0000            DMEM 0xD000 (half 1)       2,048
+7        DMEM 0x5000 (half 0)       AXI 0x8E03_0000            2,048
+=======  =========================  =========================  =======
+
+The model reports as a program error any program access to VMEM 0x18000 to
+0x18FFF or 0x38000 to 0x38FFF, to DMEM 0x5000 to 0x57FF or 0xD000 to 0xD7FF,
+a load image word in these regions or in AXI 0x8E00_0000 to 0x8EFF_FFFF, any
+write to channels 4 to 7, and a program DMA transfer that writes a background
+region. A program transfer may read one, and the bytes it takes from there are
+unknown to the model. The G lines then cover channels 0 to 3 only.
+
+5 DMA Results
+=============
+
+5.1 What is compared
+--------------------
+
+DMA timing is not architected. The cycle of each beat, of the DONE flag and of
+the done and error events depends on the bank cycles that the core leaves idle
+and on the AXI latency. The architected results are the register values read
+back, the final contents of every destination, the final status of every
+channel, and the packet timing of the core, which DMA traffic never changes.
+A test therefore compares the commit log, the memory image and the G lines of
+the channel status, and never the cycle of a poll. A program that reads
+STATUS, CTRL or SUMMARY of a channel that may still run, writes a register of
+such a channel, or writes STOP is reported as a program error by the model.
+
+5.2 Model
+---------
+
+The model follows every write of the DMA window, from the APB set-up, from
+stimulus ``apb`` events and from ``csrw`` at its commit. In one cycle the core's
+write of a register wins over the APB write of the same register, and
+descriptor writes come before a START. A started channel holds its source and
+destination bytes until the halt, and the model reports a program access to a
+destination byte, a program write to a source byte, two started channels that
+share a byte, and a channel whose source and destination meet. At the halt
+every started channel runs to its end in start order. A channel whose first
+failing chunk is a read (AXI error response or a VMEM byte with bad parity)
+or a write (AXI error response) ends with that cause, and its destination
+bytes become unknown, so a test must not check them. When a write error comes
+ahead of the first read error, the cause depends on timing, and the model
+reports a program error. Bytes that a channel writes into the VMEM take the
+parity injection that was set when the first channel started.
+
+5.3 Python reference
+--------------------
+
+``dv/dma_reference.py`` replays the DMA register writes of the APB set-up, the
+stimulus and the C events of the simulation's commit log, with the same
+same-cycle rule. For every START it computes the expected status and, for a
+channel that ends with DONE, every destination byte from the load image. It
+compares the status with the G lines and every checked destination byte with
+the simulation's memory image, and it fails when it compared nothing. Sources
+written by the program before the START are outside its reach, so the
+programs that it checks take their sources from the load image.
