@@ -665,7 +665,54 @@ package mvd_pkg;
   // DMA
   // ===========================================================================
 
-  localparam int DMA_CHANNELS = 8;
+  localparam int DMA_CHANNELS     = 8;
+  localparam int DMA_CH_W         = 3;
+  localparam int DMA_BEAT_B       = 32;
+  localparam int DMA_BURST_MAX    = 16;
+  localparam int DMA_INFLIGHT_MAX = 16;
+  localparam int DMA_COUNT_W      = 16;
+
+  // Window offsets in bytes from APB_DMA_BASE. Channel n owns the block at
+  // DMA_CH_BLOCK x n, and CSR 0x100 + k reaches window offset 4 x k.
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_CH_BLOCK    = 10'h040;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_SUMMARY     = 10'h200;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_SRC         = 10'h000;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_DST         = 10'h004;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_ACNT        = 10'h008;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_BCNT        = 10'h00C;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_CCNT        = 10'h010;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_SRC_BSTRIDE = 10'h014;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_DST_BSTRIDE = 10'h018;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_SRC_CSTRIDE = 10'h01C;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_DST_CSTRIDE = 10'h020;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_CFG         = 10'h024;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_CTRL        = 10'h028;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_STATUS      = 10'h02C;
+
+  // Endpoints
+  localparam logic [1:0] DMA_EP_AXI  = 2'd0;
+  localparam logic [1:0] DMA_EP_VMEM = 2'd1;
+  localparam logic [1:0] DMA_EP_DMEM = 2'd2;
+
+  // Field positions of CFG, CTRL and STATUS
+  localparam int DMA_CFG_SRC_EP   = 0;
+  localparam int DMA_CFG_DST_EP   = 2;
+  localparam int DMA_CFG_DONE_IE  = 4;
+  localparam int DMA_CFG_ERR_IE   = 5;
+  localparam int DMA_CTRL_START   = 0;
+  localparam int DMA_CTRL_STOP    = 1;
+  localparam int DMA_STATUS_BUSY  = 0;
+  localparam int DMA_STATUS_DONE  = 1;
+  localparam int DMA_STATUS_ERROR = 2;
+  localparam int DMA_STATUS_CAUSE = 4;
+
+  // Error causes in STATUS
+  localparam logic [2:0] DMA_CAUSE_NONE    = 3'd0;
+  localparam logic [2:0] DMA_CAUSE_SLVERR  = 3'd1;
+  localparam logic [2:0] DMA_CAUSE_DECERR  = 3'd2;
+  localparam logic [2:0] DMA_CAUSE_PARITY  = 3'd3;
+  localparam logic [2:0] DMA_CAUSE_INVALID = 3'd4;
+  localparam logic [2:0] DMA_CAUSE_STOPPED = 3'd5;
 
   // ===========================================================================
   // Front end to dispatch and issue to execution units

@@ -1,0 +1,199 @@
+// -----------------------------------------------------------------------------
+// mvd_dma_buf.sv
+// DMA burst buffer: slots, two RAM banks, sink queues
+// -----------------------------------------------------------------------------
+
+module mvd_dma_buf
+  import mvd_pkg::*;
+  import mvd_dma_pkg::*;
+#(
+    parameter int SLOT_COUNT = 16
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    // Allocation
+    output logic                           o_free,
+    output logic      [               3:0] o_free_slot,
+    input  logic                           i_alloc,
+    input  dma_slot_t                      i_alloc_info,
+    // Fill
+    input  logic      [               1:0] i_we,
+    // Slot numbers are 4 bits wide for both buffer sizes
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [               3:0] i_wslot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [               2:0] i_wrow,
+    input  logic      [AXI_M_DATA_W*2-1:0] i_wdata,
+    input  logic                           i_err_mark,
+    input  logic      [               3:0] i_err_slot,
+    input  logic                           i_fill,
+    input  logic      [               3:0] i_fill_slot,
+    // Sinks, SINK_AXI and SINK_LOCAL
+    output logic      [               1:0] o_head_valid,
+    output logic      [               3:0] o_head_slot   [2],
+    output dma_slot_t                      o_head_info   [2],
+    output logic      [               1:0] o_head_err,
+    input  logic      [               1:0] i_pop,
+    input  logic      [               1:0] i_rd_req,
+    input  logic      [               3:0] i_rd_slot     [2],
+    input  logic      [               2:0] i_rd_row      [2],
+    input  logic      [               1:0] i_rd_banks    [2],
+    output logic      [               1:0] o_rd_grant,
+    output logic      [AXI_M_DATA_W*2-1:0] o_rdata,
+    input  logic      [               1:0] i_release,
+    input  logic      [               3:0] i_release_slot[2]
+);
+
+  localparam int SLOT_IDX_W = $clog2(SLOT_COUNT);
+  localparam int DEPTH = SLOT_COUNT * SLOT_ROWS;
+  localparam int ADDR_W = $clog2(DEPTH);
+
+  logic      [SLOT_COUNT-1:0] used_r;
+  logic      [SLOT_COUNT-1:0] err_r;
+  dma_slot_t                  info_r      [SLOT_COUNT];
+  logic                       prio_r;
+  logic      [           1:0] queue_push;
+  logic      [           1:0] queue_ready;
+  logic      [           3:0] queue_head  [         2];
+  logic                       read_sink;
+  logic      [           1:0] read_banks;
+  logic      [    ADDR_W-1:0] read_addr;
+
+  // ===========================================================================
+  // Allocation
+  // ===========================================================================
+
+  always_comb begin
+    o_free      = 1'b0;
+    o_free_slot = '0;
+    for (int slot = SLOT_COUNT - 1; slot >= 0; slot--) begin
+      if (!used_r[slot]) begin
+        o_free      = 1'b1;
+        o_free_slot = 4'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+      err_r  <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+        if (i_alloc && o_free_slot == 4'(slot)) begin
+          used_r[slot] <= 1'b1;
+          err_r[slot]  <= 1'b0;
+        end else begin
+          for (int sink = 0; sink < 2; sink++) begin
+            if (i_release[sink] && i_release_slot[sink] == 4'(slot)) used_r[slot] <= 1'b0;
+          end
+          if (i_err_mark && i_err_slot == 4'(slot)) err_r[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if (i_alloc && o_free_slot == 4'(slot)) info_r[slot] <= i_alloc_info;
+    end
+  end
+
+  // ===========================================================================
+  // Sink queues
+  // ===========================================================================
+
+  // A filled slot waits in the queue of its destination. Each queue holds
+  // every slot, so a push is never refused.
+  assign queue_push[SINK_AXI] = i_fill && info_r[i_fill_slot[SLOT_IDX_W-1:0]].dst_ep == DMA_EP_AXI;
+  assign queue_push[SINK_LOCAL] = i_fill && info_r[i_fill_slot[SLOT_IDX_W-1:0]].dst_ep != DMA_EP_AXI;
+
+  for (genvar sink = 0; sink < 2; sink++) begin : g_queue
+    mvd_fifo #(
+        .DEPTH(SLOT_COUNT),
+        .WIDTH(4)
+    ) u_queue (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(queue_push[sink]),
+        .o_ready(queue_ready[sink]),
+        .i_data (i_fill_slot),
+        .o_valid(o_head_valid[sink]),
+        .i_ready(i_pop[sink]),
+        .o_data (queue_head[sink])
+    );
+
+    assign o_head_slot[sink] = queue_head[sink];
+    assign o_head_info[sink] = info_r[queue_head[sink][SLOT_IDX_W-1:0]];
+    assign o_head_err[sink]  = err_r[queue_head[sink][SLOT_IDX_W-1:0]];
+  end
+
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+
+  // Two sinks share the read port, and contested cycles alternate
+  always_comb begin
+    o_rd_grant[SINK_AXI]   = i_rd_req[SINK_AXI] && (!i_rd_req[SINK_LOCAL] || !prio_r);
+    o_rd_grant[SINK_LOCAL] = i_rd_req[SINK_LOCAL] && (!i_rd_req[SINK_AXI] || prio_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) prio_r <= 1'b0;
+    else if (i_rd_req == 2'b11) prio_r <= !prio_r;
+  end
+
+  assign read_sink  = o_rd_grant[SINK_LOCAL];
+  assign read_banks = (o_rd_grant != '0) ? i_rd_banks[read_sink] : 2'b00;
+  assign read_addr  = {i_rd_slot[read_sink][SLOT_IDX_W-1:0], i_rd_row[read_sink]};
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    mvd_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(AXI_M_DATA_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_we   (i_we[bank]),
+        .i_waddr({i_wslot[SLOT_IDX_W-1:0], i_wrow}),
+        .i_wdata(i_wdata[bank*AXI_M_DATA_W+:AXI_M_DATA_W]),
+        .i_re   (read_banks[bank]),
+        .i_raddr(read_addr),
+        .o_rdata(o_rdata[bank*AXI_M_DATA_W+:AXI_M_DATA_W])
+    );
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  default disable iff (!i_rst_n);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_alloc_needs_free :
+  assert property (i_alloc |-> o_free);
+
+  a_write_to_used_slot :
+  assert property (i_we != '0 |-> used_r[i_wslot[SLOT_IDX_W-1:0]]);
+
+  a_fill_of_used_slot :
+  assert property (i_fill |-> used_r[i_fill_slot[SLOT_IDX_W-1:0]]);
+
+  a_queue_never_full :
+  assert property ((queue_push & ~queue_ready) == '0);
+
+  a_release_of_used_slot :
+  assert property (i_release[0] |-> used_r[i_release_slot[0][SLOT_IDX_W-1:0]]);
+
+  a_release_of_used_slot_local :
+  assert property (i_release[1] |-> used_r[i_release_slot[1][SLOT_IDX_W-1:0]]);
+
+  a_no_double_release :
+  assert property (i_release == 2'b11 |-> i_release_slot[0] != i_release_slot[1]);
+
+  // A read never meets the write of the same row on one edge
+  a_no_read_write_clash :
+  assert property (i_we[0] && read_banks[0] |-> {i_wslot[SLOT_IDX_W-1:0], i_wrow} != read_addr);
+
+endmodule

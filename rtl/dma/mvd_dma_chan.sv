@@ -1,0 +1,282 @@
+// -----------------------------------------------------------------------------
+// mvd_dma_chan.sv
+// DMA channel: descriptor check and 3-D burst generator
+// -----------------------------------------------------------------------------
+
+module mvd_dma_chan
+  import mvd_pkg::*;
+  import mvd_dma_pkg::*;
+#(
+    parameter int CHANNEL = 0
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    // Control
+    // The event enables belong to the registers
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dma_desc_t        i_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             i_start,
+    input  logic             i_stop,
+    output logic             o_busy,
+    output logic             o_discard,
+    // Bursts
+    output logic             o_req,
+    output dma_burst_t       o_burst,
+    input  logic             i_grant,
+    // Completions and errors of this channel this cycle
+    input  logic       [2:0] i_complete,
+    // Routed by channel already
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dma_err_t         i_err,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // End of the transfer
+    output logic             o_finish,
+    output logic             o_finish_error,
+    output logic       [2:0] o_finish_cause
+);
+
+  typedef enum logic [1:0] {
+    IDLE,
+    CHECK,
+    RUN,
+    DRAIN
+  } state_e;
+
+  localparam logic [7:0] PAGE_BEATS = 8'd128;
+
+  state_e                   state_r;
+  state_e                   state_nxt;
+  logic   [ AXI_ADDR_W-1:0] src_frame_r;
+  logic   [ AXI_ADDR_W-1:0] dst_frame_r;
+  logic   [ AXI_ADDR_W-1:0] src_row_r;
+  logic   [ AXI_ADDR_W-1:0] dst_row_r;
+  logic   [ AXI_ADDR_W-1:0] src_cur_r;
+  logic   [ AXI_ADDR_W-1:0] dst_cur_r;
+  logic   [ROW_BEATS_W-1:0] row_left_r;
+  logic   [DMA_COUNT_W-1:0] rows_left_r;
+  logic   [DMA_COUNT_W-1:0] frames_left_r;
+  logic   [ OUTSTAND_W-1:0] outstanding_r;
+  logic                     error_r;
+  logic   [            2:0] cause_r;
+  logic                     stop_r;
+
+  logic                     invalid;
+  logic   [ROW_BEATS_W-1:0] acnt_beats;
+  logic   [            7:0] src_page_left;
+  logic   [            7:0] dst_page_left;
+  logic   [ROW_BEATS_W-1:0] length;
+  logic                     row_end;
+  logic                     frame_end;
+  logic                     last_burst;
+  logic   [ AXI_ADDR_W-1:0] src_step;
+  logic   [ AXI_ADDR_W-1:0] dst_step;
+  logic   [ AXI_ADDR_W-1:0] src_next_row;
+  logic   [ AXI_ADDR_W-1:0] dst_next_row;
+  logic   [ AXI_ADDR_W-1:0] src_next_frame;
+  logic   [ AXI_ADDR_W-1:0] dst_next_frame;
+  logic                     error_any;
+
+  // ===========================================================================
+  // Descriptor check
+  // ===========================================================================
+
+  assign acnt_beats = i_desc.acnt[DMA_COUNT_W-1:5];
+
+  assign invalid = (i_desc.acnt[4:0] != '0) || (acnt_beats == '0) ||
+      (i_desc.bcnt == '0) || (i_desc.ccnt == '0) ||
+      (i_desc.src[4:0] != '0) || (i_desc.dst[4:0] != '0) ||
+      (i_desc.src_bstride[4:0] != '0) || (i_desc.dst_bstride[4:0] != '0) ||
+      (i_desc.src_cstride[4:0] != '0) || (i_desc.dst_cstride[4:0] != '0) ||
+      (i_desc.src_ep == 2'd3) || (i_desc.dst_ep == 2'd3);
+
+  // ===========================================================================
+  // Burst length
+  // ===========================================================================
+
+  // Beats left before the next 4 KiB boundary of an AXI-side address
+  assign src_page_left = PAGE_BEATS - {1'b0, src_cur_r[11:5]};
+  assign dst_page_left = PAGE_BEATS - {1'b0, dst_cur_r[11:5]};
+
+  always_comb begin
+    length = ROW_BEATS_W'(DMA_BURST_MAX);
+    if (row_left_r < length) length = row_left_r;
+    if (i_desc.src_ep == DMA_EP_AXI && ROW_BEATS_W'(src_page_left) < length) begin
+      length = ROW_BEATS_W'(src_page_left);
+    end
+    if (i_desc.dst_ep == DMA_EP_AXI && ROW_BEATS_W'(dst_page_left) < length) begin
+      length = ROW_BEATS_W'(dst_page_left);
+    end
+  end
+
+  assign row_end    = (length == row_left_r);
+  assign frame_end  = row_end && (rows_left_r == DMA_COUNT_W'(1));
+  assign last_burst = frame_end && (frames_left_r == DMA_COUNT_W'(1));
+
+  assign o_req      = (state_r == RUN) && !error_r && !stop_r;
+
+  always_comb begin
+    o_burst          = '0;
+    o_burst.ch       = DMA_CH_W'(CHANNEL);
+    o_burst.src_ep   = i_desc.src_ep;
+    o_burst.dst_ep   = i_desc.dst_ep;
+    o_burst.src_addr = src_cur_r;
+    o_burst.dst_addr = dst_cur_r;
+    o_burst.beats    = BEATS_W'(length);
+  end
+
+  // ===========================================================================
+  // Address steps
+  // ===========================================================================
+
+  assign src_step       = src_cur_r + AXI_ADDR_W'({length, 5'd0});
+  assign dst_step       = dst_cur_r + AXI_ADDR_W'({length, 5'd0});
+  assign src_next_row   = src_row_r + i_desc.src_bstride;
+  assign dst_next_row   = dst_row_r + i_desc.dst_bstride;
+  assign src_next_frame = src_frame_r + i_desc.src_cstride;
+  assign dst_next_frame = dst_frame_r + i_desc.dst_cstride;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == CHECK) begin
+      src_frame_r   <= i_desc.src;
+      dst_frame_r   <= i_desc.dst;
+      src_row_r     <= i_desc.src;
+      dst_row_r     <= i_desc.dst;
+      src_cur_r     <= i_desc.src;
+      dst_cur_r     <= i_desc.dst;
+      row_left_r    <= acnt_beats;
+      rows_left_r   <= i_desc.bcnt;
+      frames_left_r <= i_desc.ccnt;
+    end else if (o_req && i_grant) begin
+      if (!row_end) begin
+        src_cur_r  <= src_step;
+        dst_cur_r  <= dst_step;
+        row_left_r <= row_left_r - length;
+      end else if (!frame_end) begin
+        src_row_r   <= src_next_row;
+        dst_row_r   <= dst_next_row;
+        src_cur_r   <= src_next_row;
+        dst_cur_r   <= dst_next_row;
+        row_left_r  <= acnt_beats;
+        rows_left_r <= rows_left_r - 1'b1;
+      end else begin
+        src_frame_r   <= src_next_frame;
+        dst_frame_r   <= dst_next_frame;
+        src_row_r     <= src_next_frame;
+        dst_row_r     <= dst_next_frame;
+        src_cur_r     <= src_next_frame;
+        dst_cur_r     <= dst_next_frame;
+        row_left_r    <= acnt_beats;
+        rows_left_r   <= i_desc.bcnt;
+        frames_left_r <= frames_left_r - 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  assign error_any = i_err.valid || stop_r || error_r;
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      IDLE:    if (i_start) state_nxt = CHECK;
+      CHECK:   state_nxt = invalid ? IDLE : RUN;
+      RUN: begin
+        if ((o_req && i_grant && last_burst) || i_err.valid || error_r || stop_r || i_stop) begin
+          state_nxt = DRAIN;
+        end
+      end
+      DRAIN: begin
+        if (outstanding_r == OUTSTAND_W'(i_complete)) state_nxt = IDLE;
+      end
+      default: state_nxt = IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r       <= IDLE;
+      outstanding_r <= '0;
+      error_r       <= 1'b0;
+      cause_r       <= DMA_CAUSE_NONE;
+      stop_r        <= 1'b0;
+    end else begin
+      state_r       <= state_nxt;
+      outstanding_r <= outstanding_r + OUTSTAND_W'(o_req && i_grant) - OUTSTAND_W'(i_complete);
+      if (state_r == IDLE) begin
+        error_r <= 1'b0;
+        cause_r <= DMA_CAUSE_NONE;
+        stop_r  <= 1'b0;
+      end else begin
+        if (i_err.valid && !error_r) begin
+          error_r <= 1'b1;
+          cause_r <= i_err.cause;
+        end
+        if (i_stop) stop_r <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign o_busy    = (state_r != IDLE);
+  assign o_discard = (state_r != IDLE) && error_any;
+
+  always_comb begin
+    o_finish       = 1'b0;
+    o_finish_error = 1'b0;
+    o_finish_cause = DMA_CAUSE_NONE;
+    if (state_r == CHECK && invalid) begin
+      o_finish       = 1'b1;
+      o_finish_error = 1'b1;
+      o_finish_cause = DMA_CAUSE_INVALID;
+    end else if (state_r == DRAIN && state_nxt == IDLE) begin
+      o_finish = 1'b1;
+      if (error_r) begin
+        o_finish_error = 1'b1;
+        o_finish_cause = cause_r;
+      end else if (i_err.valid) begin
+        o_finish_error = 1'b1;
+        o_finish_cause = i_err.cause;
+      end else if (stop_r) begin
+        o_finish_error = 1'b1;
+        o_finish_cause = DMA_CAUSE_STOPPED;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  default disable iff (!i_rst_n);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_grant_needs_request :
+  assert property (i_grant |-> o_req);
+
+  a_no_completion_underflow :
+  assert property (OUTSTAND_W'(i_complete) <= outstanding_r + OUTSTAND_W'(o_req && i_grant));
+
+  a_burst_length :
+  assert property (o_req |-> length != '0 && length <= ROW_BEATS_W'(DMA_BURST_MAX));
+
+  a_no_page_crossing :
+  assert property (o_req && i_desc.src_ep == DMA_EP_AXI |->
+                   17'(src_cur_r[11:0]) + 17'({length, 5'd0}) <= 17'h1000);
+
+  a_no_page_crossing_dst :
+  assert property (o_req && i_desc.dst_ep == DMA_EP_AXI |->
+                   17'(dst_cur_r[11:0]) + 17'({length, 5'd0}) <= 17'h1000);
+
+  a_no_error_when_idle :
+  assert property (state_r == IDLE |-> !i_err.valid && i_complete == '0);
+
+endmodule
