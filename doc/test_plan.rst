@@ -46,8 +46,28 @@ Shuffle                   every grain, template rewritten between two shuffles  
 Coupling                  ``start_l`` latency (resident, partial, absent), ``wait``,          planned
                           deadlock traps, interrupt in the ``start_l`` cycle, prefetch
                           overlap, BCQ save in a handler, push held by an armed trigger
-DMA                       3-D descriptors, full-rate AXI, errors, ``wait`` while the DMA      planned
-                          writes the other half
+DMA transfers             3-D transfers between every pair of endpoints with odd and          built
+                          negative strides, AXI rows across 4 KiB and longer than a burst,
+                          ACNT, BCNT and CCNT at their limits, eight channels at once,
+                          checked by the model and a Python reference (``dma_pairs_*``,
+                          ``dma_split_4k``, ``dma_limit_*``, ``dma_all_channels``)
+DMA manager port          16 bursts in flight reached and never passed, one beat a cycle      built
+                          each way, random delays on all five channels, responses out of
+                          order, protocol checker on every test (``dma_inflight_limit``,
+                          ``dma_full_rate_*``, ``dma_random_delays``, ``dma_reorder``)
+DMA errors                SLVERR and DECERR on reads and writes, first and later bursts,      built
+                          parity on a VMEM read, invalid descriptors (``dma_axi_errors*``,
+                          ``dma_parity_read``, ``dma_invalid_*``)
+DMA control               SU and APB write one register in one cycle, ``wait`` while the      built
+                          DMA writes the other half, reset with bursts in flight and an
+                          access in the first cycle after it (``dma_su_apb_same_cycle``,
+                          ``dma_wait_other_half``, ``bus_dma_reset``)
+Background DMA            channels 4 to 7 move data between the AXI memory and both halves    built
+                          of the VMEM and DMEM beside every program test, checked at the
+                          end
+Parity injection          the core's VMEM parity trap against the model, with a store held    built
+                          in the buffer and injection changed by a mid-run APB write
+                          (``dma_core_parity_trap``)
 Triggers and interrupts   4-cycle trigger and 6-cycle interrupt latency over 1,000            planned
                           randomized trials, a trigger armed for a past time, steps of 2
 Debug                     halt, step, breakpoints, watchpoints, counters                      planned

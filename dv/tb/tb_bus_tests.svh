@@ -350,7 +350,7 @@ endtask
 task automatic bus_test_dma_reset();
   logic [31:0] value;
   int          bursts_at_reset;
-  logic [11:0] offsets         [5] = '{DMA_DST, DMA_ACNT, DMA_BCNT, DMA_CCNT, DMA_CFG};
+  logic [11:0] offsets         [5] = '{REG_DST, REG_ACNT, REG_BCNT, REG_CCNT, REG_CFG};
 
   for (int offset = 0; offset < 2 * DMA_TEST_BYTES; offset += 8)
   u_axi_memory.write_word(DMA_TEST_SOURCE + 32'(offset), {random_next(), random_next()});
@@ -362,16 +362,16 @@ task automatic bus_test_dma_reset();
   reset_dut(4);
 
   // Setup phase in the first cycle after reset, then read back
-  apb_write(dma_register(0, DMA_SRC), DMA_TEST_SOURCE + 32'(DMA_TEST_BYTES));
+  apb_write(dma_register(0, REG_SRC), DMA_TEST_SOURCE + 32'(DMA_TEST_BYTES));
   if (psel_at_exit !== 1'b1) bus_fail("APB setup phase not in the first cycle after reset");
-  apb_read(dma_register(0, DMA_SRC), value);
+  apb_read(dma_register(0, REG_SRC), value);
   if (value !== DMA_TEST_SOURCE + 32'(DMA_TEST_BYTES))
     bus_fail($sformatf("SRC read 0x%08h after the write", value));
 
   // Reset ended the transfer, and the registers hold their reset values
-  apb_read(DMA_SUMMARY, value);
+  apb_read(REG_SUMMARY, value);
   if (value !== 32'h0) bus_fail($sformatf("SUMMARY read 0x%08h after reset", value));
-  apb_read(dma_register(0, DMA_STATUS), value);
+  apb_read(dma_register(0, REG_STATUS), value);
   if (value !== 32'h0) bus_fail($sformatf("STATUS read 0x%08h after reset", value));
   foreach (offsets[index]) begin
     apb_read(dma_register(0, offsets[index]), value);
@@ -387,8 +387,9 @@ task automatic bus_test_dma_reset();
   dma_program(0, DMA_TEST_SOURCE + 32'(DMA_TEST_BYTES), DMA_TEST_TARGET, DMA_TEST_BYTES, 1, 1,
               32'h4);
   dma_wait_idle();
-  apb_read(dma_register(0, DMA_STATUS), value);
-  if (value !== DMA_STATUS_DONE) bus_fail($sformatf("STATUS read 0x%08h at the end", value));
+  apb_read(dma_register(0, REG_STATUS), value);
+  if (value !== STATUS_DONE_VALUE)
+    bus_fail($sformatf("STATUS read 0x%08h at the end", value));
   dma_read_back_expect(DMA_TEST_SOURCE + 32'(DMA_TEST_BYTES), DMA_TEST_TARGET, DMA_TEST_BYTES);
 endtask
 

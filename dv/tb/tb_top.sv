@@ -646,24 +646,23 @@ module tb_top;
   // DMA registers and background traffic
   // ===========================================================================
 
-  localparam int DMA_CHANNELS = 8;
   localparam int BACKGROUND_FIRST = 4;
   localparam int POLL_INTERVAL = 16;
   localparam logic [11:0] DMA_WINDOW = 12'h400;
-  localparam logic [11:0] DMA_SUMMARY = 12'h600;
-  localparam logic [11:0] DMA_SRC = 12'h00;
-  localparam logic [11:0] DMA_DST = 12'h04;
-  localparam logic [11:0] DMA_ACNT = 12'h08;
-  localparam logic [11:0] DMA_BCNT = 12'h0C;
-  localparam logic [11:0] DMA_CCNT = 12'h10;
-  localparam logic [11:0] DMA_SRC_BSTRIDE = 12'h14;
-  localparam logic [11:0] DMA_DST_BSTRIDE = 12'h18;
-  localparam logic [11:0] DMA_SRC_CSTRIDE = 12'h1C;
-  localparam logic [11:0] DMA_DST_CSTRIDE = 12'h20;
-  localparam logic [11:0] DMA_CFG = 12'h24;
-  localparam logic [11:0] DMA_CTRL = 12'h28;
-  localparam logic [11:0] DMA_STATUS = 12'h2C;
-  localparam logic [31:0] DMA_STATUS_DONE = 32'h2;
+  localparam logic [11:0] REG_SUMMARY = 12'h600;
+  localparam logic [11:0] REG_SRC = 12'h00;
+  localparam logic [11:0] REG_DST = 12'h04;
+  localparam logic [11:0] REG_ACNT = 12'h08;
+  localparam logic [11:0] REG_BCNT = 12'h0C;
+  localparam logic [11:0] REG_CCNT = 12'h10;
+  localparam logic [11:0] REG_SRC_BSTRIDE = 12'h14;
+  localparam logic [11:0] REG_DST_BSTRIDE = 12'h18;
+  localparam logic [11:0] REG_SRC_CSTRIDE = 12'h1C;
+  localparam logic [11:0] REG_DST_CSTRIDE = 12'h20;
+  localparam logic [11:0] REG_CFG = 12'h24;
+  localparam logic [11:0] REG_CTRL = 12'h28;
+  localparam logic [11:0] REG_STATUS = 12'h2C;
+  localparam logic [31:0] STATUS_DONE_VALUE = 32'h2;
   localparam int DMA_IDLE_LIMIT = 2_000_000;
 
   // Background regions, each 4 KiB in the VMEM and 2 KiB in the DMEM. The
@@ -732,17 +731,17 @@ module tb_top;
   task automatic dma_program(input int channel, input logic [31:0] source,
                              input logic [31:0] target, input int acnt, input int bcnt,
                              input int ccnt, input logic [31:0] config_word);
-    apb_write(dma_register(channel, DMA_SRC), source);
-    apb_write(dma_register(channel, DMA_DST), target);
-    apb_write(dma_register(channel, DMA_ACNT), 32'(acnt));
-    apb_write(dma_register(channel, DMA_BCNT), 32'(bcnt));
-    apb_write(dma_register(channel, DMA_CCNT), 32'(ccnt));
-    apb_write(dma_register(channel, DMA_SRC_BSTRIDE), 32'h0);
-    apb_write(dma_register(channel, DMA_DST_BSTRIDE), 32'h0);
-    apb_write(dma_register(channel, DMA_SRC_CSTRIDE), 32'h0);
-    apb_write(dma_register(channel, DMA_DST_CSTRIDE), 32'h0);
-    apb_write(dma_register(channel, DMA_CFG), config_word);
-    apb_write(dma_register(channel, DMA_CTRL), 32'h1);
+    apb_write(dma_register(channel, REG_SRC), source);
+    apb_write(dma_register(channel, REG_DST), target);
+    apb_write(dma_register(channel, REG_ACNT), 32'(acnt));
+    apb_write(dma_register(channel, REG_BCNT), 32'(bcnt));
+    apb_write(dma_register(channel, REG_CCNT), 32'(ccnt));
+    apb_write(dma_register(channel, REG_SRC_BSTRIDE), 32'h0);
+    apb_write(dma_register(channel, REG_DST_BSTRIDE), 32'h0);
+    apb_write(dma_register(channel, REG_SRC_CSTRIDE), 32'h0);
+    apb_write(dma_register(channel, REG_DST_CSTRIDE), 32'h0);
+    apb_write(dma_register(channel, REG_CFG), config_word);
+    apb_write(dma_register(channel, REG_CTRL), 32'h1);
   endtask
 
   task automatic background_start();
@@ -772,7 +771,7 @@ module tb_top;
     int          polls;
     polls = 0;
     forever begin
-      apb_read(DMA_SUMMARY, summary);
+      apb_read(REG_SUMMARY, summary);
       if (summary[7:0] == 8'h00 || summary === 'x) break;
       polls++;
       if (polls * 4 > DMA_IDLE_LIMIT) begin
@@ -789,7 +788,7 @@ module tb_top;
     logic [31:0] status;
     for (int channel = 0; channel < (background_on ? BACKGROUND_FIRST : DMA_CHANNELS); channel++)
     begin
-      apb_read(dma_register(channel, DMA_STATUS), status);
+      apb_read(dma_register(channel, REG_STATUS), status);
       $fwrite(log_file, "%08d G %01h %02h\n", halt_cycle, channel, status[7:0]);
     end
   endtask
@@ -803,8 +802,8 @@ module tb_top;
     for (int index = 0; index < 4; index++) begin
       int channel;
       channel = BACKGROUND_FIRST + index;
-      apb_read(dma_register(channel, DMA_STATUS), status);
-      if (status[7:0] !== DMA_STATUS_DONE[7:0]) begin
+      apb_read(dma_register(channel, REG_STATUS), status);
+      if (status[7:0] !== STATUS_DONE_VALUE[7:0]) begin
         $error("background channel %0d ended with STATUS 0x%02h", channel, status[7:0]);
         error_count++;
       end
@@ -897,7 +896,7 @@ module tb_top;
             psel          <= 1'b1;
             penable       <= 1'b0;
             pwrite        <= rearm_channel >= 0;
-            paddr         <= rearm_channel >= 0 ? dma_register(rearm_channel, DMA_CTRL) : DMA_SUMMARY;
+            paddr         <= rearm_channel >= 0 ? dma_register(rearm_channel, REG_CTRL) : REG_SUMMARY;
             pwdata        <= 32'h1;
             pstrb         <= rearm_channel >= 0 ? 4'hF : 4'h0;
             pprot         <= 3'b000;
