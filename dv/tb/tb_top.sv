@@ -772,7 +772,7 @@ module tb_top;
     polls = 0;
     forever begin
       apb_read(REG_SUMMARY, summary);
-      if (summary[7:0] == 8'h00 || summary === 'x) break;
+      if (summary[7:0] == 8'h00) break;
       polls++;
       if (polls * 4 > DMA_IDLE_LIMIT) begin
         $error("DMA still busy (SUMMARY 0x%08h) long after the halt", summary);
