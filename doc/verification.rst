@@ -180,8 +180,9 @@ The checker in ``tb_axi_memory`` counts an error when:
 * RREADY is low in a cycle in which a read burst is outstanding.
 
 At the end of a run the memory prints its burst and beat counts, the peak
-number of bursts in flight and the longest run of cycles with a read beat and a
-write beat in each cycle.
+number of bursts in flight, the longest run of cycles with a read beat and a
+write beat in each cycle, and the longest run of cycles with any beat. Plusargs
+turn these figures into checks for the tests that measure them.
 
 4 Background DMA
 ================

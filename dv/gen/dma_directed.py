@@ -246,10 +246,11 @@ def tests():
         Channel(1, VMEM, AXI, 0x00000, 0x80510000, 0x4000),
     ], [REFERENCE, "background off", "plusargs +axi_expect_run=256"], None)
 
-    table["dma_full_rate_dmem"] = ("one beat a cycle each way, DMEM halves", [
+    # The DMEM port takes one line a cycle, which both directions share
+    table["dma_full_rate_dmem"] = ("one beat a cycle in total, DMEM halves", [
         Channel(0, AXI, DMEM, 0x80520000, 0x8000, 0x3000),
         Channel(1, DMEM, AXI, 0x0000, 0x80530000, 0x3000),
-    ], [REFERENCE, "background off", "plusargs +axi_expect_run=256"], None)
+    ], [REFERENCE, "background off", "plusargs +axi_expect_any_run=256"], None)
 
     table["dma_random_delays"] = ("random delays on all five channels", [
         Channel(0, AXI, VMEM, 0x80600000, 0x10000, 0x200, 3, 2, 0x220, 0x200, 0x800, 0x600),

@@ -87,12 +87,13 @@ module tb_axi_memory #(
   // +axi_delay=N draws every ready, valid gap and response latency from 0 to
   // N cycles, and N = 0 answers at full rate. +axi_latency=N adds N cycles to
   // every response. +axi_reorder=1 returns responses of different IDs out of
-  // order and interleaves their read beats. +axi_expect_peak=N and
-  // +axi_expect_run=N turn the statistics into checks.
+  // order and interleaves their read beats. +axi_expect_peak=N,
+  // +axi_expect_run=N and +axi_expect_any_run=N turn the statistics into checks.
   int          max_delay = 0;
   int          latency = 0;
   int          expect_peak = -1;
   int          expect_run = -1;
+  int          expect_any_run = -1;
   bit          reorder = 1'b0;
   int unsigned random_state = 32'h2545_F491;
   longint      cycle = 0;
@@ -107,6 +108,7 @@ module tb_axi_memory #(
     void'($value$plusargs("axi_latency=%d", latency));
     void'($value$plusargs("axi_expect_peak=%d", expect_peak));
     void'($value$plusargs("axi_expect_run=%d", expect_run));
+    void'($value$plusargs("axi_expect_any_run=%d", expect_any_run));
     random_state = 32'(seed) * 32'h85EB_CA6B + 32'h2545_F491;
     if (random_state == 0) random_state = 32'h2545_F491;
   end
@@ -178,19 +180,25 @@ module tb_axi_memory #(
   int     write_burst_count = 0;
   int     both_streak = 0;
   int     longest_both_streak = 0;
+  int     any_streak = 0;
+  int     longest_any_streak = 0;
   longint first_beat_cycle = -1;
   longint last_beat_cycle = -1;
 
   function automatic void report();
     $display("AXI manager: %0d read bursts, %0d read beats, %0d write bursts, %0d write beats",
              read_burst_count, read_beat_count, write_burst_count, write_beat_count);
-    $display("AXI manager: peak bursts in flight %0d, longest run of cycles with a beat in %s",
-             peak_in_flight, $sformatf("both directions %0d", longest_both_streak));
+    $display("AXI manager: peak bursts in flight %0d, longest runs of cycles with a beat %s",
+             peak_in_flight, $sformatf("in both directions %0d, in either %0d",
+                                       longest_both_streak, longest_any_streak));
     if (expect_peak >= 0 && peak_in_flight != expect_peak)
       fail($sformatf("peak of %0d bursts in flight, expected %0d", peak_in_flight, expect_peak));
     if (expect_run >= 0 && longest_both_streak < expect_run)
       fail($sformatf("longest run of full-rate cycles in both directions is %0d, below %0d",
                      longest_both_streak, expect_run));
+    if (expect_any_run >= 0 && longest_any_streak < expect_any_run)
+      fail($sformatf("longest run of cycles with a beat is %0d, below %0d", longest_any_streak,
+                     expect_any_run));
   endfunction
 
   // ===========================================================================
@@ -219,6 +227,7 @@ module tb_axi_memory #(
       o_rresp   <= '0;
       o_rlast   <= 1'b0;
       both_streak = 0;
+      any_streak  = 0;
     end else begin
       read_beat  = o_rvalid && i_rready;
       write_beat = i_wvalid && o_wready;
@@ -285,6 +294,8 @@ module tb_axi_memory #(
       end
       both_streak = read_beat && write_beat ? both_streak + 1 : 0;
       if (both_streak > longest_both_streak) longest_both_streak = both_streak;
+      any_streak = read_beat || write_beat ? any_streak + 1 : 0;
+      if (any_streak > longest_any_streak) longest_any_streak = any_streak;
 
       // Write response, the oldest of its ID and in order unless reordering
       if (!o_bvalid || i_bready) begin
