@@ -93,6 +93,60 @@
 #define MVD_VA_BITREV              3u
 
 /* ==========================================================================
+ * DMA registers (APB window 0x400, CSR window 0x100)
+ * ========================================================================== */
+
+#define MVD_APB_DMA_BASE           0x400u
+#define MVD_CSR_DMA_BASE           0x100u
+#define MVD_DMA_CHANNELS           8u
+
+/* Byte offsets inside the window. Channel n owns MVD_DMA_CH(n) + register. */
+#define MVD_DMA_CH_BLOCK           0x040u
+#define MVD_DMA_CH(n)              (MVD_DMA_CH_BLOCK * (n))
+#define MVD_DMA_SRC                0x000u
+#define MVD_DMA_DST                0x004u
+#define MVD_DMA_ACNT               0x008u
+#define MVD_DMA_BCNT               0x00Cu
+#define MVD_DMA_CCNT               0x010u
+#define MVD_DMA_SRC_BSTRIDE        0x014u
+#define MVD_DMA_DST_BSTRIDE        0x018u
+#define MVD_DMA_SRC_CSTRIDE        0x01Cu
+#define MVD_DMA_DST_CSTRIDE        0x020u
+#define MVD_DMA_CFG                0x024u
+#define MVD_DMA_CTRL               0x028u
+#define MVD_DMA_STATUS             0x02Cu
+#define MVD_DMA_SUMMARY            0x200u
+
+/* APB address and CSR number of a window offset */
+#define MVD_APB_DMA(offset)        (MVD_APB_DMA_BASE + (offset))
+#define MVD_CSR_DMA(offset)        (MVD_CSR_DMA_BASE + ((offset) >> 2))
+
+/* CFG fields */
+#define MVD_DMA_EP_AXI             0u
+#define MVD_DMA_EP_VMEM            1u
+#define MVD_DMA_EP_DMEM            2u
+#define MVD_DMA_CFG_SRC_EP(ep)     ((ep) << 0)
+#define MVD_DMA_CFG_DST_EP(ep)     ((ep) << 2)
+#define MVD_DMA_CFG_DONE_IE        (1u << 4)
+#define MVD_DMA_CFG_ERR_IE         (1u << 5)
+
+/* CTRL and STATUS fields */
+#define MVD_DMA_CTRL_START         (1u << 0)
+#define MVD_DMA_CTRL_STOP          (1u << 1)
+#define MVD_DMA_STATUS_BUSY        (1u << 0)
+#define MVD_DMA_STATUS_DONE        (1u << 1)
+#define MVD_DMA_STATUS_ERROR       (1u << 2)
+#define MVD_DMA_STATUS_CAUSE(s)    (((s) >> 4) & 7u)
+
+/* Error causes */
+#define MVD_DMA_CAUSE_NONE         0u
+#define MVD_DMA_CAUSE_SLVERR       1u
+#define MVD_DMA_CAUSE_DECERR       2u
+#define MVD_DMA_CAUSE_PARITY       3u
+#define MVD_DMA_CAUSE_INVALID      4u
+#define MVD_DMA_CAUSE_STOPPED      5u
+
+/* ==========================================================================
  * AXI subordinate map (byte addresses)
  * ========================================================================== */
 
