@@ -49,6 +49,11 @@ module mvd_dma_buf
   localparam int ADDR_W = $clog2(DEPTH);
 
   logic      [SLOT_COUNT-1:0] used_r;
+  logic      [SLOT_COUNT-1:0] used_nxt;
+  logic                  free_r;
+  logic                  free_nxt;
+  logic      [      3:0] free_slot_r;
+  logic      [      3:0] free_slot_nxt;
   logic      [SLOT_COUNT-1:0] err_r;
   dma_slot_t                  info_r      [SLOT_COUNT];
   logic                       prio_r;
@@ -63,39 +68,50 @@ module mvd_dma_buf
   // Allocation
   // ===========================================================================
 
+  // The lowest free slot is found from the next state and registered, so
+  // that the scheduler sees it at the start of the cycle
   always_comb begin
-    o_free      = 1'b0;
-    o_free_slot = '0;
+    used_nxt = used_r;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if (i_alloc && free_slot_r == 4'(slot)) used_nxt[slot] = 1'b1;
+      for (int sink = 0; sink < 2; sink++) begin
+        if (i_release[sink] && i_release_slot[sink] == 4'(slot)) used_nxt[slot] = 1'b0;
+      end
+    end
+
+    free_nxt      = 1'b0;
+    free_slot_nxt = '0;
     for (int slot = SLOT_COUNT - 1; slot >= 0; slot--) begin
-      if (!used_r[slot]) begin
-        o_free      = 1'b1;
-        o_free_slot = 4'(slot);
+      if (!used_nxt[slot]) begin
+        free_nxt      = 1'b1;
+        free_slot_nxt = 4'(slot);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      used_r <= '0;
-      err_r  <= '0;
+      used_r      <= '0;
+      err_r       <= '0;
+      free_r      <= 1'b1;
+      free_slot_r <= '0;
     end else begin
+      used_r      <= used_nxt;
+      free_r      <= free_nxt;
+      free_slot_r <= free_slot_nxt;
       for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-        if (i_alloc && o_free_slot == 4'(slot)) begin
-          used_r[slot] <= 1'b1;
-          err_r[slot]  <= 1'b0;
-        end else begin
-          for (int sink = 0; sink < 2; sink++) begin
-            if (i_release[sink] && i_release_slot[sink] == 4'(slot)) used_r[slot] <= 1'b0;
-          end
-          if (i_err_mark && i_err_slot == 4'(slot)) err_r[slot] <= 1'b1;
-        end
+        if (i_alloc && free_slot_r == 4'(slot)) err_r[slot] <= 1'b0;
+        else if (i_err_mark && i_err_slot == 4'(slot)) err_r[slot] <= 1'b1;
       end
     end
   end
 
+  assign o_free      = free_r;
+  assign o_free_slot = free_slot_r;
+
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      if (i_alloc && o_free_slot == 4'(slot)) info_r[slot] <= i_alloc_info;
+      if (i_alloc && free_slot_r == 4'(slot)) info_r[slot] <= i_alloc_info;
     end
   end
 
@@ -182,6 +198,9 @@ module mvd_dma_buf
 
   a_queue_never_full :
   assert property ((queue_push & ~queue_ready) == '0);
+
+  a_free_slot_unused :
+  assert property (o_free |-> !used_r[free_slot_r[SLOT_IDX_W-1:0]]);
 
   a_release_of_used_slot :
   assert property (i_release[0] |-> used_r[i_release_slot[0][SLOT_IDX_W-1:0]]);
