@@ -35,6 +35,16 @@ vmem/mvd_vmem.sv
 vmem/mvd_vmem_half.sv
 vmem/mvd_vmem_rotate.sv
 vmem/mvd_vmem_stbuf.sv
+dma/mvd_dma_pkg.sv
+dma/mvd_dma_regs.sv
+dma/mvd_dma_chan.sv
+dma/mvd_dma_buf.sv
+dma/mvd_dma_port.sv
+dma/mvd_dma_axi_rd.sv
+dma/mvd_dma_axi_wr.sv
+dma/mvd_dma_local_rd.sv
+dma/mvd_dma_local_wr.sv
+dma/mvd_dma.sv
 sys/mvd_ctrl.sv
 sys/mvd_axi_sub.sv
 top/mvd_top.sv

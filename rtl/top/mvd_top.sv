@@ -570,37 +570,62 @@ module mvd_top
   );
 
   // ===========================================================================
-  // Units not built: idle ties
+  // DMA
   // ===========================================================================
 
-  // DMA: manager port idle, no requests to the memories, no interrupt lines
-  assign dmem_dma_req    = '0;
-  assign vmem_dma_req    = '0;
+  mvd_dma u_dma (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_csr_rd_addr(csr_rd_addr),
+      .o_csr_rd_data(csr_rd_data_dma),
+      .i_csr_wr     (csr_wr),
+      .i_apb_req    (dma_apb_req),
+      .o_apb_rsp    (dma_apb_rsp),
+      .o_done_event (dma_done_event),
+      .o_error_event(dma_error_event),
+      .o_m_awid     (o_m_awid),
+      .o_m_awaddr   (o_m_awaddr),
+      .o_m_awlen    (o_m_awlen),
+      .o_m_awsize   (o_m_awsize),
+      .o_m_awburst  (o_m_awburst),
+      .o_m_awvalid  (o_m_awvalid),
+      .i_m_awready  (i_m_awready),
+      .o_m_wdata    (o_m_wdata),
+      .o_m_wstrb    (o_m_wstrb),
+      .o_m_wlast    (o_m_wlast),
+      .o_m_wvalid   (o_m_wvalid),
+      .i_m_wready   (i_m_wready),
+      .i_m_bid      (i_m_bid),
+      .i_m_bresp    (i_m_bresp),
+      .i_m_bvalid   (i_m_bvalid),
+      .o_m_bready   (o_m_bready),
+      .o_m_arid     (o_m_arid),
+      .o_m_araddr   (o_m_araddr),
+      .o_m_arlen    (o_m_arlen),
+      .o_m_arsize   (o_m_arsize),
+      .o_m_arburst  (o_m_arburst),
+      .o_m_arvalid  (o_m_arvalid),
+      .i_m_arready  (i_m_arready),
+      .i_m_rid      (i_m_rid),
+      .i_m_rdata    (i_m_rdata),
+      .i_m_rresp    (i_m_rresp),
+      .i_m_rlast    (i_m_rlast),
+      .i_m_rvalid   (i_m_rvalid),
+      .o_m_rready   (o_m_rready),
+      .o_dmem_req   (dmem_dma_req),
+      .i_dmem_grant (dmem_dma_grant),
+      .i_dmem_rvalid(dmem_dma_rvalid),
+      .i_dmem_rdata (dmem_rdata),
+      .o_vmem_req   (vmem_dma_req),
+      .i_vmem_grant (vmem_dma_grant),
+      .i_vmem_rvalid(vmem_dma_rvalid),
+      .i_vmem_rdata (vmem_rdata),
+      .i_vmem_rerror(vmem_rerror)
+  );
 
-  assign o_m_awid        = '0;
-  assign o_m_awaddr      = '0;
-  assign o_m_awlen       = '0;
-  assign o_m_awsize      = '0;
-  assign o_m_awburst     = '0;
-  assign o_m_awvalid     = 1'b0;
-  assign o_m_wdata       = '0;
-  assign o_m_wstrb       = '0;
-  assign o_m_wlast       = 1'b0;
-  assign o_m_wvalid      = 1'b0;
-  assign o_m_bready      = 1'b0;
-  assign o_m_arid        = '0;
-  assign o_m_araddr      = '0;
-  assign o_m_arlen       = '0;
-  assign o_m_arsize      = '0;
-  assign o_m_arburst     = '0;
-  assign o_m_arvalid     = 1'b0;
-  assign o_m_rready      = 1'b0;
-
-  // DMA: no CSR window, no APB window, no events
-  assign csr_rd_data_dma = '0;
-  assign dma_apb_rsp     = '{rdata: '0, slverr: 1'b1};
-  assign dma_done_event  = 1'b0;
-  assign dma_error_event = 1'b0;
+  // ===========================================================================
+  // Units not built: idle ties
+  // ===========================================================================
 
   // TIU: no interrupt requests, no triggers, i_irq and i_sys_time unread
   assign irq_req         = 1'b0;
@@ -645,24 +670,9 @@ module mvd_top
   assign unused_tieoff = ^{
       i_sys_time,
       i_irq,
-      i_m_awready,
-      i_m_wready,
-      i_m_bid,
-      i_m_bresp,
-      i_m_bvalid,
-      i_m_arready,
-      i_m_rid,
-      i_m_rdata,
-      i_m_rresp,
-      i_m_rlast,
-      i_m_rvalid,
       irq_ack,
       bpush_valid,
       bpush_data,
-      dmem_dma_grant,
-      dmem_dma_rvalid,
-      vmem_dma_grant,
-      vmem_dma_rvalid,
       tmem_axi_req,
       trig_cmd,
       trig_req,
@@ -686,9 +696,5 @@ module mvd_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_psel, i_penable, i_s_awvalid, i_s_wvalid, i_s_bready, i_s_arvalid, i_s_rready}
   ));
-
-  a_manager_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !o_m_awvalid && !o_m_wvalid && !o_m_arvalid && !o_irq);
 
 endmodule
