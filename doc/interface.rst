@@ -93,9 +93,14 @@ Port                Dir    Width  Description                                  T
 ---------------
 
 The 256-bit AXI4 manager belongs to the DMA. Its ports are listed in the
-following table. IDs are 4 bits wide. Until the DMA is built, every output is
-driven to zero, so the port never starts a transfer and never accepts a
-response.
+following table. IDs are 4 bits wide, and DMA channel *n* uses ID *n* for reads
+and writes. Every burst is INCR with 32-byte beats (size 5), 1 to 16 beats long,
+and never crosses a 4 KiB boundary. Every write beat has all strobes set. At
+most 16 bursts are in flight, counting a read from its address handshake to
+its last R beat and a write from its address handshake to its B response.
+Responses of different IDs may return in any order and R beats of different
+IDs may interleave. ``o_m_rready`` and ``o_m_bready`` are high in every cycle
+after reset, and all valid and ready outputs are low while ``i_rst_n`` is low.
 
 ==================  =====  =====  ===========================================  ==================
 Port                Dir    Width  Description                                  Timing
@@ -230,6 +235,62 @@ shadow. Reading CYCLE_LO and then CYCLE_HI therefore gives one consistent
 64-bit value. CYCLE_HI read without a preceding CYCLE_LO read returns the upper
 half captured by the last CYCLE_LO read.
 
+2.5 DMA Registers
+-----------------
+
+The DMA window 0x400 to 0x7FF holds one block of 0x40 bytes for each channel
+*n* at 0x400 + 0x40 x *n*, and SUMMARY at 0x600. The same registers are CSRs
+0x100 to 0x1FF, where CSR 0x100 + *k* is APB 0x400 + 4 x *k*. An access to
+another offset of the window answers ``o_pslverr`` and has no effect, and a
+``csrr`` of it returns 0. Every register resets to 0. The registers of channel
+*n* are listed in the following table, with offsets from the channel's block.
+
+=======  ============  ====  =============================================================
+Offset   Name          Acc   Content
+=======  ============  ====  =============================================================
+0x00     SRC           RW    source byte address
+0x04     DST           RW    destination byte address
+0x08     ACNT          RW    [15:0] bytes per row
+0x0C     BCNT          RW    [15:0] rows per frame
+0x10     CCNT          RW    [15:0] frames
+0x14     SRC_BSTRIDE   RW    source row stride, two's complement
+0x18     DST_BSTRIDE   RW    destination row stride, two's complement
+0x1C     SRC_CSTRIDE   RW    source frame stride, two's complement
+0x20     DST_CSTRIDE   RW    destination frame stride, two's complement
+0x24     CFG           RW    [1:0] SRC_EP, [3:2] DST_EP, [4] DONE_IE, [5] ERR_IE
+0x28     CTRL          RW    [0] START, [1] STOP
+0x2C     STATUS        RW    [0] BUSY, [1] DONE, [2] ERROR, [6:4] CAUSE
+=======  ============  ====  =============================================================
+
+Row *r* of frame *f* starts at SRC + *f* x SRC_CSTRIDE + *r* x SRC_BSTRIDE and
+DST + *f* x DST_CSTRIDE + *r* x DST_BSTRIDE. An endpoint code is 0 for AXI, 1
+for the VMEM (address bits [17:0]) and 2 for the DMEM (address bits [15:0]).
+SRC, DST, ACNT and the strides must be multiples of 32, ACNT at most 0xFFE0,
+and ACNT, BCNT and CCNT must not be 0. The bits of CTRL and STATUS are listed
+in the following table.
+
+=================  =====  ======================================================================
+Field              Acc    Description
+=================  =====  ======================================================================
+CTRL.START         W1     1 starts an idle channel and clears DONE, ERROR and CAUSE, reads BUSY
+CTRL.STOP          W1     1 stops a busy channel, which ends with ERROR and cause 5; reads 0
+STATUS.BUSY        RO     the channel runs a transfer, from the cycle after START
+STATUS.DONE        W1C    the last transfer ended without an error
+STATUS.ERROR       W1C    the last transfer ended with an error, clearing it also clears CAUSE
+STATUS.CAUSE       RO     1 SLVERR, 2 DECERR, 3 VMEM parity, 4 invalid descriptor, 5 stopped
+=================  =====  ======================================================================
+
+SUMMARY at 0x600 is read-only and holds BUSY in [7:0], DONE in [15:8] and
+ERROR in [23:16], bit *n* for channel *n*. DONE and ERROR are set when the last
+burst of the transfer has completed, which for an AXI destination is its B
+response and for a local destination the grant of its last line write. The
+done event (interrupt line 29) pulses in the cycle in which DONE reads 1 for
+the first time if CFG.DONE_IE is set, and the error event (line 30) likewise
+for ERROR and CFG.ERR_IE. The cycle in which a transfer ends depends on free
+memory cycles and on the AXI latency and is not architected. Only the final
+contents of the destination, the final STATUS and the rule that data are in
+place once DONE reads 1 are architected.
+
 3 AXI Subordinate
 =================
 
@@ -341,6 +402,17 @@ IMEM read-merge-write and a DMA IMEM write       a DMA write to the packet betwe
 APB write to START_PC and a halt in one cycle    the halt PC is kept, the APB write is lost
 APB write of RUN while the core runs             no effect
 APB write of HALT while the core is halted       no effect
+``csrw`` and APB write to one DMA register in    the ``csrw`` is kept, the APB write is lost
+one cycle
+``csrw`` and APB write to two DMA registers in   both writes land
+one cycle
+write to a DMA descriptor register or to         ignored without an error
+CTRL.START while the channel is busy
+DMA descriptor write in the cycle of START       used by the transfer that START begins
+DMA write and a core or AXI access to the same   order not defined, the program must keep
+bytes while the channel is busy                  them apart
+two DMA channels writing the same bytes          order not defined
+rows of one DMA transfer writing the same bytes  the row moved last is kept
 ===============================================  ==============================================
 
 Because the core always has priority, a program that uses a memory port in
@@ -356,6 +428,10 @@ subordinate, the control registers and the core. Memory contents are kept. While
 ``o_pready`` are held low, so no port accepts a transfer. From the first rising
 edge with ``i_rst_n`` high, both bus ports accept transfers, and a transfer
 presented in the first cycle after reset is taken in that cycle.
+
+A reset also ends every DMA transfer and clears the DMA registers. Bursts in
+flight on the manager port are abandoned, and line writes that the DMA had been
+granted stay written, so a DMA destination can be left partly written.
 
 A reset while AXI bursts are outstanding drops them without a response. Beats
 already granted by a memory stay written, and the others are lost, so a burst
