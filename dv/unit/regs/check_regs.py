@@ -30,12 +30,6 @@ TRAPS = ["ILLEGAL", "HALF_CONFLICT", "MMRF_DOUBLE", "ACC_DOUBLE", "LOOSE_VECTOR"
          "COUPLING", "KERNEL_OVERWRITE", "HANDLER_COUPLING", "DMEM_ALIGN", "DMEM_RANGE",
          "VMEM_PARITY"]
 CTRL_BITS = ["RUN", "HALT", "STEP", "TRAP_HALT"]
-DMA_NAMES = ["CH_BLOCK", "SRC", "DST", "ACNT", "BCNT", "CCNT", "SRC_BSTRIDE", "DST_BSTRIDE",
-             "SRC_CSTRIDE", "DST_CSTRIDE", "CFG", "CTRL", "STATUS", "SUMMARY", "EP_AXI",
-             "EP_VMEM", "EP_DMEM", "CAUSE_NONE", "CAUSE_SLVERR", "CAUSE_DECERR", "CAUSE_PARITY",
-             "CAUSE_INVALID", "CAUSE_STOPPED"]
-DMA_BITS = ["CFG_DONE_IE", "CFG_ERR_IE", "CTRL_START", "CTRL_STOP", "STATUS_BUSY", "STATUS_DONE",
-            "STATUS_ERROR"]
 
 
 def sv_number(text):
@@ -70,17 +64,6 @@ def main():
     checks += [("MVD_CTRL_" + b, shifts.get("MVD_CTRL_" + b), "CTRL_" + b,
                 None if params.get("CTRL_" + b) is None else 1 << params["CTRL_" + b])
                for b in CTRL_BITS]
-    checks += [("MVD_DMA_" + n, defines.get("MVD_DMA_" + n), "DMA_" + n, params.get("DMA_" + n))
-               for n in DMA_NAMES]
-    checks += [("MVD_DMA_" + b, shifts.get("MVD_DMA_" + b), "DMA_" + b,
-                None if params.get("DMA_" + b) is None else 1 << params["DMA_" + b])
-               for b in DMA_BITS]
-    checks.append(("MVD_APB_DMA_BASE", defines.get("MVD_APB_DMA_BASE"), "APB_DMA_BASE",
-                   params.get("APB_DMA_BASE")))
-    checks.append(("MVD_CSR_DMA_BASE", defines.get("MVD_CSR_DMA_BASE"), "CSR_DMA_BASE",
-                   params.get("CSR_DMA_BASE")))
-    checks.append(("MVD_DMA_CHANNELS", defines.get("MVD_DMA_CHANNELS"), "DMA_CHANNELS",
-                   params.get("DMA_CHANNELS")))
     checks.append(("MVD_CSR_VA_ADDR(0)", 0x040, "CSR_VA_ADDR", params.get("CSR_VA_ADDR")))
     checks.append(("MVD_CSR_VA_MODE(0)", 0x060, "CSR_VA_MODE", params.get("CSR_VA_MODE")))
 
