@@ -71,6 +71,8 @@ Port                     Dir  Type or width         Function
 ``o_apb_rsp``            out  ``apb_win_rsp_t``     read data and error, combinational
 ``o_done_event``         out  1                     a channel finished, one-cycle pulse
 ``o_error_event``        out  1                     a channel stopped with an error, pulse
+``o_beats``              out  2                     R and W beats taken this cycle, for the
+                                                    debug counters
 ``o_m_*``, ``i_m_*``     --   --                    256-bit AXI4 manager
 ``o_dmem_req``           out  ``dmem_req_t``        DMEM line request
 ``i_dmem_grant``         in   1                     request taken this cycle
@@ -91,7 +93,7 @@ In ``mvd_top`` the done event drives interrupt line 29 and the error event line
 
 The registers sit in the APB window 0x400 to 0x7FF and in the CSR window 0x100
 to 0x1FF, where CSR 0x100 + *k* is window offset 4 x *k*. Their fields are given
-in the Meilen-VDSP Interface, section 2.5. The window holds the registers of the
+in the Meilen-VDSP Interface, section 2.7. The window holds the registers of the
 following table.
 
 =====================  ===============  ==================================================

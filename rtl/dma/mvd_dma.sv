@@ -18,6 +18,7 @@ module mvd_dma
     // Events
     output logic                              o_done_event,
     output logic                              o_error_event,
+    output logic         [               1:0] o_beats,
     // AXI4 manager
     output logic         [    AXI_M_ID_W-1:0] o_m_awid,
     output logic         [    AXI_ADDR_W-1:0] o_m_awaddr,
@@ -567,6 +568,9 @@ module mvd_dma
   assign o_dmem_req = {dmem_out_valid, dmem_out};
   assign lrd_grant  = vmem_grants[READER] || dmem_grants[READER];
   assign lwr_grant  = vmem_grants[WRITER] || dmem_grants[WRITER];
+
+  // Beats moved on the manager port this cycle, for the debug counters
+  assign o_beats = 2'(i_m_rvalid && o_m_rready) + 2'(o_m_wvalid && i_m_wready);
 
   // ===========================================================================
   // Assertions

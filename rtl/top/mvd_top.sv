@@ -248,6 +248,15 @@ module mvd_top
   apb_win_req_t                    tiu_apb_req;
   apb_win_rsp_t                    tiu_apb_rsp;
 
+  // Debug counters
+  apb_win_req_t                    cnt_apb_req;
+  apb_win_rsp_t                    cnt_apb_rsp;
+  logic         [      WORD_W-1:0] csr_rd_data_cnt;
+  logic         [             3:0] late_count;
+  logic                            seq_issue;
+  logic         [ HOLD_CAUSES-1:0] hold_cause;
+  logic         [             1:0] dma_beats;
+
   // ===========================================================================
   // Front end
   // ===========================================================================
@@ -327,7 +336,7 @@ module mvd_top
       .i_mcfg            (mcfg),
       .o_csr_rd_addr     (csr_rd_addr),
       .i_csr_rd_data     (csr_rd_data_lane | csr_rd_data_vmem | csr_rd_data_mmrf |
-                          csr_rd_data_tiu | csr_rd_data_dma),
+                          csr_rd_data_tiu | csr_rd_data_dma | csr_rd_data_cnt),
       .i_core_csr_rd_data(csr_rd_data_core),
       .i_loop_csr_rd_data(csr_rd_data_fetch),
       .o_csr_wr_spec     (csr_wr_spec),
@@ -566,7 +575,57 @@ module mvd_top
       .i_trap_cause   (trap_cause),
       .i_trap_pc      (trap_pc),
       .i_trap_tval    (trap_tval),
-      .o_parity_inject(parity_inject)
+      .o_parity_inject(parity_inject),
+      .o_dma_apb_req  (dma_apb_req),
+      .i_dma_apb_rsp  (dma_apb_rsp),
+      .o_tiu_apb_req  (tiu_apb_req),
+      .i_tiu_apb_rsp  (tiu_apb_rsp),
+      .o_cnt_apb_req  (cnt_apb_req),
+      .i_cnt_apb_rsp  (cnt_apb_rsp)
+  );
+
+  // ===========================================================================
+  // Interrupts and triggers
+  // ===========================================================================
+
+  mvd_tiu u_tiu (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_irq          (i_irq),
+      .i_sys_time     (i_sys_time),
+      .o_irq          (o_irq),
+      .o_irq_req      (irq_req),
+      .o_irq_line     (irq_line),
+      .i_irq_ack      (irq_ack),
+      .i_irq_ack_line (irq_ack_line),
+      .i_dma_done     (dma_done_event),
+      .i_dma_error    (dma_error_event),
+      .i_trig_cmd     (trig_cmd),
+      .o_trig_req     (trig_req),
+      .i_trig_rsp     (trig_rsp),
+      .o_trig_armed   (trig_armed),
+      .o_trig_prefetch(trig_prefetch),
+      .i_csr_rd_addr  (csr_rd_addr),
+      .o_csr_rd_data  (csr_rd_data_tiu),
+      .i_csr_wr       (csr_wr),
+      .i_apb_req      (tiu_apb_req),
+      .o_apb_rsp      (tiu_apb_rsp),
+      .o_late_count   (late_count)
+  );
+
+  mvd_counters u_counters (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_su_issue   (issue),
+      .i_seq_issue  (seq_issue),
+      .i_hold       (hold_cause),
+      .i_late_count (late_count),
+      .i_dma_beats  (dma_beats),
+      .i_csr_rd_addr(csr_rd_addr),
+      .o_csr_rd_data(csr_rd_data_cnt),
+      .i_csr_wr     (csr_wr),
+      .i_apb_req    (cnt_apb_req),
+      .o_apb_rsp    (cnt_apb_rsp)
   );
 
   // ===========================================================================
@@ -583,6 +642,7 @@ module mvd_top
       .o_apb_rsp    (dma_apb_rsp),
       .o_done_event (dma_done_event),
       .o_error_event(dma_error_event),
+      .o_beats      (dma_beats),
       .o_m_awid     (o_m_awid),
       .o_m_awaddr   (o_m_awaddr),
       .o_m_awlen    (o_m_awlen),
@@ -627,24 +687,14 @@ module mvd_top
   // Units not built: idle ties
   // ===========================================================================
 
-  // TIU: no interrupt requests, no triggers, i_irq and i_sys_time unread
-  assign irq_req         = 1'b0;
-  assign irq_line        = '0;
-  assign o_irq           = 1'b0;
-  assign csr_rd_data_tiu = '0;
-  assign tiu_apb_rsp     = '{rdata: '0, slverr: 1'b1};
-  assign trig_req        = '0;
-  assign trig_armed      = 1'b0;
-  assign trig_prefetch   = '0;
+  // Counter events of units not built: sequencer issue, holds
+  assign seq_issue       = 1'b0;
+  assign hold_cause      = '0;
 
   // Sequencer: no trigger commands taken, no trigger starts
   assign trig_cmd        = '0;
   assign trig_rsp        = '0;
   assign irq_ack_line    = '0;
-
-  // APB windows: not yet forwarded by the control block
-  assign dma_apb_req     = '0;
-  assign tiu_apb_req     = '0;
 
   // MMRF: absent, order 16x16, no BEXP or MCFG events
   assign mcfg                          = MCFG_16X16;
@@ -668,24 +718,12 @@ module mvd_top
   // Outputs and inputs with no reader until the units above exist
   logic unused_tieoff;
   assign unused_tieoff = ^{
-      i_sys_time,
-      i_irq,
-      irq_ack,
       bpush_valid,
       bpush_data,
       tmem_axi_req,
-      trig_cmd,
       trig_req,
-      trig_rsp,
       trig_armed,
-      trig_prefetch,
-      irq_ack_line,
-      dma_done_event,
-      dma_error_event,
-      dma_apb_req,
-      dma_apb_rsp,
-      tiu_apb_req,
-      tiu_apb_rsp
+      trig_prefetch
   };
 
   // ===========================================================================

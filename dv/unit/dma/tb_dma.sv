@@ -56,6 +56,9 @@ module tb_dma;
   apb_win_rsp_t                      apb_rsp;
   logic                              done_event;
   logic                              error_event;
+  logic         [                 1:0] beats;
+  longint                            beats_counted;
+  longint                            handshakes;
 
   logic         [    AXI_M_ID_W-1:0] awid;
   logic         [    AXI_ADDR_W-1:0] awaddr;
@@ -125,6 +128,7 @@ module tb_dma;
       .o_apb_rsp    (apb_rsp),
       .o_done_event (done_event),
       .o_error_event(error_event),
+      .o_beats      (beats),
       .o_m_awid     (awid),
       .o_m_awaddr   (awaddr),
       .o_m_awlen    (awlen),
@@ -250,6 +254,14 @@ module tb_dma;
       $display("ERROR: time-out at cycle %0d", cycle);
       $display("TEST FAILED: tb_dma, time-out");
       $finish;
+    end
+  end
+
+  // Beat count output against the handshakes seen here
+  always @(posedge clk) begin
+    if (rst_n) begin
+      beats_counted <= beats_counted + longint'(beats);
+      handshakes    <= handshakes + longint'(rvalid && rready) + longint'(wvalid && wready);
     end
   end
 
@@ -979,6 +991,8 @@ module tb_dma;
     test_reset();
 
     check(done_events > 0 && error_events > 0, "no done or error events seen");
+    check(beats_counted == handshakes && handshakes > 0,
+          $sformatf("beat output counted %0d, the port moved %0d", beats_counted, handshakes));
     check(u_axi.protocol_errors == 0, "AXI protocol errors");
     errors += u_axi.protocol_errors + u_vmem.held_errors + u_dmem.held_errors - held_ignored;
     $display("memory requests cut by reset: %0d", held_ignored);
