@@ -36,6 +36,12 @@ TIU_CONSTANTS = {"MVD_IRQ_LINE_DMA_DONE": "IRQ_LINE_DMA_DONE",
                  "MVD_IRQ_LINE_DMA_ERROR": "IRQ_LINE_DMA_ERROR",
                  "MVD_IRQ_LINE_LATE_TRIG": "IRQ_LINE_LATE_TRIG",
                  "MVD_TRIG_ENTRIES": "TRIG_ENTRIES"}
+DMA_NAMES = ["CH_BLOCK", "SRC", "DST", "ACNT", "BCNT", "CCNT", "SRC_BSTRIDE", "DST_BSTRIDE",
+             "SRC_CSTRIDE", "DST_CSTRIDE", "CFG", "CTRL", "STATUS", "SUMMARY", "EP_AXI",
+             "EP_VMEM", "EP_DMEM", "CAUSE_NONE", "CAUSE_SLVERR", "CAUSE_DECERR", "CAUSE_PARITY",
+             "CAUSE_INVALID", "CAUSE_STOPPED"]
+DMA_BITS = ["CFG_DONE_IE", "CFG_ERR_IE", "CTRL_START", "CTRL_STOP", "STATUS_BUSY", "STATUS_DONE",
+            "STATUS_ERROR"]
 TRAPS = ["ILLEGAL", "HALF_CONFLICT", "MMRF_DOUBLE", "ACC_DOUBLE", "LOOSE_VECTOR", "BCQ_EMPTY",
          "COUPLING", "KERNEL_OVERWRITE", "HANDLER_COUPLING", "DMEM_ALIGN", "DMEM_RANGE",
          "VMEM_PARITY"]
@@ -107,6 +113,15 @@ def main():
                     package_value = base + stride // unit * entry
                 checks.append(("MVD_%s_%s(%d)" % (space, name, entry), header_value,
                                "%s_%s + %d strides" % (space, name, entry), package_value))
+    checks += [("MVD_DMA_" + n, defines.get("MVD_DMA_" + n), "DMA_" + n, params.get("DMA_" + n))
+               for n in DMA_NAMES]
+    checks += [("MVD_DMA_" + b, shifts.get("MVD_DMA_" + b), "DMA_" + b,
+                None if params.get("DMA_" + b) is None else 1 << params["DMA_" + b])
+               for b in DMA_BITS]
+    for name in ("APB_DMA_BASE", "CSR_DMA_BASE"):
+        checks.append(("MVD_" + name, defines.get("MVD_" + name), name, params.get(name)))
+    checks.append(("MVD_DMA_CHANNELS", defines.get("MVD_DMA_CHANNELS"), "DMA_CHANNELS",
+                   params.get("DMA_CHANNELS")))
     checks.append(("MVD_CSR_VA_ADDR(0)", 0x040, "CSR_VA_ADDR", params.get("CSR_VA_ADDR")))
     checks.append(("MVD_CSR_VA_MODE(0)", 0x060, "CSR_VA_MODE", params.get("CSR_VA_MODE")))
 
