@@ -31,9 +31,9 @@ The findings of the first review are listed in the following table.
      the old value changes what the reader sees                interrupted streams stop issuing from the cycle     test; interrupt trials planned
      after ``rti``.                                            after the line is sampled, so every result lands
                                                                before the handler.
-4    The scalar demap reads vector memory that the   high      The SU reaches only DMEM, in two halves. The DMA    planned: ``bench_fft_demap``
-     FFT keeps busy, so the chained pair takes                 moves blocks between VMEM and DMEM in idle cycles.
-     about 1.7 times the longer kernel.
+4    The scalar demap reads vector memory that the   high      The SU reaches only DMEM, in two halves. The DMA    ``unit_dma_s1`` (VMEM and DMEM
+     FFT keeps busy, so the chained pair takes                 moves blocks between VMEM and DMEM in idle cycles   pairs, random grants); planned:
+     about 1.7 times the longer kernel.                        (built).                                            ``bench_fft_demap``
 5    Producers of different latency meet on one SRF  medium    One SRF write port per producer. Every MMRF write   ``vec_mixed_latency``,
      or MMRF write port.                                       lands at issue + 6, and two MMRF writes in one      ``unit_su_s1``; MMRF planned
                                                                packet trap.
@@ -46,8 +46,9 @@ The findings of the first review are listed in the following table.
 8    ``i_sys_time`` holds or steps by more than      medium    An entry is due on a crossing, and an entry         ``unit_tiu_s1`` at the unit;
      one, so an entry armed just after its time                already past at its first comparison is late.       planned: ``trig_time_steps``
      starts late silently.
-9    The FFT's use of both halves leaves the DMA no  high      Per-half slot budget, FFT scheduled at about 1.45   planned: ``bench_fft4096``
-     slots.                                                    accesses per cycle, DMA writes whole lines.
+9    The FFT's use of both halves leaves the DMA no  high      Per-half slot budget, FFT scheduled at about 1.45   ``unit_dma_s1`` (line joins, one
+     slots.                                                    accesses per cycle. The DMA joins beats into whole  beat a cycle each way); planned:
+                                                               64-byte lines (built).                              ``bench_fft4096``
 10   One block floating point shift for both         medium    Two scale registers, one per layer, with one        ``vec_bfly``; SQNR over 30 seeds
      radix-2 layers misses 60 dB SQNR on some                  rounding.                                           planned
      seeds.

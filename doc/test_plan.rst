@@ -46,8 +46,18 @@ Shuffle                   every grain, template rewritten between two shuffles  
 Coupling                  ``start_l`` latency (resident, partial, absent), ``wait``,          planned
                           deadlock traps, interrupt in the ``start_l`` cycle, prefetch
                           overlap, BCQ save in a handler, push held by an armed trigger
-DMA                       3-D descriptors, full-rate AXI, errors, ``wait`` while the DMA      planned
-                          writes the other half
+DMA unit                  every pair of endpoints in 3-D with odd and negative strides,       built
+                          rows across 4 KiB, ACNT, BCNT and CCNT at their limits, eight
+                          channels at once, invalid descriptors, SLVERR, DECERR, VMEM
+                          parity, STOP, SU and APB writes to one register in one cycle,
+                          writes to a running channel, 16 bursts in flight reached, one
+                          beat a cycle in each direction, reset under traffic and an access
+                          in the first cycle after it, against a reference of the 3-D
+                          address sequence (``unit_dma_s1``, ``unit_dma_s2``,
+                          ``unit_dma_vl``)
+DMA programs              background transfers beside every directed program, channel         planned
+                          programs through CSRs, ``wait`` while the DMA writes the other
+                          half, parity trap and DMA parity error, interrupts 29 and 30
 Triggers and interrupts   4-cycle trigger and 6-cycle interrupt latency over 1,000            planned
                           randomized trials, a trigger armed for a past time, steps of 2
 TIU unit                  edges, priority, enables, acknowledge, IRQ_SET, ``o_irq``, time     built
