@@ -710,6 +710,8 @@ module tb_dma;
 
   // AXI error responses and a VMEM parity error stop their channel only
   task automatic test_errors();
+    logic  [255:0] slverr_row[16];
+    logic  [255:0] parity_row[8];
     desc_t        good;
     desc_t        d;
     logic  [31:0] status;
@@ -731,6 +733,14 @@ module tb_dma;
     d.err_ie = 1'b0;
     program_channel(d, 1'b0);
     for (int b = 0; b < 64; b++) u_vmem.poke(12'h0C06, b, u_vmem.mem[12'h0C06][b], b == 37);
+
+    // Destinations of the bursts whose reads fail, which must stay untouched
+    for (int beat = 0; beat < 16; beat++) begin
+      slverr_row[beat] = peek(EP_VMEM, 32'h0001_0400 + 32'(32 * beat));
+    end
+    for (int beat = 0; beat < 8; beat++) begin
+      parity_row[beat] = peek(EP_DMEM, 32'h0000_4100 + 32'(32 * beat));
+    end
     start(7, 1'b0);
     start(1, 1'b0);
     start(2, 1'b1);
@@ -738,6 +748,14 @@ module tb_dma;
     expect_error(1, DMA_CAUSE_SLVERR, "SLVERR");
     expect_error(2, DMA_CAUSE_DECERR, "DECERR");
     expect_error(3, DMA_CAUSE_PARITY, "parity");
+    for (int beat = 0; beat < 16; beat++) begin
+      check(peek(EP_VMEM, 32'h0001_0400 + 32'(32 * beat)) == slverr_row[beat],
+            "a burst answered with SLVERR was written");
+    end
+    for (int beat = 0; beat < 8; beat++) begin
+      check(peek(EP_DMEM, 32'h0000_4100 + 32'(32 * beat)) == parity_row[beat],
+            "a burst with a parity error was written");
+    end
     wait_idle(7, status);
     check(status[2:0] == 3'b010, "channel beside the errors did not finish");
     check_expected("beside errors");
