@@ -24,16 +24,16 @@ The findings of the first review are listed in the following table.
      cycle in which a load of the next packet reads            next store's slot or an idle slot, with load        ``vmem_store_load``
      it, and the core may not stall.                           merge. Loads and stores use the port at one
                                                                pipeline offset.
-2    A trigger falls due while the SU issues vector  high      A trigger starts only in loose mode with the        planned: ``trig_tight_late``
-     slots in tight mode, so two packets claim                 sequencer idle, nothing in flight and no handler
-     vector issue.                                             active, else it is late.
+2    A trigger falls due while the SU issues vector  high      A trigger starts only in loose mode with the        refusal and late event in
+     slots in tight mode, so two packets claim                 sequencer idle, nothing in flight and no handler    ``unit_tiu_s1``; planned:
+     vector issue.                                             active, else it is late.                            ``trig_tight_late``
 3    An interrupt between a load and a reader of     high      In-flight rule, reported by the model. The          in-flight check of every program
      the old value changes what the reader sees                interrupted streams stop issuing from the cycle     test; interrupt trials planned
      after ``rti``.                                            after the line is sampled, so every result lands
                                                                before the handler.
-4    The scalar demap reads vector memory that the   high      The SU reaches only DMEM, in two halves. The DMA    planned: ``bench_fft_demap``
-     FFT keeps busy, so the chained pair takes                 moves blocks between VMEM and DMEM in idle cycles.
-     about 1.7 times the longer kernel.
+4    The scalar demap reads vector memory that the   high      The SU reaches only DMEM, in two halves. The DMA    ``unit_dma_s1`` (VMEM and DMEM
+     FFT keeps busy, so the chained pair takes                 moves blocks between VMEM and DMEM in idle cycles   pairs, random grants); planned:
+     about 1.7 times the longer kernel.                        (built).                                            ``bench_fft_demap``
 5    Producers of different latency meet on one SRF  medium    One SRF write port per producer. Every MMRF write   ``vec_mixed_latency``,
      or MMRF write port.                                       lands at issue + 6, and two MMRF writes in one      ``unit_su_s1``; MMRF planned
                                                                packet trap.
@@ -43,11 +43,12 @@ The findings of the first review are listed in the following table.
 7    ``start_l`` and an empty pop, or a full push    high      Coupling trap when neither side can move.           planned: ``coupling_deadlock``
      with nothing to pop, hang the core.                       ``start_l`` and ``vrel`` in a handler with a
                                                                suspended kernel trap.
-8    ``i_sys_time`` holds or steps by more than      medium    An entry is due on a crossing, and an entry         planned: ``trig_time_steps``
-     one, so an entry armed just after its time                already past at its first comparison is late.
+8    ``i_sys_time`` holds or steps by more than      medium    An entry is due on a crossing, and an entry         ``unit_tiu_s1`` at the unit;
+     one, so an entry armed just after its time                already past at its first comparison is late.       planned: ``trig_time_steps``
      starts late silently.
-9    The FFT's use of both halves leaves the DMA no  high      Per-half slot budget, FFT scheduled at about 1.45   planned: ``bench_fft4096``
-     slots.                                                    accesses per cycle, DMA writes whole lines.
+9    The FFT's use of both halves leaves the DMA no  high      Per-half slot budget, FFT scheduled at about 1.45   ``unit_dma_s1`` (line joins, one
+     slots.                                                    accesses per cycle. The DMA joins beats into whole  beat a cycle each way); planned:
+                                                               64-byte lines (built).                              ``bench_fft4096``
 10   One block floating point shift for both         medium    Two scale registers, one per layer, with one        ``vec_bfly``; SQNR over 30 seeds
      radix-2 layers misses 60 dB SQNR on some                  rounding.                                           planned
      seeds.

@@ -46,7 +46,16 @@ Shuffle                   every grain, template rewritten between two shuffles  
 Coupling                  ``start_l`` latency (resident, partial, absent), ``wait``,          planned
                           deadlock traps, interrupt in the ``start_l`` cycle, prefetch
                           overlap, BCQ save in a handler, push held by an armed trigger
-DMA transfers             3-D transfers between every pair of endpoints with odd and          built
+DMA unit                  every pair of endpoints in 3-D with odd and negative strides,       built
+                          rows across 4 KiB, ACNT, BCNT and CCNT at their limits, eight
+                          channels at once, invalid descriptors, SLVERR, DECERR, VMEM
+                          parity, STOP, SU and APB writes to one register in one cycle,
+                          writes to a running channel, 16 bursts in flight reached, one
+                          beat a cycle in each direction, reset under traffic and an access
+                          in the first cycle after it, against a reference of the 3-D
+                          address sequence (``unit_dma_s1``, ``unit_dma_s2``,
+                          ``unit_dma_vl``)
+DMA programs              3-D transfers between every pair of endpoints with odd and          built
                           negative strides, AXI rows across 4 KiB and longer than a burst,
                           ACNT, BCNT and CCNT at their limits, eight channels at once,
                           checked by the model and a Python reference (``dma_pairs_*``,
@@ -62,6 +71,7 @@ DMA control               SU and APB write one register in one cycle, ``wait`` w
                           DMA writes the other half, reset with bursts in flight and an
                           access in the first cycle after it (``dma_su_apb_same_cycle``,
                           ``dma_wait_other_half``, ``bus_dma_reset``)
+DMA interrupts            lines 29 and 30 from DONE_IE and ERR_IE at the top level            planned
 Background DMA            channels 4 to 7 move data between the AXI memory and both halves    built
                           of the VMEM and DMEM beside every program test, checked at the
                           end
@@ -70,6 +80,20 @@ Parity injection          the core's VMEM parity trap against the model, with a 
                           (``dma_core_parity_trap``)
 Triggers and interrupts   4-cycle trigger and 6-cycle interrupt latency over 1,000            planned
                           randomized trials, a trigger armed for a past time, steps of 2
+TIU unit                  edges, priority, enables, acknowledge, IRQ_SET, ``o_irq``, time     built
+                          stepping by 1, by random steps, holding and moving back, entries
+                          armed in the past, several due at once, start refused, start
+                          cancelled, crossing of 2^32, APB and CSR writes to one register
+                          and a command with an APB write to its entry in one cycle, reset
+                          in mid-operation and an access in the first cycle after reset,
+                          each against a reference of the datasheet (``unit_tiu_s1`` to
+                          ``_s3``, ``unit_tiu_vl``)
+APB windows               every access in the DMA, TIU and counter windows reaches its unit   built
+                          alone with its offset, data and strobes, and returns its data and
+                          error (``unit_sys_ctrl``)
+Debug counters unit       every counter against a reference with random events, RUN and       built
+                          CLEAR from both ports in one cycle, reset in mid-run
+                          (``unit_counters_s1``, ``unit_counters_vl``)
 Debug                     halt, step, breakpoints, watchpoints, counters                      planned
 Benchmarks                ``fft4096`` cycles and SQNR over 30 seeds, chained demap            planned
 ========================  ==================================================================  ========

@@ -20,7 +20,7 @@ LANES = 16
 SHOWN_LINES = 8
 BUS_TEST_CYCLES = 50000
 # Program tests run beside the testbench's background DMA unless they opt out
-BACKGROUND_DEFAULT = False
+BACKGROUND_DEFAULT = True
 
 
 class TestFailure(Exception):
@@ -210,6 +210,8 @@ def main():
     args = parser.parse_args()
 
     result_name = args.result_name or args.test
+    # Generators that place stimulus on the model's timeline find it here
+    os.environ["MVD_MODEL"] = os.path.abspath(args.model)
     work = os.path.abspath(args.work or os.path.join(ROOT, "build", "tests", result_name))
     os.makedirs(work, exist_ok=True)
     os.makedirs(args.results, exist_ok=True)

@@ -141,35 +141,50 @@ bool Model::read_stim(const std::string &path) {
       messages.push_back(path + ":" + std::to_string(number) + ": bad stimulus line");
       return false;
     }
+    std::string where = path + ":" + std::to_string(number) + ": ";
+    StimEvent item;
+    item.cycle = cycle;
     if (event == "irq") {
-      if (!IRQ_BUILT) {
-        messages.push_back(path + ":" + std::to_string(number) +
-                           ": interrupt unit is not built");
+      int line = 0, level = 0;
+      if (!(fields >> line >> level) || line < 0 || line >= IRQ_LINES || level < 0 || level > 1) {
+        messages.push_back(where + "bad irq event");
         return false;
       }
+      item.line = line;
+      item.level = level;
     } else if (event == "apb") {
       // The access phase of the write is cycle c, so its setup phase is c - 1
       std::string offset_text, value_text, extra;
       uint64_t offset = 0, value = 0;
       if (!(fields >> offset_text >> value_text) || (fields >> extra) ||
-          !parse_hex(offset_text, offset) || !parse_hex(value_text, value) || cycle < 2 ||
+          !parse_hex(offset_text, offset) || !parse_hex(value_text, value) || cycle < 3 ||
           (offset & 3) || offset > 0xFFF || value > 0xFFFFFFFFULL) {
-        messages.push_back(path + ":" + std::to_string(number) + ": bad apb event");
+        messages.push_back(where + "bad apb event");
         return false;
       }
       sys_.apb_events.push_back({cycle, uint32_t(offset), uint32_t(value)});
+      continue;
     } else if (event == "time") {
-      // i_sys_time reaches only the trigger unit, which is not built
-      std::string value, step;
-      if (!(fields >> value >> step)) {
-        messages.push_back(path + ":" + std::to_string(number) + ": bad time event");
+      std::string value;
+      long long step = 0;
+      if (!(fields >> value >> step) || !parse_hex(value, item.value)) {
+        messages.push_back(where + "bad time event");
         return false;
       }
+      item.is_time = true;
+      item.step = step;
     } else {
-      messages.push_back(path + ":" + std::to_string(number) + ": unknown event " + event);
+      messages.push_back(where + "unknown event " + event);
       return false;
     }
+    if (cycle < 0) {
+      messages.push_back(where + "negative cycle");
+      return false;
+    }
+    stim_.push_back(item);
   }
+  std::stable_sort(stim_.begin(), stim_.end(),
+                   [](const StimEvent &a, const StimEvent &b) { return a.cycle < b.cycle; });
   return true;
 }
 

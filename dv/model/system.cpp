@@ -73,28 +73,35 @@ void Model::vmem_access(bool store, uint32_t address, const std::vector<uint32_t
     }
   }
   if (store) {
-    sys_.committing.push_back({issue_, half, written});
+    sys_.committing.push_back({issue_, stream_, half, written});
   } else {
-    sys_.checks.push_back({issue_, issue_pc_, address, bytes});
+    sys_.checks.push_back({issue_, stream_, issue_pc_, address, bytes});
   }
 }
 
-void Model::system_kill(int64_t fault) {
+void Model::system_kill(int64_t fault, int stream) {
   // Packets issued two or more cycles after the fault never reach their port
-  // slot, while the one right after it has already used it
+  // slot, while those of the next cycle have already used it
   auto late_slot = [fault](const SlotUse &slot) { return slot.issue >= fault + 2; };
   sys_.slots.erase(std::remove_if(sys_.slots.begin(), sys_.slots.end(), late_slot),
                    sys_.slots.end());
-  auto younger_store = [fault](const StoreEntry &entry) { return entry.issue >= fault; };
+  auto younger = [fault, stream](int64_t issue, int owner) {
+    return issue > fault || (issue == fault && owner == stream);
+  };
+  auto younger_store = [&younger](const StoreEntry &entry) {
+    return younger(entry.issue, entry.stream);
+  };
   sys_.committing.erase(
       std::remove_if(sys_.committing.begin(), sys_.committing.end(), younger_store),
       sys_.committing.end());
+  auto younger_load = [&younger](const LoadCheck &check) {
+    return younger(check.issue, check.stream);
+  };
+  sys_.checks.erase(std::remove_if(sys_.checks.begin(), sys_.checks.end(), younger_load),
+                    sys_.checks.end());
   auto killed_csrw = [fault](const DmaWrite &write) { return write.core && write.issue >= fault; };
   dma_.writes.erase(std::remove_if(dma_.writes.begin(), dma_.writes.end(), killed_csrw),
                     dma_.writes.end());
-  auto younger_load = [fault](const LoadCheck &check) { return check.issue >= fault; };
-  sys_.checks.erase(std::remove_if(sys_.checks.begin(), sys_.checks.end(), younger_load),
-                    sys_.checks.end());
 }
 
 // A load whose lookup falls in this cycle takes buffered bytes unchecked and
@@ -116,20 +123,12 @@ void Model::parity_checks() {
       if (!buffered && sys_.ram_bad[where]) bad = true;
     }
     if (!bad) continue;
+
+    // An older trap stays, and a younger one gives way. The T event is logged
+    // when the trap is taken.
     if (trap_.active && trap_.cycle <= check.issue) continue;
-    if (trap_.active) {
-      char text[32];
-      std::snprintf(text, sizeof text, "T %02x %03x %08x", trap_.cause, trap_.pc, trap_.tval);
-      char head[24];
-      std::snprintf(head, sizeof head, "%08lld ", (long long)(trap_.cycle + 3));
-      auto line = std::find(log_.begin(), log_.end(), head + std::string(text));
-      if (line != log_.end()) log_.erase(line);
-    }
-    trap_ = {true, false, check.issue, TRAP_VMEM_PARITY, check.pc, check.address & 0x3FFFF};
-    char text[32];
-    std::snprintf(text, sizeof text, "T %02x %03x %08x", TRAP_VMEM_PARITY, check.pc,
-                  check.address & 0x3FFFF);
-    log(cycle_, text);
+    trap_ = {true, false, check.issue, TRAP_VMEM_PARITY, check.pc, check.address & 0x3FFFF,
+             check.stream};
   }
   sys_.checks.swap(kept);
 }

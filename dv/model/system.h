@@ -47,6 +47,7 @@ constexpr uint32_t APB_DMA_END = 0x800;
 // A committed store waiting in the delayed-store buffer of its half
 struct StoreEntry {
   int64_t issue = 0;
+  int stream = 0;
   int half = 0;
   std::vector<uint32_t> bytes;
 };
@@ -61,6 +62,7 @@ struct SlotUse {
 // Bytes of a vector load, parity checked once the buffer lookup is known
 struct LoadCheck {
   int64_t issue = 0;
+  int stream = 0;
   uint32_t pc = 0;
   uint32_t address = 0;
   std::vector<uint32_t> bytes;

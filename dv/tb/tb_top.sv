@@ -12,7 +12,7 @@ module tb_top;
   localparam int RESET_CYCLES = 8;
   localparam int DRAIN_CYCLES = 16;
   localparam int MAX_DELAY = 3;
-  localparam bit DMA_BUILT = 1'b0;
+  localparam bit DMA_BUILT = 1'b1;
 
   // ===========================================================================
   // Clock, reset and cycle count
@@ -1025,9 +1025,11 @@ module tb_top;
         end
       end
 
+      // Interrupt entry: cause 0x20 plus the line, EPC and ESEQ
       if (dut.trace_trap.valid) begin
         trace_before_run("T");
-        $fwrite(log_file, "%08d T %02h %03h %08h\n", rel_cycle(), dut.trace_trap.cause,
+        $fwrite(log_file, "%08d T %02h %03h %08h\n", rel_cycle(),
+                dut.trace_trap.irq ? 8'h20 + 8'(dut.trace_trap.line) : 8'(dut.trace_trap.cause),
                 dut.trace_trap.pc, dut.trace_trap.tval);
       end
 
@@ -1364,14 +1366,16 @@ module tb_top;
 
     if ($value$plusargs("stim=%s", stim_path)) read_stimulus(stim_path);
     load_image(load_path);
+
+    // The background sources are written ahead of any parity injection
+    void'($value$plusargs("background=%d", background_on));
+    background_seed = seed;
+    if (background_on) background_start();
     if ($value$plusargs("apb=%s", apb_path)) apply_apb_setup(apb_path);
     foreach (apb_events[index])
     if ((apb_events[index].line == APB_PARITY_INJ_LO || apb_events[index].line == APB_PARITY_INJ_HI)
         && apb_events[index].value != 0)
       parity_injected = 1'b1;
-    void'($value$plusargs("background=%d", background_on));
-    background_seed = seed;
-    if (background_on) background_start();
 
     apb_read(APB_STATUS, status);
     if (status[0] !== 1'b1) begin

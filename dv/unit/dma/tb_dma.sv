@@ -56,6 +56,9 @@ module tb_dma;
   apb_win_rsp_t                      apb_rsp;
   logic                              done_event;
   logic                              error_event;
+  logic         [                 1:0] beats;
+  longint                            beats_counted;
+  longint                            handshakes;
 
   logic         [    AXI_M_ID_W-1:0] awid;
   logic         [    AXI_ADDR_W-1:0] awaddr;
@@ -125,6 +128,7 @@ module tb_dma;
       .o_apb_rsp    (apb_rsp),
       .o_done_event (done_event),
       .o_error_event(error_event),
+      .o_beats      (beats),
       .o_m_awid     (awid),
       .o_m_awaddr   (awaddr),
       .o_m_awlen    (awlen),
@@ -250,6 +254,14 @@ module tb_dma;
       $display("ERROR: time-out at cycle %0d", cycle);
       $display("TEST FAILED: tb_dma, time-out");
       $finish;
+    end
+  end
+
+  // Beat count output against the handshakes seen here
+  always @(posedge clk) begin
+    if (rst_n) begin
+      beats_counted <= beats_counted + longint'(beats);
+      handshakes    <= handshakes + longint'(rvalid && rready) + longint'(wvalid && wready);
     end
   end
 
@@ -698,6 +710,8 @@ module tb_dma;
 
   // AXI error responses and a VMEM parity error stop their channel only
   task automatic test_errors();
+    logic  [255:0] slverr_row[16];
+    logic  [255:0] parity_row[8];
     desc_t        good;
     desc_t        d;
     logic  [31:0] status;
@@ -719,6 +733,14 @@ module tb_dma;
     d.err_ie = 1'b0;
     program_channel(d, 1'b0);
     for (int b = 0; b < 64; b++) u_vmem.poke(12'h0C06, b, u_vmem.mem[12'h0C06][b], b == 37);
+
+    // Destinations of the bursts whose reads fail, which must stay untouched
+    for (int beat = 0; beat < 16; beat++) begin
+      slverr_row[beat] = peek(EP_VMEM, 32'h0001_0400 + 32'(32 * beat));
+    end
+    for (int beat = 0; beat < 8; beat++) begin
+      parity_row[beat] = peek(EP_DMEM, 32'h0000_4100 + 32'(32 * beat));
+    end
     start(7, 1'b0);
     start(1, 1'b0);
     start(2, 1'b1);
@@ -726,6 +748,14 @@ module tb_dma;
     expect_error(1, DMA_CAUSE_SLVERR, "SLVERR");
     expect_error(2, DMA_CAUSE_DECERR, "DECERR");
     expect_error(3, DMA_CAUSE_PARITY, "parity");
+    for (int beat = 0; beat < 16; beat++) begin
+      check(peek(EP_VMEM, 32'h0001_0400 + 32'(32 * beat)) == slverr_row[beat],
+            "a burst answered with SLVERR was written");
+    end
+    for (int beat = 0; beat < 8; beat++) begin
+      check(peek(EP_DMEM, 32'h0000_4100 + 32'(32 * beat)) == parity_row[beat],
+            "a burst with a parity error was written");
+    end
     wait_idle(7, status);
     check(status[2:0] == 3'b010, "channel beside the errors did not finish");
     check_expected("beside errors");
@@ -979,6 +1009,8 @@ module tb_dma;
     test_reset();
 
     check(done_events > 0 && error_events > 0, "no done or error events seen");
+    check(beats_counted == handshakes && handshakes > 0,
+          $sformatf("beat output counted %0d, the port moved %0d", beats_counted, handshakes));
     check(u_axi.protocol_errors == 0, "AXI protocol errors");
     errors += u_axi.protocol_errors + u_vmem.held_errors + u_dmem.held_errors - held_ignored;
     $display("memory requests cut by reset: %0d", held_ignored);

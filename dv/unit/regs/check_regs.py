@@ -28,11 +28,20 @@ CSRS = ["STATUS", "EPC", "ESTATUS", "ESEQ", "CAUSE", "TVAL", "IVEC", "TVEC", "BE
         "LP0_COUNT", "LP1_START", "LP1_END", "LP1_COUNT"]
 TIU_APB = ["IRQ_PENDING", "IRQ_ENABLE", "IRQ_SET", "IRQ_NEXT", "IRQ_OUT_EN", "IRQ_LINES",
            "TRIG_ARMED", "TRIG_ARM", "TRIG_DISARM", "TRIG_LATE"]
+CNT_APB = ["CNT_CTRL", "CNT_CYCLE_LO", "CNT_CYCLE_HI", "CNT_ISSUE_SU", "CNT_ISSUE_SEQ",
+           "CNT_HOLD_WAIT", "CNT_HOLD_START", "CNT_HOLD_PUSH", "CNT_HOLD_DEBUG", "CNT_HOLD_POP",
+           "CNT_HOLD_REFILL", "CNT_LATE_TRIG", "CNT_DMA_BEATS"]
 TIU_ENTRY = ["TRIG_TIME_LO", "TRIG_TIME_HI", "TRIG_DESC", "TRIG_LATE_LO", "TRIG_LATE_HI"]
 TIU_CONSTANTS = {"MVD_IRQ_LINE_DMA_DONE": "IRQ_LINE_DMA_DONE",
                  "MVD_IRQ_LINE_DMA_ERROR": "IRQ_LINE_DMA_ERROR",
                  "MVD_IRQ_LINE_LATE_TRIG": "IRQ_LINE_LATE_TRIG",
                  "MVD_TRIG_ENTRIES": "TRIG_ENTRIES"}
+DMA_NAMES = ["CH_BLOCK", "SRC", "DST", "ACNT", "BCNT", "CCNT", "SRC_BSTRIDE", "DST_BSTRIDE",
+             "SRC_CSTRIDE", "DST_CSTRIDE", "CFG", "CTRL", "STATUS", "SUMMARY", "EP_AXI",
+             "EP_VMEM", "EP_DMEM", "CAUSE_NONE", "CAUSE_SLVERR", "CAUSE_DECERR", "CAUSE_PARITY",
+             "CAUSE_INVALID", "CAUSE_STOPPED"]
+DMA_BITS = ["CFG_DONE_IE", "CFG_ERR_IE", "CTRL_START", "CTRL_STOP", "STATUS_BUSY", "STATUS_DONE",
+            "STATUS_ERROR"]
 TRAPS = ["ILLEGAL", "HALF_CONFLICT", "MMRF_DOUBLE", "ACC_DOUBLE", "LOOSE_VECTOR", "BCQ_EMPTY",
          "COUPLING", "KERNEL_OVERWRITE", "HANDLER_COUPLING", "DMEM_ALIGN", "DMEM_RANGE",
          "VMEM_PARITY"]
@@ -76,6 +85,13 @@ def main():
     checks += [("MVD_CSR_" + name, defines.get("MVD_CSR_" + name), "CSR_" + name,
                 params.get("CSR_" + name)) for name in TIU_APB]
     checks += [(h, defines.get(h), p, params.get(p)) for h, p in TIU_CONSTANTS.items()]
+    checks += [("MVD_APB_" + name, defines.get("MVD_APB_" + name), "APB_" + name,
+                params.get("APB_" + name)) for name in CNT_APB]
+    checks.append(("MVD_CSR_CNT_BASE", defines.get("MVD_CSR_CNT_BASE"), "CSR_CNT_BASE",
+                   params.get("CSR_CNT_BASE")))
+    checks += [("MVD_CNT_CTRL_" + b, shifts.get("MVD_CNT_CTRL_" + b), "CNT_CTRL_" + b,
+                None if params.get("CNT_CTRL_" + b) is None else 1 << params["CNT_CTRL_" + b])
+               for b in ("RUN", "CLEAR")]
     checks.append(("MVD_IRQ_NEXT_VALID", shifts.get("MVD_IRQ_NEXT_VALID"), "IRQ_NEXT_VALID",
                    None if params.get("IRQ_NEXT_VALID") is None
                    else 1 << params["IRQ_NEXT_VALID"]))
@@ -97,6 +113,15 @@ def main():
                     package_value = base + stride // unit * entry
                 checks.append(("MVD_%s_%s(%d)" % (space, name, entry), header_value,
                                "%s_%s + %d strides" % (space, name, entry), package_value))
+    checks += [("MVD_DMA_" + n, defines.get("MVD_DMA_" + n), "DMA_" + n, params.get("DMA_" + n))
+               for n in DMA_NAMES]
+    checks += [("MVD_DMA_" + b, shifts.get("MVD_DMA_" + b), "DMA_" + b,
+                None if params.get("DMA_" + b) is None else 1 << params["DMA_" + b])
+               for b in DMA_BITS]
+    for name in ("APB_DMA_BASE", "CSR_DMA_BASE"):
+        checks.append(("MVD_" + name, defines.get("MVD_" + name), name, params.get(name)))
+    checks.append(("MVD_DMA_CHANNELS", defines.get("MVD_DMA_CHANNELS"), "DMA_CHANNELS",
+                   params.get("DMA_CHANNELS")))
     checks.append(("MVD_CSR_VA_ADDR(0)", 0x040, "CSR_VA_ADDR", params.get("CSR_VA_ADDR")))
     checks.append(("MVD_CSR_VA_MODE(0)", 0x060, "CSR_VA_MODE", params.get("CSR_VA_MODE")))
 
