@@ -188,9 +188,10 @@ turn these figures into checks for the tests that measure them.
 ================
 
 Every program test runs beside DMA traffic on regions that no program touches,
-unless the program opts out. Before it writes CTRL.RUN the testbench fills the
-background sources, fills the targets with the inverted pattern, and programs
-channels 4 to 7 through APB. Each channel moves its whole region in one row,
+unless the program opts out. After loading the image and ahead of the APB
+set-up, so that no parity injection reaches the sources, the testbench fills
+the background sources, fills the targets with the inverted pattern, and
+programs and starts channels 4 to 7 through APB. Each channel moves its whole region in one row,
 eight times over with frame strides of zero. Between RUN and the halt the
 testbench polls the DMA SUMMARY register every 16 cycles and starts again each
 background channel that has finished, in APB cycles that no stimulus write
@@ -262,3 +263,13 @@ compares the status with the G lines and every checked destination byte with
 the simulation's memory image, and it fails when it compared nothing. Sources
 written by the program before the START are outside its reach, so the
 programs that it checks take their sources from the load image.
+
+5.4 Limits of the comparison
+----------------------------
+
+A program cannot poll DONE, because the model does not know when a channel
+ends. The rule that the data are in place once DONE reads 1, the done and
+error events and interrupt lines 29 and 30 are therefore not checked by the
+program tests. STOP is not modelled. The background channels share the
+manager port with the program's channels, so plusargs that slow the manager
+port slow both.

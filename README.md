@@ -82,6 +82,10 @@ that measured it.
 | Mutants (30 one-line faults, 15 in control logic) | 29 killed, 1 proved equivalent | `make mutants` |
 | Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +56 ps, 706,444 cells, 633,149 um2 | `make synth` |
 | Lint (Verilator `-Wall`, slang) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
+| Background DMA beside the directed programs (channels 4 to 7, AXI memory at full rate), manager-port beats per cycle from RUN to the halt | 1.00 read and 0.98 write beats a cycle over 96 program runs, lowest 0.86 (`irq_tight`) | `make test` |
+| DMA full rate, AXI to VMEM and VMEM to AXI at once with free banks | a beat each way in each of 497 consecutive cycles (512-beat transfers) | `make sim TEST=dma_full_rate_vmem` |
+| DMA full rate, AXI to DMEM and DMEM to AXI at once | a beat in each of 386 consecutive cycles, shared by the two directions | `make sim TEST=dma_full_rate_dmem` |
+| AXI bursts in flight with a 40-cycle AXI latency | 16, never more on any test | `make sim TEST=dma_inflight_limit` |
 
 The unit figures of synthesis are in `syn/README.rst`. The requirements'
 performance targets (FFT cycles and SQNR, trigger and interrupt latency, Start_L
@@ -116,9 +120,15 @@ or a weakness that a test, a probe or reasoning found.
 - The DMEM takes 256 `fakeram7_256x32` macros, four times its capacity, because
   each byte column of 1024 x 8 bits is tiled from macros without a write mask.
 - A load that takes a byte from a VMEM delayed-store buffer does not check its
-  parity, and the model does not model parity injection, so the parity trap is
-  compared with the model only where no trap is expected; the trap itself is
-  checked in the vector memory unit testbench.
+  parity. The model follows the buffers cycle by cycle to predict this, and its
+  reading of two unstated details (an emptied entry is dropped, a committed
+  store drains from the next cycle) is given in the Verification document.
+- DMA timing is not architected, so the program tests compare DMA results only
+  after the halt. No program polls DONE, and the done and error events and
+  interrupt lines 29 and 30 are not checked at the top level. STOP is not
+  modelled and is covered only by the DMA unit testbench.
+- The DMEM has one DMA port, so AXI to DMEM and DMEM to AXI share one beat a
+  cycle, while the requirements ask for a beat a cycle in each direction.
 - The front end evaluates a loop END two cycles ahead of issue. A `loop` that
   rewrites an active loop whose END is in the next two packets, or an LP CSR
   write fewer than 6 cycles before the END is fetched, takes effect late. The
