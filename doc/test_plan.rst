@@ -76,14 +76,44 @@ Interrupts                entry state, priority, nesting, a line rising from 3 c
 Coupling unit             the issue-order proof ``couple_order`` and ``unit_couple``, which    built
                           runs kernels, queue pops and prefetches through the coupling
                           control alone
-DMA                       3-D descriptors, full-rate AXI, errors, ``wait`` while the DMA      planned
-                          writes the other half
 Triggers                  start 4 cycles after the time is reached, literal and register      built
                           time, armed in the past, due in tight mode, with the sequencer
                           busy, in a handler, with the kernel not resident, overtaken by an
                           interrupt, several due at once, time stepping by 2, holding and
                           jumping, a full push held by an armed entry, 4-cycle latency over
                           1,000 trials (``rand_triglat``)
+DMA unit                  every pair of endpoints in 3-D with odd and negative strides,       built
+                          rows across 4 KiB, ACNT, BCNT and CCNT at their limits, eight
+                          channels at once, invalid descriptors, SLVERR, DECERR, VMEM
+                          parity, STOP, SU and APB writes to one register in one cycle,
+                          writes to a running channel, 16 bursts in flight reached, one
+                          beat a cycle in each direction, reset under traffic and an access
+                          in the first cycle after it, against a reference of the 3-D
+                          address sequence (``unit_dma_s1``, ``unit_dma_s2``,
+                          ``unit_dma_vl``)
+DMA programs              3-D transfers between every pair of endpoints with odd and          built
+                          negative strides, AXI rows across 4 KiB and longer than a burst,
+                          ACNT, BCNT and CCNT at their limits, eight channels at once,
+                          checked by the model and a Python reference (``dma_pairs_*``,
+                          ``dma_split_4k``, ``dma_limit_*``, ``dma_all_channels``)
+DMA manager port          16 bursts in flight reached and never passed, one beat a cycle      built
+                          each way, random delays on all five channels, responses out of
+                          order, protocol checker on every test (``dma_inflight_limit``,
+                          ``dma_full_rate_*``, ``dma_random_delays``, ``dma_reorder``)
+DMA errors                SLVERR and DECERR on reads and writes, first and later bursts,      built
+                          parity on a VMEM read, invalid descriptors (``dma_axi_errors*``,
+                          ``dma_parity_read``, ``dma_invalid_*``)
+DMA control               SU and APB write one register in one cycle, ``wait`` while the      built
+                          DMA writes the other half, reset with bursts in flight and an
+                          access in the first cycle after it (``dma_su_apb_same_cycle``,
+                          ``dma_wait_other_half``, ``bus_dma_reset``)
+DMA interrupts            lines 29 and 30 from DONE_IE and ERR_IE at the top level            planned
+Background DMA            channels 4 to 7 move data between the AXI memory and both halves    built
+                          of the VMEM and DMEM beside every program test, checked at the
+                          end
+Parity injection          the core's VMEM parity trap against the model, with a store held    built
+                          in the buffer and injection changed by a mid-run APB write
+                          (``dma_core_parity_trap``)
 TIU unit                  edges, priority, enables, acknowledge, IRQ_SET, ``o_irq``, time     built
                           stepping by 1, by random steps, holding and moving back, entries
                           armed in the past, several due at once, start refused, start

@@ -303,6 +303,8 @@ void Model::kill_younger() {
     if (entry.issue <= fault) errors.push_back(entry);
   errors_.swap(errors);
 
+  system_kill(fault, stream);
+
   std::vector<int64_t> issues;
   for (int64_t cycle : vector_issues_)
     if (!younger(cycle, 0)) issues.push_back(cycle);
@@ -421,6 +423,7 @@ int Model::run(int64_t max_cycles) {
     if (kill) take_trap();
     exec_axi_events();
     if (entry_.active && cycle_ == entry_.cycle + 4) irq_finish_entry();
+    system_cycle();
 
     if (cycle_ == halted_cycle_) {
       log(cycle_, "H");
@@ -431,6 +434,7 @@ int Model::run(int64_t max_cycles) {
       std::snprintf(text, sizeof text, "S %02x %02x %03x %08x %03x", status, apb_trap_cause_,
                     apb_trap_pc_, apb_trap_tval_, apb_start_pc_);
       log(cycle_, text);
+      system_halt();
       break;
     }
 

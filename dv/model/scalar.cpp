@@ -118,6 +118,7 @@ void Model::exec_sls(uint32_t word) {
     precise_tval_ = address;
     return;
   }
+  dmem_access(address, size, store);
 
   if (store) {
     uint32_t data = read_sreg(rd);
@@ -164,6 +165,7 @@ uint32_t Model::read_csr(uint32_t number) {
   if (number >= 0x008 && number <= 0x00A && issue_ <= bfp_csr_commit_[number - 0x008])
     error("csrr of " + key_name(K_CSR + int(number)) + " within 5 cycles of its write");
   const Arch &s = vis_;
+  if (dma_csr(number)) return dma_csr_read(number);
   if (number >= 0x200 && number < 0x300) return read_irq_csr(number);
   if (number >= 0x040 && number < 0x068) {
     int field = int(number - 0x040) / 8;
@@ -203,6 +205,7 @@ uint32_t Model::read_csr(uint32_t number) {
 }
 
 void Model::write_csr(uint32_t number, uint32_t value) {
+  if (dma_csr(number)) dma_csr_write(number, value);
   if (number >= 0x200 && number < 0x300) {
     write_irq_csr(number, value);
     return;

@@ -25,4 +25,8 @@ enum TrapCause : uint32_t {
 };
 
 
+// The DMA window reads as 0 and the DMA status is not logged while the DMA
+// is not built
+constexpr bool DMA_BUILT = true;
+
 }  // namespace mvd
