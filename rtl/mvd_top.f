@@ -43,13 +43,11 @@ vmem/mvd_vmem.sv
 vmem/mvd_vmem_half.sv
 vmem/mvd_vmem_rotate.sv
 vmem/mvd_vmem_stbuf.sv
-<<<<<<< HEAD
 shuf/mvd_shuf_expand.sv
 shuf/mvd_shuf_onehot.sv
 shuf/mvd_shuf_xbar.sv
 shuf/mvd_shuf_tmem.sv
 shuf/mvd_shuf.sv
-=======
 dma/mvd_dma_pkg.sv
 dma/mvd_dma_regs.sv
 dma/mvd_dma_chan.sv
@@ -60,7 +58,6 @@ dma/mvd_dma_axi_wr.sv
 dma/mvd_dma_local_rd.sv
 dma/mvd_dma_local_wr.sv
 dma/mvd_dma.sv
->>>>>>> vdma
 tiu/mvd_tiu_irq.sv
 tiu/mvd_tiu_trig.sv
 tiu/mvd_tiu.sv
