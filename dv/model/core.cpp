@@ -303,7 +303,7 @@ void Model::kill_younger() {
     if (entry.issue <= fault) errors.push_back(entry);
   errors_.swap(errors);
 
-  system_kill(fault, stream);
+  system_kill(fault, precise);
 
   std::vector<int64_t> issues;
   for (int64_t cycle : vector_issues_)

@@ -433,7 +433,7 @@ class Model {
   void vmem_access(bool store, uint32_t address, const std::vector<uint32_t> &bytes,
                    const std::vector<uint32_t> &written);
   void dmem_access(uint32_t address, int size, bool store);
-  void system_kill(int64_t fault, int stream);
+  void system_kill(int64_t fault, bool precise);
   void system_cycle();
   void system_halt();
   void parity_checks();

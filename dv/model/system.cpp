@@ -79,14 +79,14 @@ void Model::vmem_access(bool store, uint32_t address, const std::vector<uint32_t
   }
 }
 
-void Model::system_kill(int64_t fault, int stream) {
+void Model::system_kill(int64_t fault, bool precise) {
   // Packets issued two or more cycles after the fault never reach their port
   // slot, while those of the next cycle have already used it
   auto late_slot = [fault](const SlotUse &slot) { return slot.issue >= fault + 2; };
   sys_.slots.erase(std::remove_if(sys_.slots.begin(), sys_.slots.end(), late_slot),
                    sys_.slots.end());
-  auto younger = [fault, stream](int64_t issue, int owner) {
-    return issue > fault || (issue == fault && owner == stream);
+  auto younger = [fault, precise](int64_t issue, int) {
+    return issue > fault || (issue == fault && precise);
   };
   auto younger_store = [&younger](const StoreEntry &entry) {
     return younger(entry.issue, entry.stream);
