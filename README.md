@@ -88,8 +88,8 @@ that measured it.
 
 | Measure | Result | Target |
 | --- | --- | --- |
-| Unit and top-level tests, simulator and Verilator | 110 passed, 0 failed | `make test` |
-| Top-level programs compared with the model cycle by cycle (commit log and memory image) | 59 programs, of which 16 are random on fixed seeds | `make test` |
+| Unit and top-level tests, simulator and Verilator | 187 passed, 0 failed | `make test` |
+| Top-level programs compared with the model cycle by cycle (commit log and memory image) | 121 programs, of which 24 are random on fixed seeds | `make test` |
 | Unaligned VMEM loads and stores against a byte-array model, 4 lanes | proved to depth 11 | `make prove` |
 | Issue order of SU and kernel packets across `start_l`, `wait`, `vrel`, `ibpf`, interrupts and `rti` | proved to depth 19 | `make prove` |
 | Mutants (30 one-line faults, 15 in control logic) | 29 killed, 1 proved equivalent | `make mutants` |
