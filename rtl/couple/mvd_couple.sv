@@ -5,7 +5,9 @@
 
 module mvd_couple
   import mvd_pkg::*;
-(
+#(
+    parameter int LANES = 16
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -210,7 +212,9 @@ module mvd_couple
   assign resume = i_su_issue && i_op_rti && i_estatus_mode && eseq_valid;
   assign drop = i_su_issue && i_op_rti && i_estatus_mode && !eseq_valid && suspended;
 
-  mvd_seq u_seq (
+  mvd_seq #(
+      .LANES(LANES)
+  ) u_seq (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_claim         (claim),

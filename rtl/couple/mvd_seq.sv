@@ -5,7 +5,9 @@
 
 module mvd_seq
   import mvd_pkg::*;
-(
+#(
+    parameter int LANES = 16
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -299,7 +301,9 @@ module mvd_seq
   assign vq[0]    = vq_opcode(slot[SLOT_V0][31:26]);
   assign vq[1]    = vq_opcode(slot[SLOT_V1][31:26]);
 
-  mvd_decode u_decode (
+  mvd_decode #(
+      .LANES(LANES)
+  ) u_decode (
       .i_packet     (sdi_packet_r),
       .i_mcfg       (i_mcfg),
       .o_illegal    (illegal),

@@ -478,7 +478,9 @@ module mvd_top
   // Coupling control
   // ===========================================================================
 
-  mvd_couple u_couple (
+  mvd_couple #(
+      .LANES(LANES)
+  ) u_couple (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_di_clean          (di_clean),
