@@ -71,7 +71,7 @@ module shuf_bench
     bit                live;
     bit                shuf;
     bit                tmwr;
-    bit                hazard;
+    int                distance;
     bit                after_4;
     int                tindex;
     int                grain;
@@ -114,8 +114,8 @@ module shuf_bench
   int                    cov_dual_write;
   int                    cov_axi_chain;
   int                    cov_reset;
-  int                    hazard_count;
-  int                    hazard_same;
+  int                    hazard_count       [           1:3];
+  int                    hazard_same        [           1:3];
 
   function automatic logic [VLEN_W-1:0] shuffle_ref(logic [TEMPLATE_W-1:0] tmpl, int grain,
                                                     logic [VLEN_W-1:0] va);
@@ -290,9 +290,9 @@ module shuf_bench
         errors++;
         $error("cycle %0d slot %0d: result valid %b, expected %b", cycle, slot, res_valid[slot],
                expect_valid);
-      end else if (expect_valid && pipe[slot][4].hazard) begin
-        hazard_count++;
-        if (res_data[slot] === pipe[slot][4].result_ref) hazard_same++;
+      end else if (expect_valid && pipe[slot][4].distance != 0) begin
+        hazard_count[pipe[slot][4].distance]++;
+        if (res_data[slot] === pipe[slot][4].result_ref) hazard_same[pipe[slot][4].distance]++;
       end else if (expect_valid) begin
         checks++;
         if (res_data[slot] !== pipe[slot][4].result_ref) begin
@@ -381,7 +381,7 @@ module shuf_bench
           for (int other = 0; other < 2; other++) begin
             if (pipe[other][age].live && pipe[other][age].tmwr
                 && pipe[other][age].tindex == pipe[slot][1].tindex) begin
-              pipe[slot][1].hazard = 1'b1;
+              pipe[slot][1].distance = age - 1;
             end
           end
         end
@@ -549,20 +549,24 @@ module shuf_bench
       end
     end
     if (cov_after_4 == 0 || cov_axi_read_busy == 0 || cov_axi_write_busy == 0
-        || cov_axi_narrow == 0 || cov_dual_write == 0 || hazard_count == 0
+        || cov_axi_narrow == 0 || cov_dual_write == 0 || hazard_count[3] == 0
         || cov_axi_chain == 0 || cov_reset != 2) begin
       errors++;
       $error("coverage: %0d %0d %0d %0d %0d %0d %0d %0d", cov_after_4, cov_axi_read_busy,
-             cov_axi_write_busy, cov_axi_narrow, cov_dual_write, hazard_count, cov_axi_chain,
+             cov_axi_write_busy, cov_axi_narrow, cov_dual_write, hazard_count[3], cov_axi_chain,
              cov_reset);
     end
 
     $display("shuf_bench LANES=%0d: %0d shuffles 4 cycles after a write of their template", LANES,
              cov_after_4);
-    $display("shuf_bench LANES=%0d: %0d shuffles 1 to 3 cycles after a write (not checked)", LANES,
-             hazard_count);
-    $display("shuf_bench LANES=%0d: of these %0d as if every write up to the read had landed",
-             LANES, hazard_same);
+    // A program error: the result is logged against the old template at 1 and
+    // 2 cycles and the new one at 3, and never checked
+    for (int distance = 1; distance <= 3; distance++) begin
+      $display(
+          "shuf_bench LANES=%0d: %0d shuffles %0d cycles after a write, %0d gave the %s template",
+          LANES, hazard_count[distance], distance, hazard_same[distance],
+          (distance == 3) ? "new" : "old");
+    end
 
     o_errors = errors;
     o_checks = checks;
