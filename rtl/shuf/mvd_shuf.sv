@@ -123,8 +123,8 @@ module mvd_shuf
   // Age 2: template write merge
   // ===========================================================================
 
-  // vtm.wr read its template at age 1, and the predicate keeps the bytes whose
-  // bit is clear. The in-flight rule and the AXI grant rule keep every other
+  // A vtm.wr reads its template at age 1, and its predicate keeps the bytes
+  // whose bit is clear. The in-flight rule and the AXI grant rule keep every other
   // write of the template out of the cycles between that read and the commit.
   logic [8*TM_KEPT_B-1:0] tnew_a2[2];
 
@@ -175,10 +175,7 @@ module mvd_shuf
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < 2; slot++) begin
       if (shuf_a3_r[slot]) result_a4_r[slot] <= result_a3[slot];
-      if (tmwr_a3_r[slot]) begin
-        tdata_a4_r[slot]                  <= '0;
-        tdata_a4_r[slot][8*TM_KEPT_B-1:0] <= src_a3_r[slot][8*TM_KEPT_B-1:0];
-      end
+      if (tmwr_a3_r[slot]) tdata_a4_r[slot] <= TEMPLATE_W'(src_a3_r[slot][8*TM_KEPT_B-1:0]);
     end
   end
 
