@@ -250,6 +250,11 @@ two cycles in the middle of the traffic. A ``vshuf`` issued 1 to 3 cycles after 
 counted and its result is logged, but not checked. The 16-lane bench runs in
 the simulator only, because its Verilator build takes about three minutes.
 
+``make coverage-shuf`` runs the 4-lane bench with Verilator's line coverage.
+It reports every line of ``mvd_shuf``, ``mvd_shuf_expand``, ``mvd_shuf_xbar``
+and ``mvd_shuf_tmem`` as covered. ``mvd_shuf_onehot`` holds only continuous
+assignments, which carry no line points.
+
 6.2 Proof
 ---------
 
