@@ -202,9 +202,9 @@ The write rule keeps the write-back off the write ports that a commit needs
 in the next cycle, and keeps it out of the cycles between a ``vtm.wr``'s read
 and its commit, in which it would be lost under the ``vtm.wr``'s merge. A
 ``vtm.wr`` that commits in the grant cycle is forwarded into the AXI merge, so
-the merge never loses it. Back-to-back AXI writes of one
-template merge onto the forwarded write-back of the previous beat, so a burst
-moves one beat per cycle. A program that shuffles in both slots in every cycle
+the merge never loses it. Back-to-back AXI writes of one template merge onto
+the forwarded write-back of the previous beat, so a burst moves one beat per
+cycle. A program that shuffles in both slots in every cycle
 stalls the AXI port for as long as it runs.
 
 A reset drops every operation in flight and any AXI read whose data has not
@@ -236,18 +236,20 @@ unit_shuf_formal_vl      Verilator   the same
 =======================  ==========  ====================================================
 
 The random phase issues ``vshuf`` at every grain, ``vtm.wr`` in either or
-both slots with random predicates, other vector operations and NOPs, together with AXI reads and
-writes of full and narrow beats and a kill in about 2 % of the cycles. Most
+both slots with random predicates, other vector operations and NOPs, together
+with AXI reads and writes of full and narrow beats and a kill in about 2 % of
+the cycles. Most
 accesses go to templates 0 to 7, so that a ``vshuf`` follows a ``vtm.wr`` of
 its template at every distance and AXI accesses meet core accesses. The bench
 fails unless it has checked a ``vshuf`` of each slot at each grain, a
 ``vshuf`` 4 cycles after a ``vtm.wr`` of its template, a kill of a ``vshuf``
 and of a ``vtm.wr`` at each age from 1 to 4, two template writes in one
 packet, a predicated ``vtm.wr`` in each slot, AXI reads and writes granted
-beside a core shuffle, a narrow AXI
-write, two AXI writes of one template in consecutive cycles, and a reset of
-two cycles in the middle of the traffic. A ``vshuf`` issued 1 to 3 cycles after a ``vtm.wr`` of its template is
-counted and its result is logged, but not checked. The 16-lane bench runs in
+beside a core shuffle, a narrow AXI write, two AXI writes of one template in
+consecutive cycles, and a reset of two cycles in the middle of the traffic. A
+``vshuf`` issued 1, 2 or 3 cycles after a ``vtm.wr`` of its template (a
+program error) is counted for each distance, and the log states how many
+returned the old or the new template, but no value is checked. The 16-lane bench runs in
 the simulator only, because its Verilator build takes about three minutes.
 
 ``make coverage-shuf`` runs the 4-lane bench with Verilator's line coverage.
