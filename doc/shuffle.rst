@@ -115,10 +115,10 @@ Age  Work
 
 Each stage holds a few levels of logic next to a 32-bit add. The age-2 stage
 holds the macro access, a 2-to-1 forwarding mux, the live-value mux and
-either a 3-to-1 grain mux or the predicated byte merge. The age-3 stage holds a 6-to-64 decode and a 64-input AND-OR
-per result bit. Between the stages the unit registers the byte-grain source
-indices (384 bits per slot) rather than the one-hot selects (4,096 bits per
-slot).
+either a 3-to-1 grain mux or the predicated byte merge. The age-3 stage holds
+a 6-to-64 decode and a 64-input AND-OR per result bit. Between the stages the
+unit registers the byte-grain source indices (384 bits per slot) rather than
+the one-hot selects (4,096 bits per slot).
 
 A kill clears the valid bits of ages 1 to 4 and gates the age-4 result and the
 template write in the kill cycle. Slot words of age 0 never reach the unit in
@@ -249,8 +249,9 @@ beside a core shuffle, a narrow AXI write, two AXI writes of one template in
 consecutive cycles, and a reset of two cycles in the middle of the traffic. A
 ``vshuf`` issued 1, 2 or 3 cycles after a ``vtm.wr`` of its template (a
 program error) is counted for each distance, and the log states how many
-returned the old or the new template, but no value is checked. The 16-lane bench runs in
-the simulator only, because its Verilator build takes about three minutes.
+returned the old or the new template, but no value is checked. The 16-lane
+bench runs in the simulator only, because its Verilator build takes about
+three minutes.
 
 ``make coverage-shuf`` runs the 4-lane bench with Verilator's line coverage.
 It reports every line of ``mvd_shuf``, ``mvd_shuf_expand``, ``mvd_shuf_xbar``
