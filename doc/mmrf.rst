@@ -119,7 +119,32 @@ The two read ports serve the readers of a packet in slot order: port 0 takes
 the first of V0, V1, VL0 and VL1 that reads, and port 1 the last. Decode allows
 at most two readers, so every reader has a port.
 
-5 Special Cases
+5 Decode Checks
+===============
+
+Dispatch checks every MMRF operation with the order that applies to its packet,
+which is the value of ``o_mcfg`` in DI. The checks are listed in the following
+table, and a packet that fails one raises ILLEGAL, or MMRF_DOUBLE for two
+writes.
+
+==========================  =========================================================
+Operation                   Legal when
+==========================  =========================================================
+``mrd``, ``mwr``            fn[4:1], the grain and vp are zero, J (va[3:0] for ``mrd``,
+                            vd[3:0] for ``mwr``) is below g and K (b[3:0]) is below
+                            (``LANES`` / g)^2. va[4], vd[4] and b[5:4] are not checked.
+``vld.m``, ``vst.m``        bits [12:10] are zero, and J and K meet the same limits
+``mcfg``                    fn is 0, 1 or 2 and the grain is not 3. The other fields
+                            are not checked.
+packet                      at most two reads (``mrd`` in V0 and V1, ``vst.m`` in VL0
+                            and VL1) and at most one write (``mwr``, ``vld.m``)
+==========================  =========================================================
+
+At 16 lanes J is a 4-bit field, so only K can fail in 16 x 16 and only J in
+4 x 4. An ``mrd`` writes every byte of vd, because its predicate is vp0, and a
+write is logged once with the operation's own K and J at issue + 6.
+
+6 Special Cases
 ===============
 
 The following cases are not fixed by the instruction set, and the unit
@@ -132,7 +157,7 @@ behaves as listed.
 * The words of the array are not reset, so a read of a word never written
   returns an unknown value.
 
-6 Verification
+7 Verification
 ==============
 
 The unit testbench (``dv/unit/mmrf``) drives random legal packets with kills
@@ -171,7 +196,7 @@ unbounded proof                     ``make prove`` (``formal/mmrf_readback.sby``
 decode legality at 16 and 4 lanes   ``make sim TEST=unit_fe_decode``
 ==================================  =================================================
 
-7 Synthesis
+8 Synthesis
 ===========
 
 ``make synth-unit UNIT=mvd_mmrf`` synthesizes the unit at 16 lanes against the

@@ -213,12 +213,13 @@ module mvd_vslot
   assign commit  = i_ctl_a4.valid;
   assign pair_op = (i_ctl_a4.cls inside {VCLS_BFLY, VCLS_CBFLY});
 
+  // The result of the MMRF or the shuffle unit comes from a register, so it
+  // joins ahead of the late CMAC result to keep that path one mux long
   always_comb begin
-    res0 = res0_a4_r;
+    res0 = (i_ctl_a4.cls == VCLS_EXT) ? i_ext_res : res0_a4_r;
     res1 = res1_a4_r;
     if (i_ctl_a4.cls inside {VCLS_CMUL, VCLS_MULQ, VCLS_ACCRD, VCLS_CBFLY}) res0 = cmac_res0;
     if (i_ctl_a4.cls == VCLS_CBFLY) res1 = cmac_res1;
-    if (i_ctl_a4.cls == VCLS_EXT) res0 = i_ext_res;
   end
 
   always_comb begin
