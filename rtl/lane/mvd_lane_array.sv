@@ -52,6 +52,7 @@ module mvd_lane_array
   vctl_t                 ctl_a3_r   [     2];
   vctl_t                 ctl_a4_r   [     2];
   vctl_t                 ctl_a4     [     2];
+  vctl_t                 ctl_a2_grp [GROUPS] [           2];
   vctl_t                 ctl_a3_grp [GROUPS] [           2];
   vctl_t                 ctl_a4_grp [GROUPS] [           2];
   vlctl_t                vl_a1      [     2];
@@ -132,23 +133,27 @@ module mvd_lane_array
     end
   end
 
-  // Each group of four lanes takes its own copy of the age 3 and age 4
-  // control. The copies carry keep because synthesis merges equal registers,
-  // and the single register left would again drive every lane.
+  // Each group of four lanes takes its own copy of the age 2, age 3 and
+  // age 4 control. The copies carry keep because synthesis merges equal
+  // registers, and the single register left would again drive every lane.
   for (genvar group = 0; group < GROUPS; group++) begin : g_ctl_copy
+    (* keep *)vctl_t ctl_a2_copy_r[2];
     (* keep *)vctl_t ctl_a3_copy_r[2];
     (* keep *)vctl_t ctl_a4_copy_r[2];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         for (int slot = 0; slot < 2; slot++) begin
+          ctl_a2_copy_r[slot] <= '0;
           ctl_a3_copy_r[slot] <= '0;
           ctl_a4_copy_r[slot] <= '0;
         end
       end else begin
         for (int slot = 0; slot < 2; slot++) begin
-          ctl_a3_copy_r[slot]       <= ctl_a2_r[slot];
-          ctl_a3_copy_r[slot].valid <= ctl_a2_r[slot].valid && !i_kill;
+          ctl_a2_copy_r[slot]       <= ctl_a1[slot];
+          ctl_a2_copy_r[slot].valid <= ctl_a1[slot].valid && !i_kill;
+          ctl_a3_copy_r[slot]       <= ctl_a2_copy_r[slot];
+          ctl_a3_copy_r[slot].valid <= ctl_a2_copy_r[slot].valid && !i_kill;
           ctl_a4_copy_r[slot]       <= ctl_a3_copy_r[slot];
           ctl_a4_copy_r[slot].valid <= ctl_a3_copy_r[slot].valid && !i_kill;
         end
@@ -157,6 +162,7 @@ module mvd_lane_array
 
     always_comb begin
       for (int slot = 0; slot < 2; slot++) begin
+        ctl_a2_grp[group][slot]       = ctl_a2_copy_r[slot];
         ctl_a3_grp[group][slot]       = ctl_a3_copy_r[slot];
         ctl_a4_grp[group][slot]       = ctl_a4_copy_r[slot];
         ctl_a4_grp[group][slot].valid = ctl_a4_copy_r[slot].valid && !i_kill;
@@ -205,7 +211,7 @@ module mvd_lane_array
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_ctl_a1    (ctl_a1),
-        .i_ctl_a2    (ctl_a2_r),
+        .i_ctl_a2    (ctl_a2_grp[lane/GROUP_LANES]),
         .i_ctl_a3    (ctl_a3_grp[lane/GROUP_LANES]),
         .i_ctl_a4    (ctl_a4_grp[lane/GROUP_LANES]),
         .i_vl_a1     (vl_a1),
@@ -361,7 +367,8 @@ module mvd_lane_array
     for (genvar slot = 0; slot < 2; slot++) begin : g_slot
       // An empty slot can carry unknown fields, so the copies use case equality
       a_copy_equal :
-      assert property (g_ctl_copy[group].ctl_a3_copy_r[slot] === ctl_a3_r[slot]
+      assert property (g_ctl_copy[group].ctl_a2_copy_r[slot] === ctl_a2_r[slot]
+                       && g_ctl_copy[group].ctl_a3_copy_r[slot] === ctl_a3_r[slot]
                        && g_ctl_copy[group].ctl_a4_copy_r[slot] === ctl_a4_r[slot]);
     end
   end
