@@ -165,8 +165,8 @@ into the unit at 16 and 4 lanes and compares every output each cycle with a
 reference written from the access rule of the instruction set (the word of
 lane l for each access, not the physical index of the design). It starts by
 writing every row and then issues 20,000 cycles of reads, writes and
-``mcfg`` with a kill in about 2.5 % of the cycles, keeping reads away from
-words with a write in flight. A run fails on a mismatch and on an empty
+``mcfg`` with a kill in about 2.5 % of the cycles. Reads stay away from words
+with a write in flight, and accesses from an ``mcfg`` in flight. A run fails on a mismatch and on an empty
 coverage bin. The bins are every legal K and J of every order for row and
 column reads and writes, reads and writes in each slot, every ``mcfg`` code,
 a read issued exactly 6 cycles after a write of one of its words, and a kill.
