@@ -748,7 +748,7 @@ module tb_top;
   end
 
   // ===========================================================================
-  // MMRF and template writes
+  // MMRF, template and second scale writes
   // ===========================================================================
 
   always @(posedge clk) begin
@@ -757,6 +757,12 @@ module tb_top;
         trace_before_run("X");
         $fwrite(log_file, "%08d X %01h %01h %01h %0128h\n", rel_cycle(), dut.trace_mmrf.col,
                 dut.trace_mmrf.matrix, dut.trace_mmrf.index, dut.trace_mmrf.data);
+      end
+      // SC1 of a vbfp.red1 that shares its packet with a vbfp.red0
+      if (dut.trace_csr_sc_v1.valid) begin
+        trace_before_run("C");
+        $fwrite(log_file, "%08d C %03h %08h\n", rel_cycle(), dut.trace_csr_sc_v1.addr,
+                dut.trace_csr_sc_v1.data);
       end
       for (int port = 0; port < 2; port++) begin
         if (dut.trace_tmem[port].valid) begin
