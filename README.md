@@ -45,17 +45,11 @@ The following parts are built, wired into `mvd_top` and tested there:
   precise trap, and delayed-store buffers.
 - 64-bit AXI4 subordinate for loading and reading IMEM, DMEM and VMEM, and an
   APB4 port for run, halt and trap status.
-- Trigger and interrupt unit: 32 edge-triggered lines with enables and fixed
-  priority, the request to interrupt entry and `o_irq` to the SoC, and 8
-  trigger entries that start a kernel 4 cycles after `i_sys_time` reaches their
-  time or record a late event (doc/tiu.rst).
-- APB register windows of the DMA, the trigger and interrupt unit and the debug
-  counters, each also reached as CSRs, and debug counters of cycles, issued
-  packets per stream, hold cycles by cause, late triggers and DMA beats.
 
 Not built yet: coupling control (I-Buff, sequencer, `start_l`, `wait` in loose
 mode, broadcast queue), the MMRF, the shuffle unit and template memory, the DMA
-engine, and the debug features beyond run, halt and the counters. Their operations raise the illegal-operation trap, as the Known Issues
+engine, the trigger and interrupt unit, and the debug features beyond run and
+halt. Their operations raise the illegal-operation trap, as the Known Issues
 list below says.
 
 ## Running
@@ -101,15 +95,11 @@ or a weakness that a test, a probe or reasoning found.
 
 - Not built: coupling control (I-Buff, prefetch, sequencer, `start_l`, `vrel`,
   loose-mode `wait`, broadcast queue), the MMRF, the shuffle unit and template
-  memory, the DMA engine, and debug beyond run, halt and the counters (step,
-  breakpoints, watchpoints). Their operations raise ILLEGAL (the `.vq` forms
-  raise BCQ_EMPTY), AXI accesses to the template region answer SLVERR, the APB
-  DMA window answers PSLVERR, CTRL.STEP does nothing, and the AXI manager port
-  stays idle.
-- A trigger prefetch is a single pulse, and the coupling control drops it when
-  its prefetch queue is full, so such a kernel may not be resident at its time
-  and the trigger goes late. A `csrr` of a TIU or counter register in the commit
-  cycle of a `csrw` to it returns the old value, unlike the core CSRs.
+  memory, the DMA engine, the trigger and interrupt unit, and debug beyond run
+  and halt (step, breakpoints, watchpoints, counters). Their operations raise
+  ILLEGAL (the `.vq` forms raise BCQ_EMPTY), AXI accesses to the template region
+  answer SLVERR, the APB DMA and IRQ windows answer PSLVERR, CTRL.STEP does
+  nothing, and the AXI manager port stays idle.
 - The requirements' targets 1 to 4 (cycle match with DMA at full rate, trigger
   and interrupt latency trials, the 4096-point FFT in 2,500 cycles at 60 dB
   SQNR, Start_L latency and the chained demap) are not measured, because their
