@@ -525,11 +525,10 @@ module mvd_top
       .o_hold_cause        (couple_hold_cause)
   );
 
-  // The debug-halt cause has no hold of its own in the coupling control, so
-  // the counters take the halted state instead
+  // The debug-halt cause has no hold of its own in the coupling control
   always_comb begin
     hold_cause             = couple_hold_cause;
-    hold_cause[HOLD_DEBUG] = o_halted;
+    hold_cause[HOLD_DEBUG] = 1'b0;
   end
 
   assign seq_issue = trace_issue[1].valid;
