@@ -8,10 +8,11 @@ TIU_BUILD_DIR  = $(BUILD_DIR)/unit/tiu
 TIU_SEEDS     := 1 2 3
 TIU_CYCLES    ?= 3000
 
-TIU_SIM_TESTS := $(addprefix unit_tiu_s,$(TIU_SEEDS)) unit_counters_s1
-TIU_VL_TESTS  := unit_tiu_vl unit_counters_vl
+TIU_SIM_TESTS := $(addprefix unit_tiu_s,$(TIU_SEEDS))
+TIU_VL_TESTS  := unit_tiu_vl
+CNT_TESTS     := unit_counters_s1 unit_counters_vl
 
-TESTS += $(TIU_SIM_TESTS) $(TIU_VL_TESTS)
+TESTS += $(TIU_SIM_TESTS) $(TIU_VL_TESTS) $(CNT_TESTS)
 
 TIU_FILES = $(RTL_DIR)/pkg/mvd_pkg.sv $(RTL_DIR)/tiu/mvd_tiu_pkg.sv \
   $(RTL_DIR)/tiu/mvd_tiu_irq.sv $(RTL_DIR)/tiu/mvd_tiu_trig.sv $(RTL_DIR)/tiu/mvd_tiu.sv \
