@@ -301,8 +301,7 @@ Offset   CSR     Name              Acc   Content
 0x918    0x306   CNT_HOLD_WAIT     RO    SU cycles held by ``wait``
 0x91C    0x307   CNT_HOLD_START    RO    SU cycles held by ``start_l``
 0x920    0x308   CNT_HOLD_PUSH     RO    SU cycles held by a push to a full queue
-0x924    0x309   CNT_HOLD_DEBUG    RO    cycles in which a debug halt request blocks
-                                         issue before its boundary
+0x924    0x309   CNT_HOLD_DEBUG    RO    cycles with the core halted (``o_halted``)
 0x928    0x30A   CNT_HOLD_POP      RO    sequencer cycles held by an empty pop
 0x92C    0x30B   CNT_HOLD_REFILL   RO    sequencer cycles held by a prefetch after
                                          ``rti``

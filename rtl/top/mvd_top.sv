@@ -527,10 +527,11 @@ module mvd_top
       .o_hold_cause        (couple_hold_cause)
   );
 
-  // The debug-halt window comes from trap control
+  // The debug-halt cause has no hold of its own in the coupling control, so
+  // the counters take the halted state instead
   always_comb begin
     hold_cause             = couple_hold_cause;
-    hold_cause[HOLD_DEBUG] = debug_hold;
+    hold_cause[HOLD_DEBUG] = o_halted;
   end
 
   assign seq_issue = trace_issue[1].valid;

@@ -51,9 +51,17 @@ The following parts are built, wired into `mvd_top` and tested there:
   its own two loops, a 16-word broadcast queue, the coupling traps, interrupt
   entry that suspends a kernel and `rti` that resumes it (`doc/coupling.rst`).
 
-Not built yet: the MMRF, the shuffle unit and template memory, the DMA
-engine, the trigger and interrupt unit, and the debug features beyond run and
-halt. Their operations raise the illegal-operation trap, as the Known Issues
+- Trigger and interrupt unit: 32 edge-triggered lines with enables and fixed
+  priority, the request to interrupt entry and `o_irq` to the SoC, and 8
+  trigger entries that start a kernel 4 cycles after `i_sys_time` reaches their
+  time or record a late event (doc/tiu.rst).
+- APB register windows of the DMA, the trigger and interrupt unit and the debug
+  counters, each also reached as CSRs, and debug counters of cycles, issued
+  packets per stream, hold cycles by cause, late triggers and DMA beats.
+
+Not built yet: the MMRF, the shuffle unit and template memory, the DMA engine,
+and the debug features beyond run, halt and the counters. Their operations
+raise the illegal-operation trap, as the Known Issues
 list below says.
 
 ## Running
@@ -80,17 +88,21 @@ that measured it.
 
 | Measure | Result | Target |
 | --- | --- | --- |
-| Unit and top-level tests, simulator and Verilator | 110 passed, 0 failed | `make test` |
-| Top-level programs compared with the model cycle by cycle (commit log and memory image) | 59 programs, of which 16 are random on fixed seeds | `make test` |
+| Unit and top-level tests, simulator and Verilator | 187 passed, 0 failed | `make test` |
+| Top-level programs compared with the model cycle by cycle (commit log and memory image) | 121 programs, of which 24 are random on fixed seeds | `make test` |
 | Unaligned VMEM loads and stores against a byte-array model, 4 lanes | proved to depth 11 | `make prove` |
+| Issue order of SU and kernel packets across `start_l`, `wait`, `vrel`, `ibpf`, interrupts and `rti` | proved to depth 19 | `make prove` |
 | Mutants (30 one-line faults, 15 in control logic) | 29 killed, 1 proved equivalent | `make mutants` |
 | Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +56 ps, 706,444 cells, 633,149 um2 | `make synth` |
 | Lint (Verilator `-Wall`, slang) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
+| Interrupt line rise to first handler packet, 1,000 randomized trials in tight mode, with a kernel running and during `wait`, `start_l` and empty-pop holds | 6 cycles in every trial | `make irq-latency` |
+| `i_sys_time` reaching an armed time to first kernel packet, 1,000 randomized trials with the time stepping by 1, by 2 to 5, and in mixed steps and holds | 4 cycles in every trial | `make trig-latency` |
+| `start_l` to first kernel packet, kernels resident, partly resident and absent | 2 cycles in all 18 `start_l` of 8 programs | `make startl-latency` |
 
-The unit figures of synthesis are in `syn/README.rst`. The requirements'
-performance targets (FFT cycles and SQNR, trigger and interrupt latency, Start_L
-latency and the chained demap) are not measured yet, because their units are
-not built.
+The unit figures of synthesis are in `syn/README.rst`. The latency figures are
+measured on the simulator's commit logs (Verification document, section Latency
+trials). The FFT cycles and SQNR and the chained demap are not measured yet,
+because their units are not built.
 
 ## Known Issues
 
@@ -98,23 +110,26 @@ Each line below is a missed target, a feature not built yet, a check not run,
 or a weakness that a test, a probe or reasoning found.
 
 - Not built: the MMRF, the shuffle unit and template memory, the DMA engine,
-  the trigger and interrupt unit, and debug beyond run and halt (step,
-  breakpoints, watchpoints, counters). Their operations raise
-  ILLEGAL, AXI accesses to the template region
-  answer SLVERR, the APB DMA and IRQ windows answer PSLVERR, CTRL.STEP does
+  and debug beyond run, halt and the counters (step, breakpoints,
+  watchpoints). Their operations raise ILLEGAL, AXI accesses to the template
+  region answer SLVERR, the APB DMA window answers PSLVERR, CTRL.STEP does
   nothing, and the AXI manager port stays idle.
-- The requirements' targets 1 to 4 (cycle match with DMA at full rate, trigger
-  and interrupt latency trials, the 4096-point FFT in 2,500 cycles at 60 dB
-  SQNR, Start_L latency and the chained demap) are not measured, because their
-  units are not built.
+- A trigger prefetch is a single pulse, and the coupling control drops it when
+  its prefetch queue is full, so such a kernel may not be resident at its time
+  and the trigger goes late. A `csrr` of a TIU or counter register in the commit
+  cycle of a `csrw` to it returns the old value, unlike the core CSRs.
+- The requirements' targets 1, 3 and the chained demap of target 4 (cycle
+  match with DMA at full rate, the 4096-point FFT in 2,500 cycles at 60 dB SQNR)
+  are not measured, because their units are not built. The latency trials of
+  target 2 and the Start_L latency of target 4 are measured above.
 - Only two of the four required proofs exist. Unaligned VMEM access is
   bounded at depth 11 at 4 lanes with 4 lines per half, leaves post-modify, the
   external ports and parity injection out, and did not finish at depth 12
   within 15 minutes. The issue order of both streams across `start_l`, `wait`
-  and interrupts (`formal/couple_order.sby`) is bounded at depth 18, the least
+  and interrupts (`formal/couple_order.sby`) is bounded at depth 19, the least
   that holds a copied kernel, its suspension and its resume, for a program of
   fixed shape without loops, queue traffic or triggers and with a one-packet
-  handler. It took 9 minutes. The same property runs as an assertion in every
+  handler. It took 30 minutes. The same property runs as an assertion in every
   top-level simulation.
 - Coupling control: a `loop` with a register count is illegal in a kernel
   packet, an `ibpf` that finds four prefetch requests queued is dropped without
