@@ -146,6 +146,11 @@ or a weakness that a test, a probe or reasoning found.
   once the store that wrote it is 9 or more cycles old, and takes a newer byte as
   buffered. A test whose load meets a younger injected byte that the hardware
   has already drained would differ from the model in its trap.
+- The model times a prefetch against the IMEM block of the SU's next packet,
+  not of the exact address that fetch presents two packets ahead, so a kernel
+  copied from the block in which the SU crosses a block boundary or branches
+  could arrive a cycle apart from the hardware. It does not model a trigger
+  prefetch that waits at the head of the queue for the running kernel to end.
 - The front end evaluates a loop END two cycles ahead of issue. A `loop` that
   rewrites an active loop whose END is in the next two packets, or an LP CSR
   write fewer than 6 cycles before the END is fetched, takes effect late. The
