@@ -174,6 +174,7 @@ The checker in ``tb_axi_memory`` counts an error when:
   handshake;
 * a burst is not INCR, has a beat size other than 32 bytes, has more than 16
   beats or crosses a 4 KiB boundary;
+* a burst has an ID above 7, or a write beat has a strobe low;
 * WLAST is wrong for the beat count of its burst;
 * more than 16 bursts, reads and writes together, are in flight, counted from
   the address handshake to the last read beat or the write response;

@@ -118,10 +118,10 @@ def program(name, title, channels, options, seed, extras=None):
 
     # Straight-line code issues packet p in cycle 3 + p, and the csrw of write
     # k sits in packet k + 2 and commits 4 cycles after its issue
-    for (channel, index), (offset, value) in extras.apb_at:
+    for (channel, index), (offset, value), delay in extras.apb_at:
         number = CSR_DMA + 0x10 * channel + index
         step = [write[0] for write in writes].index(number)
-        lines.append(".stim %d apb %03x %x" % (step + 9, 0x400 + offset, value))
+        lines.append(".stim %d apb %03x %x" % (step + 9 + delay, 0x400 + offset, value))
     lines.append("")
 
     lines.append("; descriptors")
@@ -286,17 +286,19 @@ def tests():
     ], [REFERENCE], None)
 
     # The core's SRC write of channel 0 meets an APB write of the same register,
-    # which is lost. Channel 1 gets its SRC only from APB, in the cycle of the
-    # core's DST write.
+    # which is lost, and an APB write of DST one cycle after the core's wins.
+    # Channel 1 gets its SRC only from APB, in the cycle of the core's DST write.
     table["dma_su_apb_same_cycle"] = ("SU and APB write one register in one cycle", [
         Channel(0, AXI, VMEM, 0x81300000, 0x0F000, 0x100),
         Channel(1, AXI, DMEM, 0x81310000, 0x2000, 0x100, skip=(0,)),
     ], [REFERENCE], Extras(
-        apb_at=[((0, 0), (0x00, 0x81301000)), ((1, 1), (0x40, 0x81310000))],
+        apb_at=[((0, 0), (0x00, 0x81301000), 0), ((0, 1), (0x04, 0x0F400), 1),
+                ((1, 1), (0x40, 0x81310000), 0)],
         sources=[(0x81301000, 0x100)],
-        after_start=["    csrr r20, 0x100", "    csrr r21, 0x110", "    nop",
-                     "    stw r20, [r0+0x180]", "    stw r21, [r0+0x184]"],
-        text=".check 0x10180 8\n"))
+        after_start=["    csrr r20, 0x100", "    csrr r21, 0x110", "    csrr r22, 0x101",
+                     "    nop", "    stw r20, [r0+0x180]", "    stw r21, [r0+0x184]",
+                     "    stw r22, [r0+0x188]"],
+        text=".check 0x10180 16\n.check 0x4f400 0x100\n"))
 
     # Channel 0 writes half 1 and channel 1 reads it while the core works in
     # half 0 and is held twice by wait

@@ -42,6 +42,7 @@ module tb_axi_memory #(
   localparam int BYTES = DATA_W / 8;
   localparam int MAX_BEATS = 16;
   localparam int MAX_IN_FLIGHT = 16;
+  localparam int CHANNELS = 8;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam logic [1:0] DECERR = 2'b11;
@@ -423,6 +424,11 @@ module tb_axi_memory #(
 
       if (i_awvalid) check_request("write", i_awaddr, i_awlen, i_awsize, i_awburst);
       if (i_arvalid) check_request("read", i_araddr, i_arlen, i_arsize, i_arburst);
+
+      // Channel n uses ID n, and every write beat carries all its strobes
+      if (i_awvalid && int'(i_awid) >= CHANNELS) fail($sformatf("write ID %0d", i_awid));
+      if (i_arvalid && int'(i_arid) >= CHANNELS) fail($sformatf("read ID %0d", i_arid));
+      if (i_wvalid && i_wstrb !== '1) fail($sformatf("write strobes 0x%08h", i_wstrb));
 
       // The DMA issues a read only with room for all of it
       if (reads_issued != 0 && !i_rready) fail("RREADY low while a read burst is outstanding");

@@ -875,35 +875,43 @@ module tb_top;
     return apb_events.size() != 0 && run_cycle + apb_events[0].cycle - 1 <= next_setup + 2;
   endfunction
 
+  // Drives the setup phase of the next transfer, if one is due in the next cycle
+  task automatic runtime_start(output bit started);
+    started = 1'b1;
+    if (apb_events.size() != 0 && cycle + 1 == run_cycle + apb_events[0].cycle - 1) begin
+      psel         <= 1'b1;
+      penable      <= 1'b0;
+      pwrite       <= 1'b1;
+      paddr        <= 12'(apb_events[0].line);
+      pwdata       <= apb_events[0].value[31:0];
+      pstrb        <= 4'hF;
+      pprot        <= 3'b000;
+      runtime_stim <= 1'b1;
+    end else if (background_on && !runtime_stop && cycle >= poll_due && !stim_near(cycle + 1))
+    begin
+      psel          <= 1'b1;
+      penable       <= 1'b0;
+      pwrite        <= rearm_channel >= 0;
+      paddr         <= rearm_channel >= 0 ? dma_register(rearm_channel, REG_CTRL) : REG_SUMMARY;
+      pwdata        <= 32'h1;
+      pstrb         <= rearm_channel >= 0 ? 4'hF : 4'h0;
+      pprot         <= 3'b000;
+      runtime_stim  <= 1'b0;
+      runtime_write <= rearm_channel >= 0;
+    end else begin
+      started = 1'b0;
+    end
+  endtask
+
   always @(posedge clk) begin
+    bit started;
     if (!runtime_bus || !rst_n) begin
       runtime_state <= BUS_IDLE;
     end else begin
       case (runtime_state)
         BUS_IDLE: begin
-          if (apb_events.size() != 0 && cycle + 1 == run_cycle + apb_events[0].cycle - 1) begin
-            psel          <= 1'b1;
-            penable       <= 1'b0;
-            pwrite        <= 1'b1;
-            paddr         <= 12'(apb_events[0].line);
-            pwdata        <= apb_events[0].value[31:0];
-            pstrb         <= 4'hF;
-            pprot         <= 3'b000;
-            runtime_stim  <= 1'b1;
-            runtime_state <= BUS_SETUP;
-          end else if (background_on && !runtime_stop && cycle >= poll_due
-                       && !stim_near(cycle + 1)) begin
-            psel          <= 1'b1;
-            penable       <= 1'b0;
-            pwrite        <= rearm_channel >= 0;
-            paddr         <= rearm_channel >= 0 ? dma_register(rearm_channel, REG_CTRL) : REG_SUMMARY;
-            pwdata        <= 32'h1;
-            pstrb         <= rearm_channel >= 0 ? 4'hF : 4'h0;
-            pprot         <= 3'b000;
-            runtime_stim  <= 1'b0;
-            runtime_write <= rearm_channel >= 0;
-            runtime_state <= BUS_SETUP;
-          end
+          runtime_start(started);
+          if (started) runtime_state <= BUS_SETUP;
         end
         BUS_SETUP: begin
           penable       <= 1'b1;
@@ -927,9 +935,16 @@ module tb_top;
               if (!prdata[channel]) rearm_channel = channel;
             poll_due = rearm_channel >= 0 ? cycle + 1 : cycle + POLL_INTERVAL;
           end
-          psel          <= 1'b0;
-          penable       <= 1'b0;
-          runtime_state <= BUS_IDLE;
+
+          // A stimulus write may follow in the very next cycle
+          runtime_start(started);
+          if (started) begin
+            runtime_state <= BUS_SETUP;
+          end else begin
+            psel          <= 1'b0;
+            penable       <= 1'b0;
+            runtime_state <= BUS_IDLE;
+          end
         end
       endcase
     end

@@ -5,6 +5,7 @@
 
 ;! reference dma
 .stim 9 apb 400 81301000
+.stim 11 apb 404 f400
 .stim 19 apb 440 81310000
 
 ; descriptors
@@ -36,9 +37,11 @@
     csrw 0x11a, r5
     csrr r20, 0x100
     csrr r21, 0x110
+    csrr r22, 0x101
     nop
     stw r20, [r0+0x180]
     stw r21, [r0+0x184]
+    stw r22, [r0+0x188]
     nop
     nop
     halt
@@ -72,4 +75,5 @@
     .word 0x6ed869ca, 0x80fa16e7, 0xac21c56c, 0x05b7cd93, 0x33195ad0, 0xf820f34f, 0xae9af573, 0xc6d11558
 .check 0x12000 0x100
 .check 0x4f000 0x100
-.check 0x10180 8
+.check 0x10180 16
+.check 0x4f400 0x100
