@@ -323,4 +323,21 @@ AXI to VMEM with VMEM to AXI at once        1.000 beats a cycle each way, 2,048 
 AXI bursts in flight, long latency          16
 ==========================================  ===============================================
 
-The timing of the engine is reported by ``make synth-unit UNIT=mvd_dma``.
+The engine alone was synthesized at 425 MHz (2,353 ps) at the slow corner by
+``make synth-unit UNIT=mvd_dma``, with 30 % of the period taken outside each
+port. The result is listed in the following table.
+
+==========================================  ===============================================
+Figure                                      Result
+==========================================  ===============================================
+cells, registers                            45,583, 9,687
+area, of which 16 RAM macros                10,438.5 um2, 4,036.1 um2
+slack, with the estimate of the layout      +4 ps, met
+slack, ideal clocks, before any repair      -86 ps
+worst paths                                 APB read data from the window address (a port
+                                            to port path), and the AR queue fill level to
+                                            the registered free slot of the read buffer
+==========================================  ===============================================
+
+Synthesis trades spare time for area, so the reported slack stays small on
+every path. The ideal-clock figure must be watched in layout.

@@ -79,11 +79,13 @@ module mvd_dma
   dma_burst_t                          ch_burst        [DMA_CHANNELS];
   logic          [   DMA_CHANNELS-1:0] ch_grant;
   logic          [                2:0] ch_complete     [DMA_CHANNELS];
+  logic          [                2:0] complete_nxt    [DMA_CHANNELS];
+  dma_err_t                            err_nxt         [DMA_CHANNELS];
   dma_err_t                            ch_err          [DMA_CHANNELS];
 
   // Scheduler
   logic          [   DMA_CHANNELS-1:0] eligible;
-  logic          [       DMA_CH_W-1:0] rr_next_r;
+  logic          [   DMA_CHANNELS-1:0] rr_mask_r;
   logic                                sched_valid;
   logic          [       DMA_CH_W-1:0] sched_ch;
   dma_burst_t                          sched_burst;
@@ -226,17 +228,30 @@ module mvd_dma
         .o_finish_cause(finish_cause[ch])
     );
 
-    // Completions and errors of this channel
+    // Completions and errors of this channel, registered to keep the
+    // sinks' decisions apart from the channel's count. Both arrive one cycle
+    // late and keep their order, and a failed burst is held back by its
+    // slot's error flag meanwhile.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ch_complete[ch] <= '0;
+        ch_err[ch]      <= '0;
+      end else begin
+        ch_complete[ch] <= complete_nxt[ch];
+        ch_err[ch]      <= err_nxt[ch];
+      end
+    end
+
     always_comb begin
-      ch_complete[ch] = 3'(wr_done_b.valid && wr_done_b.ch == DMA_CH_W'(ch)) +
+      complete_nxt[ch] = 3'(wr_done_b.valid && wr_done_b.ch == DMA_CH_W'(ch)) +
           3'(wr_done_discard.valid && wr_done_discard.ch == DMA_CH_W'(ch)) +
           3'(lw_done.valid && lw_done.ch == DMA_CH_W'(ch)) +
           3'(lw_done_discard.valid && lw_done_discard.ch == DMA_CH_W'(ch));
 
-      ch_err[ch] = '0;
-      if (rd_err.valid && rd_err.ch == DMA_CH_W'(ch)) ch_err[ch] = rd_err;
-      else if (wr_err.valid && wr_err.ch == DMA_CH_W'(ch)) ch_err[ch] = wr_err;
-      else if (lrd_err.valid && lrd_err.ch == DMA_CH_W'(ch)) ch_err[ch] = lrd_err;
+      err_nxt[ch] = '0;
+      if (rd_err.valid && rd_err.ch == DMA_CH_W'(ch)) err_nxt[ch] = rd_err;
+      else if (wr_err.valid && wr_err.ch == DMA_CH_W'(ch)) err_nxt[ch] = wr_err;
+      else if (lrd_err.valid && lrd_err.ch == DMA_CH_W'(ch)) err_nxt[ch] = lrd_err;
     end
 
     assign credit_need[ch] = CREDIT_W'(ch_burst[ch].src_ep == DMA_EP_AXI) +
@@ -251,20 +266,24 @@ module mvd_dma
   // Scheduler
   // ===========================================================================
 
-  // Round robin from the channel after the last one served, one burst a cycle
+  // Round robin from the channel after the last one served, one burst a
+  // cycle. The first eligible channel at or above the pointer wins, else the
+  // first eligible channel at all. The grant is one-hot, so that each
+  // channel's update waits on its own bit and not on an encoded number.
   always_comb begin
-    sched_valid = 1'b0;
-    sched_ch    = '0;
-    for (int offset = DMA_CHANNELS - 1; offset >= 0; offset--) begin
-      logic [DMA_CH_W-1:0] ch;
-      ch = rr_next_r + DMA_CH_W'(offset);
-      if (eligible[ch]) begin
-        sched_valid = 1'b1;
-        sched_ch    = ch;
-      end
+    logic [DMA_CHANNELS-1:0] upper;
+    logic                    upper_any;
+    upper     = eligible & rr_mask_r;
+    upper_any = upper != '0;
+    ch_grant  = '0;
+    for (int ch = DMA_CHANNELS - 1; ch >= 0; ch--) begin
+      if (upper_any ? upper[ch] : eligible[ch]) ch_grant = DMA_CHANNELS'(1) << ch;
     end
-    ch_grant           = '0;
-    ch_grant[sched_ch] = sched_valid;
+    sched_valid = eligible != '0;
+    sched_ch    = '0;
+    for (int ch = 0; ch < DMA_CHANNELS; ch++) begin
+      if (ch_grant[ch]) sched_ch = sched_ch | DMA_CH_W'(ch);
+    end
   end
 
   assign sched_burst   = ch_burst[sched_ch];
@@ -274,10 +293,10 @@ module mvd_dma
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_next_r <= '0;
+      rr_mask_r <= '1;
       credits_r <= CREDIT_W'(DMA_INFLIGHT_MAX);
     end else begin
-      if (sched_valid) rr_next_r <= sched_ch + 1'b1;
+      if (sched_valid) rr_mask_r <= ~((ch_grant << 1) - 1'b1);
       credits_r <= credits_r - credit_take + credit_give;
     end
   end

@@ -52,6 +52,10 @@ module mvd_dma_buf
   logic      [SLOT_COUNT-1:0] used_nxt;
   logic                  free_r;
   logic                  free_nxt;
+  logic                  free_kept;
+  logic                  free_taken;
+  logic      [      3:0] free_slot_kept;
+  logic      [      3:0] free_slot_taken;
   logic      [      3:0] free_slot_r;
   logic      [      3:0] free_slot_nxt;
   logic      [SLOT_COUNT-1:0] err_r;
@@ -69,24 +73,39 @@ module mvd_dma_buf
   // ===========================================================================
 
   // The lowest free slot is found from the next state and registered, so
-  // that the scheduler sees it at the start of the cycle
+  // that the scheduler sees it at the start of the cycle. Both outcomes of
+  // an allocation are searched ahead of the allocation itself, which comes
+  // late in the cycle.
   always_comb begin
-    used_nxt = used_r;
+    logic [SLOT_COUNT-1:0] kept;
+    logic [SLOT_COUNT-1:0] taken;
+    kept = used_r;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      if (i_alloc && free_slot_r == 4'(slot)) used_nxt[slot] = 1'b1;
       for (int sink = 0; sink < 2; sink++) begin
-        if (i_release[sink] && i_release_slot[sink] == 4'(slot)) used_nxt[slot] = 1'b0;
+        if (i_release[sink] && i_release_slot[sink] == 4'(slot)) kept[slot] = 1'b0;
+      end
+    end
+    taken = kept;
+    taken[free_slot_r[SLOT_IDX_W-1:0]] = 1'b1;
+
+    free_kept      = 1'b0;
+    free_slot_kept = '0;
+    free_taken     = 1'b0;
+    free_slot_taken = '0;
+    for (int slot = SLOT_COUNT - 1; slot >= 0; slot--) begin
+      if (!kept[slot]) begin
+        free_kept      = 1'b1;
+        free_slot_kept = 4'(slot);
+      end
+      if (!taken[slot]) begin
+        free_taken      = 1'b1;
+        free_slot_taken = 4'(slot);
       end
     end
 
-    free_nxt      = 1'b0;
-    free_slot_nxt = '0;
-    for (int slot = SLOT_COUNT - 1; slot >= 0; slot--) begin
-      if (!used_nxt[slot]) begin
-        free_nxt      = 1'b1;
-        free_slot_nxt = 4'(slot);
-      end
-    end
+    used_nxt      = i_alloc ? taken : kept;
+    free_nxt      = i_alloc ? free_taken : free_kept;
+    free_slot_nxt = i_alloc ? free_slot_taken : free_slot_kept;
   end
 
   always_ff @(posedge i_clk) begin

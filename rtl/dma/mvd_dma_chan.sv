@@ -109,7 +109,11 @@ module mvd_dma_chan
     end
   end
 
-  assign row_end    = (length == row_left_r);
+  // The row ends with this burst when nothing else limits it, compared in
+  // parallel with the length rather than after it
+  assign row_end = (row_left_r <= ROW_BEATS_W'(DMA_BURST_MAX)) &&
+      (i_desc.src_ep != DMA_EP_AXI || row_left_r <= ROW_BEATS_W'(src_page_left)) &&
+      (i_desc.dst_ep != DMA_EP_AXI || row_left_r <= ROW_BEATS_W'(dst_page_left));
   assign frame_end  = row_end && (rows_left_r == DMA_COUNT_W'(1));
   assign last_burst = frame_end && (frames_left_r == DMA_COUNT_W'(1));
 
@@ -264,6 +268,9 @@ module mvd_dma_chan
 
   a_no_completion_underflow :
   assert property (OUTSTAND_W'(i_complete) <= outstanding_r + OUTSTAND_W'(o_req && i_grant));
+
+  a_row_end_consistent :
+  assert property (o_req |-> row_end == (length == row_left_r));
 
   a_burst_length :
   assert property (o_req |-> length != '0 && length <= ROW_BEATS_W'(DMA_BURST_MAX));
