@@ -22,7 +22,9 @@ neither side reported an error.
 
 The load image (``.load``) has one line per 64-bit word, as an AXI subordinate
 byte address and the word, both in hexadecimal (``00010008 0123456789abcdef``).
-Addresses are 8-byte aligned and follow the AXI subordinate map.
+Addresses are 8-byte aligned and follow the AXI subordinate map. Words at
+0x8000_0000 to 0x8FFF_FFFF belong to the testbench memory on the AXI manager
+port (section 3) and are written into it directly.
 
 2.2 Check list
 --------------
@@ -30,7 +32,8 @@ Addresses are 8-byte aligned and follow the AXI subordinate map.
 The check list (``.check``) has one line per region, as a start address and a
 length in bytes, both in hexadecimal and 8-byte aligned. The assembler fills
 every checked byte that the program does not initialise with zero in the load
-image, so every checked byte is defined.
+image, so every checked byte is defined. A region in the testbench memory is read
+back directly from it.
 
 2.3 APB set-up
 --------------
@@ -53,9 +56,14 @@ Event                           Meaning
 ``<c> irq <line> <0|1>``        drive ``i_irq[line]`` from cycle c
 ``<c> time <value> <step>``     from cycle c, ``i_sys_time`` starts at value and adds step
                                 every cycle (hexadecimal value, decimal step)
+``<c> apb <offset> <value>``    APB write whose access phase is cycle c (hexadecimal
+                                offset and value without a prefix)
 ==============================  ==========================================================
 
 Without a ``time`` event ``i_sys_time`` is 0 in cycle *E* and counts up by 1.
+An ``apb`` event needs c of 3 or more, and two of them must lie at least 2
+cycles apart. The model follows such writes to PARITY_INJECT, PARITY_INJ_HI
+and the DMA window, and any other offset is a program error.
 
 2.5 Commit log
 --------------
@@ -85,6 +93,9 @@ T      cause (2), PC (3), TVAL (8)                  trap taken, or interrupt ent
 H      (none)                                       ``o_halted`` rises
 S      STATUS (2), TRAP_CAUSE (2), TRAP_PC (3),     APB registers read after the halt, logged
        TRAP_TVAL (8), START_PC (3)                  at the cycle of H
+G      channel (1), STATUS (2)                      DMA channel status read once every channel
+                                                    is idle after the halt, logged at the
+                                                    cycle of H
 =====  ===========================================  ==========================================
 
 An interrupt entry is logged as a T event whose cause is 0x20 plus the line,
@@ -101,3 +112,153 @@ zero above the store's size. Writes to r0 and p0 are not events.
 
 The memory image has the format of the load image and holds every checked region
 in address order.
+
+2.7 Test options
+----------------
+
+A program line that starts with ``;!`` gives an option to the test runner. The
+options are listed in the following table.
+
+==============================  ==========================================================
+Option                          Meaning
+==============================  ==========================================================
+``;! background off``           run without the background DMA of section 4
+``;! plusargs <plusargs>``      add simulator plusargs, ahead of those of the runner
+``;! reference dma <args>``     check the DMA results with ``dv/dma_reference.py``
+==============================  ==========================================================
+
+2.8 Parity in the model
+-----------------------
+
+The model keeps the parity of every VMEM byte and the delayed-store buffer of
+each half as the Vector Memory document, sections 4 and 5, describes them. A
+committed store can drain from the cycle after its commit, in the first cycle
+whose port slot is idle or is taken by a store. A store that takes over every
+byte of an older entry leaves that entry empty, and an empty entry is dropped.
+The model takes a vector load's parity trap when a byte of its access size
+comes from the RAM with bad parity. A checked byte with bad parity is a program
+error, because its read-back would be answered with SLVERR.
+
+3 Testbench Memory on the AXI Manager Port
+==========================================
+
+3.1 Map and responses
+---------------------
+
+``tb_axi_memory`` answers the 256-bit AXI manager port. Its address map is
+listed in the following table. A burst gets one response for all of its beats.
+
+==========================  =============  ==================================================
+Address                     Response       Contents
+==========================  =============  ==================================================
+0x8000_0000 to 0x8FFF_FFFF  OKAY           sparse byte memory, unwritten bytes read as zero
+0x9000_0000 to 0x9FFF_FFFF  SLVERR         nothing is written, read data is zero
+any other address           DECERR         nothing is written, read data is zero
+==========================  =============  ==================================================
+
+A burst that reaches beyond its region is answered with DECERR. The memory
+accepts write data ahead of its address. It answers at full rate by default:
+every ready is high, the first read beat follows the address handshake by one
+cycle, and a write response follows the last data beat by one cycle. The
+plusarg ``+axi_delay=N`` draws every ready, every read beat gap and every
+response latency from 0 to N cycles with the seed, and ``+axi_reorder=1``
+returns responses of different IDs out of order and interleaves their read
+beats. Responses of one ID always keep their order.
+
+3.2 Checks
+----------
+
+The checker in ``tb_axi_memory`` counts an error when:
+
+* AWVALID, WVALID or ARVALID falls, or its payload changes, before the
+  handshake;
+* a burst is not INCR, has a beat size other than 32 bytes, has more than 16
+  beats or crosses a 4 KiB boundary;
+* WLAST is wrong for the beat count of its burst;
+* more than 16 bursts, reads and writes together, are in flight, counted from
+  the address handshake to the last read beat or the write response;
+* RREADY is low in a cycle in which a read burst is outstanding.
+
+At the end of a run the memory prints its burst and beat counts, the peak
+number of bursts in flight, the longest run of cycles with a read beat and a
+write beat in each cycle, and the longest run of cycles with any beat. Plusargs
+turn these figures into checks for the tests that measure them.
+
+4 Background DMA
+================
+
+Every program test runs beside DMA traffic on regions that no program touches,
+unless the program opts out. Before it writes CTRL.RUN the testbench fills the
+background sources, fills the targets with the inverted pattern, and programs
+channels 4 to 7 through APB. Each channel moves its whole region in one row,
+eight times over with frame strides of zero. Between RUN and the halt the
+testbench polls the DMA SUMMARY register every 16 cycles and starts again each
+background channel that has finished, in APB cycles that no stimulus write
+needs. After the halt it stops re-arming, waits until every channel is idle,
+and checks that each background channel ended with DONE and that every target
+holds its source pattern. A VMEM target read back with SLVERR is accepted only
+in a test that injects parity, because the injection also inverts the parity
+of background writes. The channels and regions are listed in the following
+table.
+
+=======  =========================  =========================  =======
+Channel  Source                     Target                     Bytes
+=======  =========================  =========================  =======
+4        AXI 0x8E00_0000            VMEM 0x38000 (half 1)      4,096
+5        VMEM 0x18000 (half 0)      AXI 0x8E01_0000            4,096
+6        AXI 0x8E02_0000            DMEM 0xD000 (half 1)       2,048
+7        DMEM 0x5000 (half 0)       AXI 0x8E03_0000            2,048
+=======  =========================  =========================  =======
+
+The model reports as a program error any program access to VMEM 0x18000 to
+0x18FFF or 0x38000 to 0x38FFF, to DMEM 0x5000 to 0x57FF or 0xD000 to 0xD7FF,
+a load image word in these regions or in AXI 0x8E00_0000 to 0x8EFF_FFFF, any
+write to channels 4 to 7, and a program DMA transfer that writes a background
+region. A program transfer may read one, and the bytes it takes from there are
+unknown to the model. The G lines then cover channels 0 to 3 only.
+
+5 DMA Results
+=============
+
+5.1 What is compared
+--------------------
+
+DMA timing is not architected. The cycle of each beat, of the DONE flag and of
+the done and error events depends on the bank cycles that the core leaves idle
+and on the AXI latency. The architected results are the register values read
+back, the final contents of every destination, the final status of every
+channel, and the packet timing of the core, which DMA traffic never changes.
+A test therefore compares the commit log, the memory image and the G lines of
+the channel status, and never the cycle of a poll. A program that reads
+STATUS, CTRL or SUMMARY of a channel that may still run, writes a register of
+such a channel, or writes STOP is reported as a program error by the model.
+
+5.2 Model
+---------
+
+The model follows every write of the DMA window, from the APB set-up, from
+stimulus ``apb`` events and from ``csrw`` at its commit. In one cycle the core's
+write of a register wins over the APB write of the same register, and
+descriptor writes come before a START. A started channel holds its source and
+destination bytes until the halt, and the model reports a program access to a
+destination byte, a program write to a source byte, two started channels that
+share a byte, and a channel whose source and destination meet. At the halt
+every started channel runs to its end in start order. A channel whose first
+failing chunk is a read (AXI error response or a VMEM byte with bad parity)
+or a write (AXI error response) ends with that cause, and its destination
+bytes become unknown, so a test must not check them. When a write error comes
+ahead of the first read error, the cause depends on timing, and the model
+reports a program error. Bytes that a channel writes into the VMEM take the
+parity injection that was set when the first channel started.
+
+5.3 Python reference
+--------------------
+
+``dv/dma_reference.py`` replays the DMA register writes of the APB set-up, the
+stimulus and the C events of the simulation's commit log, with the same
+same-cycle rule. For every START it computes the expected status and, for a
+channel that ends with DONE, every destination byte from the load image. It
+compares the status with the G lines and every checked destination byte with
+the simulation's memory image, and it fails when it compared nothing. Sources
+written by the program before the START are outside its reach, so the
+programs that it checks take their sources from the load image.

@@ -14,10 +14,13 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 CASES_DIR = os.path.join(ROOT, "dv", "tests", "cases")
 GEN_DIR = os.path.join(ROOT, "dv", "gen")
 ASSEMBLER = os.path.join(ROOT, "dv", "asm", "mvdasm.py")
+DMA_REFERENCE = os.path.join(ROOT, "dv", "dma_reference.py")
 KNOWN_FAILURES = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
 LANES = 16
 SHOWN_LINES = 8
 BUS_TEST_CYCLES = 50000
+# Program tests run beside the testbench's background DMA unless they opt out
+BACKGROUND_DEFAULT = True
 
 
 class TestFailure(Exception):
@@ -74,20 +77,44 @@ def source_of(test, work):
     return source
 
 
+def test_options(source):
+    """Reads the ';!' lines of a program: 'background off' runs it without the
+    background DMA, 'plusargs' adds simulator plusargs, and 'reference dma'
+    checks the DMA results with dv/dma_reference.py and its arguments."""
+    background = BACKGROUND_DEFAULT
+    plusargs = []
+    reference = None
+    with open(source) as text:
+        for line in text:
+            if not line.startswith(";!"):
+                continue
+            words = line[2:].split()
+            if words == ["background", "off"]:
+                background = False
+            elif words[:1] == ["plusargs"] and len(words) > 1:
+                plusargs += words[1:]
+            elif words[:2] == ["reference", "dma"]:
+                reference = words[2:]
+            else:
+                raise TestFailure("unknown test option: %s" % line.strip())
+    return background, plusargs, reference
+
+
 def assemble(source, prefix, work):
     log = os.path.join(work, "assemble.log")
     if run([sys.executable, ASSEMBLER, source, "-o", prefix], log, "assemble") != 0:
         raise TestFailure("assembler failed:\n" + tail(log))
 
 
-def run_model(model, prefix, work, max_cycles):
+def run_model(model, prefix, work, max_cycles, background):
     if not os.path.exists(model):
         raise TestFailure("reference model %s not built" % model)
     log = os.path.join(work, "model.log")
     command = [model, "--lanes", str(LANES), "--load", prefix + ".load",
                "--check", prefix + ".check", "--apb", prefix + ".apb",
                "--stim", prefix + ".stim", "--log", os.path.join(work, "model.commit"),
-               "--image", os.path.join(work, "model.img"), "--max-cycles", str(max_cycles)]
+               "--image", os.path.join(work, "model.img"), "--max-cycles", str(max_cycles),
+               "--background", "1" if background else "0"]
     status = run(command, log, "model")
     if status != 0:
         kind = {1: "program error", 2: "watchdog"}.get(status, "exit %d" % status)
@@ -153,6 +180,16 @@ def check_numeric(test, prefix, image, work):
         raise TestFailure("NumPy check failed:\n" + tail(log))
 
 
+def check_dma(prefix, work, sim_name, arguments):
+    """Checks the DMA status and destinations against the Python reference."""
+    log = os.path.join(work, "dma_reference.log")
+    command = [sys.executable, DMA_REFERENCE, "--load", prefix + ".load", "--apb", prefix + ".apb",
+               "--stim", prefix + ".stim", "--log", os.path.join(work, sim_name + ".commit"),
+               "--image", os.path.join(work, sim_name + ".img")] + arguments
+    if run(command, log, "DMA reference") != 0:
+        raise TestFailure("DMA reference check failed:\n" + tail(log))
+
+
 # =============================================================================
 # Main
 # =============================================================================
@@ -191,8 +228,10 @@ def main():
             source = source_of(args.test, work)
             prefix = os.path.join(work, args.test)
             assemble(source, prefix, work)
-            run_model(args.model, prefix, work, args.max_cycles)
-            plusargs = common + ["+load=" + prefix + ".load", "+check=" + prefix + ".check",
+            background, extra, reference = test_options(source)
+            run_model(args.model, prefix, work, args.max_cycles, background)
+            plusargs = extra + common + ["+background=%d" % background,
+                                         "+load=" + prefix + ".load", "+check=" + prefix + ".check",
                                  "+apb=" + prefix + ".apb", "+stim=" + prefix + ".stim",
                                  "+log=" + os.path.join(work, sim_name + ".commit"),
                                  "+image=" + os.path.join(work, sim_name + ".img")]
@@ -208,6 +247,8 @@ def main():
             compare(os.path.join(work, "model.img"), os.path.join(work, sim_name + ".img"),
                     "memory image")
             check_numeric(args.test, prefix, os.path.join(work, sim_name + ".img"), work)
+            if reference is not None:
+                check_dma(prefix, work, sim_name, reference)
         verdict = "PASS"
         detail = ""
     except TestFailure as failure:

@@ -297,6 +297,8 @@ void Model::kill_younger() {
     if (entry.issue <= fault) errors.push_back(entry);
   errors_.swap(errors);
 
+  system_kill(fault, stream);
+
   std::vector<int64_t> issues;
   for (int64_t cycle : vector_issues_)
     if (cycle < fault) issues.push_back(cycle);
@@ -408,6 +410,7 @@ int Model::run(int64_t max_cycles) {
     process_writes();
     if (kill) take_trap();
     if (entry_.active && cycle_ == entry_.cycle + 4) irq_finish_entry();
+    system_cycle();
 
     if (cycle_ == halted_cycle_) {
       log(cycle_, "H");
@@ -416,6 +419,7 @@ int Model::run(int64_t max_cycles) {
                     1u | (apb_trapped_ ? 4u : 0u), apb_trap_cause_, apb_trap_pc_,
                     apb_trap_tval_, apb_start_pc_);
       log(cycle_, text);
+      system_halt();
       break;
     }
 

@@ -10,6 +10,8 @@
 #include <string>
 #include <vector>
 
+#include "system.h"
+
 namespace mvd {
 
 // =============================================================================
@@ -194,6 +196,9 @@ class Model {
 
   std::vector<std::string> messages;
 
+  // The testbench runs its background DMA on channels 4 to 7
+  void set_background(bool on) { sys_.background = on; }
+
  private:
   // Run control
   void kill_younger();
@@ -369,11 +374,34 @@ class Model {
   uint32_t irq_out_enable_ = 0;
   std::vector<std::function<void()>> tiu_writes_;
 
-  // VMEM bytes written with injected parity, and the commit cycle of the
-  // last store of each byte
-  uint64_t parity_inject_ = 0;
-  std::vector<uint8_t> parity_bad_ = std::vector<uint8_t>(VMEM_BYTES, 0);
-  std::vector<int64_t> store_commit_ = std::vector<int64_t>(VMEM_BYTES, -100);
+  // VMEM ports, parity injection, APB events and DMA (system.cpp, dma.cpp)
+  System sys_;
+  Dma dma_;
+  void vmem_access(bool store, uint32_t address, const std::vector<uint32_t> &bytes,
+                   const std::vector<uint32_t> &written);
+  void dmem_access(uint32_t address, int size, bool store);
+  void system_kill(int64_t fault, int stream);
+  void system_cycle();
+  void system_halt();
+  void parity_checks();
+  void drain_buffers();
+  void apb_events();
+  bool apb_write(uint32_t offset, uint32_t value, bool before_run, std::string &problem);
+  bool dma_apb_write(uint32_t offset, uint32_t value, bool before_run, std::string &problem);
+  bool dma_csr(uint32_t number) const;
+  uint32_t dma_csr_read(uint32_t number);
+  void dma_csr_write(uint32_t number, uint32_t value);
+  void dma_cycle();
+  void dma_finish();
+  void dma_error(const DmaWrite &write, const std::string &text);
+  void dma_apply(const DmaWrite &write);
+  void dma_start(int number);
+  uint32_t dma_status(int number) const;
+  uint8_t dma_read(uint32_t endpoint, uint64_t address, bool &defined);
+  void dma_write(uint32_t endpoint, uint64_t address, uint8_t value, bool defined);
+  void dma_forget(const DmaChannel &channel);
+  void dma_transfer(int number);
+  bool dma_owns(uint32_t endpoint, uint64_t address, bool write) const;
 
   // Loop program rules
   int64_t lp_csr_issue_[2] = {-100, -100};

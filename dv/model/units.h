@@ -52,4 +52,8 @@ constexpr NotBuilt NOT_BUILT[] = {
 // MCFG and the DMA window read as 0
 constexpr bool TEMPLATES_BUILT = false;
 
+// The DMA window reads as 0 and the DMA status is not logged while the DMA
+// is not built
+constexpr bool DMA_BUILT = true;
+
 }  // namespace mvd
