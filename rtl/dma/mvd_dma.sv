@@ -589,7 +589,7 @@ module mvd_dma
   assign lwr_grant  = vmem_grants[WRITER] || dmem_grants[WRITER];
 
   // Beats moved on the manager port this cycle, for the debug counters
-  assign o_beats = 2'(i_m_rvalid && o_m_rready) + 2'(o_m_wvalid && i_m_wready);
+  assign o_beats    = 2'(i_m_rvalid && o_m_rready) + 2'(o_m_wvalid && i_m_wready);
 
   // ===========================================================================
   // Assertions

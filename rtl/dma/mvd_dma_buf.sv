@@ -50,20 +50,20 @@ module mvd_dma_buf
 
   logic      [SLOT_COUNT-1:0] used_r;
   logic      [SLOT_COUNT-1:0] used_nxt;
-  logic                  free_r;
-  logic                  free_nxt;
-  logic                  free_kept;
-  logic                  free_taken;
-  logic      [      3:0] free_slot_kept;
-  logic      [      3:0] free_slot_taken;
-  logic      [      3:0] free_slot_r;
-  logic      [      3:0] free_slot_nxt;
+  logic                       free_r;
+  logic                       free_nxt;
+  logic                       free_kept;
+  logic                       free_taken;
+  logic      [           3:0] free_slot_kept;
+  logic      [           3:0] free_slot_taken;
+  logic      [           3:0] free_slot_r;
+  logic      [           3:0] free_slot_nxt;
   logic      [SLOT_COUNT-1:0] err_r;
-  dma_slot_t                  info_r      [SLOT_COUNT];
+  dma_slot_t                  info_r          [SLOT_COUNT];
   logic                       prio_r;
   logic      [           1:0] queue_push;
   logic      [           1:0] queue_ready;
-  logic      [           3:0] queue_head  [         2];
+  logic      [           3:0] queue_head      [         2];
   logic                       read_sink;
   logic      [           1:0] read_banks;
   logic      [    ADDR_W-1:0] read_addr;
@@ -85,13 +85,13 @@ module mvd_dma_buf
         if (i_release[sink] && i_release_slot[sink] == 4'(slot)) kept[slot] = 1'b0;
       end
     end
-    taken = kept;
+    taken                              = kept;
     taken[free_slot_r[SLOT_IDX_W-1:0]] = 1'b1;
 
-    free_kept      = 1'b0;
-    free_slot_kept = '0;
-    free_taken     = 1'b0;
-    free_slot_taken = '0;
+    free_kept                          = 1'b0;
+    free_slot_kept                     = '0;
+    free_taken                         = 1'b0;
+    free_slot_taken                    = '0;
     for (int slot = SLOT_COUNT - 1; slot >= 0; slot--) begin
       if (!kept[slot]) begin
         free_kept      = 1'b1;

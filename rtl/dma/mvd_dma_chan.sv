@@ -114,10 +114,10 @@ module mvd_dma_chan
   assign row_end = (row_left_r <= ROW_BEATS_W'(DMA_BURST_MAX)) &&
       (i_desc.src_ep != DMA_EP_AXI || row_left_r <= ROW_BEATS_W'(src_page_left)) &&
       (i_desc.dst_ep != DMA_EP_AXI || row_left_r <= ROW_BEATS_W'(dst_page_left));
-  assign frame_end  = row_end && (rows_left_r == DMA_COUNT_W'(1));
+  assign frame_end = row_end && (rows_left_r == DMA_COUNT_W'(1));
   assign last_burst = frame_end && (frames_left_r == DMA_COUNT_W'(1));
 
-  assign o_req      = (state_r == RUN) && !error_r && !stop_r;
+  assign o_req = (state_r == RUN) && !error_r && !stop_r;
 
   always_comb begin
     o_burst          = '0;

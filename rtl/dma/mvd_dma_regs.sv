@@ -134,8 +134,9 @@ module mvd_dma_regs
         if (csr_rd_in_window && in_channel(csr_rd_word, DMA_CH_W'(ch), REG_W'(index))) begin
           o_csr_rd_data = view[ch][index];
         end
-        if (i_apb_req.sel && !i_apb_req.write &&
-            in_channel(apb_word, DMA_CH_W'(ch), REG_W'(index))) begin
+        if (i_apb_req.sel && !i_apb_req.write && in_channel(
+                apb_word, DMA_CH_W'(ch), REG_W'(index)
+            )) begin
           o_apb_rsp.rdata = view[ch][index];
         end
       end

@@ -56,7 +56,7 @@ module tb_dma;
   apb_win_rsp_t                      apb_rsp;
   logic                              done_event;
   logic                              error_event;
-  logic         [                 1:0] beats;
+  logic         [               1:0] beats;
   longint                            beats_counted;
   longint                            handshakes;
 
@@ -710,12 +710,12 @@ module tb_dma;
 
   // AXI error responses and a VMEM parity error stop their channel only
   task automatic test_errors();
-    logic  [255:0] slverr_row[16];
-    logic  [255:0] parity_row[8];
-    desc_t        good;
-    desc_t        d;
-    logic  [31:0] status;
-    int           errors_before;
+    logic  [255:0] slverr_row    [16];
+    logic  [255:0] parity_row    [ 8];
+    desc_t         good;
+    desc_t         d;
+    logic  [ 31:0] status;
+    int            errors_before;
     errors_before     = error_events;
     u_axi.slverr_base = 32'h7000_0400;
     u_axi.slverr_end  = 32'h7000_0420;
@@ -1009,8 +1009,8 @@ module tb_dma;
     test_reset();
 
     check(done_events > 0 && error_events > 0, "no done or error events seen");
-    check(beats_counted == handshakes && handshakes > 0,
-          $sformatf("beat output counted %0d, the port moved %0d", beats_counted, handshakes));
+    check(beats_counted == handshakes && handshakes > 0, $sformatf(
+          "beat output counted %0d, the port moved %0d", beats_counted, handshakes));
     check(u_axi.protocol_errors == 0, "AXI protocol errors");
     errors += u_axi.protocol_errors + u_vmem.held_errors + u_dmem.held_errors - held_ignored;
     $display("memory requests cut by reset: %0d", held_ignored);
