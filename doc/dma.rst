@@ -187,9 +187,12 @@ last beat is handed to the sink that its destination names.
 
 The write engine takes a full slot, loads the AW register and then reads one
 beat a cycle from the buffer into a three-entry queue in front of the W
-register. Because the burst is complete in the buffer before AW is issued, WVALID
-stays high from the first to the last beat of a burst whenever WREADY is high,
-and it never waits for a memory. The B channel is registered at the port.
+register. Because the burst is complete in the buffer before AW is issued, W
+never waits for a memory. WVALID can fall inside a burst only while the local
+writer takes turns with it on the same buffer, which happens when a transfer
+from AXI to a local memory runs beside one from AXI to AXI, or a transfer from a
+local memory to AXI beside one between local memories. The B channel is
+registered at the port.
 
 5.3 Local Ports
 ---------------
