@@ -761,6 +761,13 @@ module tb_dma;
     check_expected("beside errors");
     check(error_events == errors_before + 2, "error events are not one per enabled channel");
 
+    // An error on the B response of the last burst ends the channel in the
+    // cycle of its completion
+    d = make(4, EP_VMEM, 32'h0003_8000, EP_AXI, 32'h7100_0200, 64, 1, 1);
+    program_channel(d, 1'b0);
+    start(4, 1'b1);
+    expect_error(4, DMA_CAUSE_DECERR, "DECERR on the last B response");
+
     // A bad word read by the next transfer ends it too, and clearing ERROR
     // by writing 1 leaves cause 0
     u_axi.slverr_base = 32'hFFFF_FFFF;
