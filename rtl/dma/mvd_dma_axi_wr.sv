@@ -178,8 +178,7 @@ module mvd_dma_axi_wr
   // ===========================================================================
 
   // A beat is read only when the skid queue and the W register have room
-  // for every read in flight, so W never waits on the buffer inside a burst
-  // once its first beat is out
+  // for every read in flight
   always_comb begin
     o_rd_req           = '0;
     o_rd_req[source_r] = active_r && (pipe_count_r < PIPE_W'(PIPE_LIMIT));

@@ -283,6 +283,9 @@ module mvd_dma_chan
   assert property (o_req && i_desc.dst_ep == DMA_EP_AXI |->
                    17'(dst_cur_r[11:0]) + 17'({length, 5'd0}) <= 17'h1000);
 
+  a_outstanding_bound :
+  assert property (outstanding_r < OUTSTAND_W'(RB_SLOTS + LB_SLOTS + DMA_INFLIGHT_MAX));
+
   a_no_error_when_idle :
   assert property (state_r == IDLE |-> !i_err.valid && i_complete == '0);
 
