@@ -272,8 +272,8 @@ registers and to CTRL.START are ignored without an error.
 
 ``i_rst_n`` clears every register and every control state of the engine and
 ends every transfer. While it is low, RREADY, BREADY, ARVALID, AWVALID and
-WVALID are held low, and a CSR or APB access in the first cycle after reset is
-taken. Line writes granted before the reset stay written, so a transfer cut by
+WVALID are held low, no VMEM or DMEM request is presented, and a CSR or APB
+access in the first cycle after reset is taken. Line writes granted before the reset stay written, so a transfer cut by
 reset can leave its destination partly written. Bursts in flight on the manager
 port are abandoned, and the SoC resets its AXI interconnect with the core, so no
 response of them arrives afterwards.
@@ -333,13 +333,13 @@ port. The result is listed in the following table.
 ==========================================  ===============================================
 Figure                                      Result
 ==========================================  ===============================================
-cells, registers                            45,583, 9,687
-area, of which 16 RAM macros                10,438.5 um2, 4,036.1 um2
-slack, with the estimate of the layout      +4 ps, met
-slack, ideal clocks, before any repair      -86 ps
-worst paths                                 APB read data from the window address (a port
-                                            to port path), and the AR queue fill level to
-                                            the registered free slot of the read buffer
+cells, registers                            45,525, 9,687
+area, of which 16 RAM macros                10,442.7 um2, 4,036.1 um2
+slack, with the estimate of the layout      +11 ps, met
+slack, ideal clocks, before any repair      -30 ps
+worst paths                                 CSR read data from the CSR number (a port to
+                                            port path), and the head of the local write
+                                            queue to the VMEM request
 ==========================================  ===============================================
 
 Synthesis trades spare time for area, so the reported slack stays small on

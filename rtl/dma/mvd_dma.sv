@@ -583,8 +583,9 @@ module mvd_dma
       .i_grant(i_dmem_grant)
   );
 
-  assign o_vmem_req = {vmem_out_valid, vmem_out};
-  assign o_dmem_req = {dmem_out_valid, dmem_out};
+  // No line is written while the engine is in reset
+  assign o_vmem_req = {vmem_out_valid && i_rst_n, vmem_out};
+  assign o_dmem_req = {dmem_out_valid && i_rst_n, dmem_out};
   assign lrd_grant  = vmem_grants[READER] || dmem_grants[READER];
   assign lwr_grant  = vmem_grants[WRITER] || dmem_grants[WRITER];
 
@@ -638,6 +639,7 @@ module mvd_dma
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk) disable iff (1'b0) !i_rst_n |-> !o_m_rready && !o_m_bready &&
-                   !o_m_arvalid && !o_m_awvalid && !o_m_wvalid);
+                   !o_m_arvalid && !o_m_awvalid && !o_m_wvalid && !o_vmem_req.valid &&
+                   !o_dmem_req.valid);
 
 endmodule
