@@ -56,7 +56,7 @@ module tb_dma;
   apb_win_rsp_t                      apb_rsp;
   logic                              done_event;
   logic                              error_event;
-  logic         [                 1:0] beats;
+  logic         [               1:0] beats;
   longint                            beats_counted;
   longint                            handshakes;
 
@@ -710,12 +710,12 @@ module tb_dma;
 
   // AXI error responses and a VMEM parity error stop their channel only
   task automatic test_errors();
-    logic  [255:0] slverr_row[16];
-    logic  [255:0] parity_row[8];
-    desc_t        good;
-    desc_t        d;
-    logic  [31:0] status;
-    int           errors_before;
+    logic  [255:0] slverr_row    [16];
+    logic  [255:0] parity_row    [ 8];
+    desc_t         good;
+    desc_t         d;
+    logic  [ 31:0] status;
+    int            errors_before;
     errors_before     = error_events;
     u_axi.slverr_base = 32'h7000_0400;
     u_axi.slverr_end  = 32'h7000_0420;
@@ -760,6 +760,13 @@ module tb_dma;
     check(status[2:0] == 3'b010, "channel beside the errors did not finish");
     check_expected("beside errors");
     check(error_events == errors_before + 2, "error events are not one per enabled channel");
+
+    // An error on the B response of the last burst ends the channel in the
+    // cycle of its completion
+    d = make(4, EP_VMEM, 32'h0003_8000, EP_AXI, 32'h7100_0200, 64, 1, 1);
+    program_channel(d, 1'b0);
+    start(4, 1'b1);
+    expect_error(4, DMA_CAUSE_DECERR, "DECERR on the last B response");
 
     // A bad word read by the next transfer ends it too, and clearing ERROR
     // by writing 1 leaves cause 0
@@ -1009,8 +1016,8 @@ module tb_dma;
     test_reset();
 
     check(done_events > 0 && error_events > 0, "no done or error events seen");
-    check(beats_counted == handshakes && handshakes > 0,
-          $sformatf("beat output counted %0d, the port moved %0d", beats_counted, handshakes));
+    check(beats_counted == handshakes && handshakes > 0, $sformatf(
+          "beat output counted %0d, the port moved %0d", beats_counted, handshakes));
     check(u_axi.protocol_errors == 0, "AXI protocol errors");
     errors += u_axi.protocol_errors + u_vmem.held_errors + u_dmem.held_errors - held_ignored;
     $display("memory requests cut by reset: %0d", held_ignored);
