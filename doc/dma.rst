@@ -187,9 +187,12 @@ last beat is handed to the sink that its destination names.
 
 The write engine takes a full slot, loads the AW register and then reads one
 beat a cycle from the buffer into a three-entry queue in front of the W
-register. Because the burst is complete in the buffer before AW is issued, WVALID
-stays high from the first to the last beat of a burst whenever WREADY is high,
-and it never waits for a memory. The B channel is registered at the port.
+register. Because the burst is complete in the buffer before AW is issued, W
+never waits for a memory. WVALID can fall inside a burst only while the local
+writer takes turns with it on the same buffer, which happens when a transfer
+from AXI to a local memory runs beside one from AXI to AXI, or a transfer from a
+local memory to AXI beside one between local memories. The B channel is
+registered at the port.
 
 5.3 Local Ports
 ---------------
@@ -269,8 +272,8 @@ registers and to CTRL.START are ignored without an error.
 
 ``i_rst_n`` clears every register and every control state of the engine and
 ends every transfer. While it is low, RREADY, BREADY, ARVALID, AWVALID and
-WVALID are held low, and a CSR or APB access in the first cycle after reset is
-taken. Line writes granted before the reset stay written, so a transfer cut by
+WVALID are held low, no VMEM or DMEM request is presented, and a CSR or APB
+access in the first cycle after reset is taken. Line writes granted before the reset stay written, so a transfer cut by
 reset can leave its destination partly written. Bursts in flight on the manager
 port are abandoned, and the SoC resets its AXI interconnect with the core, so no
 response of them arrives afterwards.
@@ -323,4 +326,21 @@ AXI to VMEM with VMEM to AXI at once        1.000 beats a cycle each way, 2,048 
 AXI bursts in flight, long latency          16
 ==========================================  ===============================================
 
-The timing of the engine is reported by ``make synth-unit UNIT=mvd_dma``.
+The engine alone was synthesized at 425 MHz (2,353 ps) at the slow corner by
+``make synth-unit UNIT=mvd_dma``, with 30 % of the period taken outside each
+port. The result is listed in the following table.
+
+==========================================  ===============================================
+Figure                                      Result
+==========================================  ===============================================
+cells, registers                            45,525, 9,687
+area, of which 16 RAM macros                10,442.7 um2, 4,036.1 um2
+slack, with the estimate of the layout      +11 ps, met
+slack, ideal clocks, before any repair      -30 ps
+worst paths                                 CSR read data from the CSR number (a port to
+                                            port path), and the head of the local write
+                                            queue to the VMEM request
+==========================================  ===============================================
+
+Synthesis trades spare time for area, so the reported slack stays small on
+every path. The ideal-clock figure must be watched in layout.
