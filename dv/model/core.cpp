@@ -424,6 +424,7 @@ int Model::run(int64_t max_cycles) {
     exec_axi_events();
     if (entry_.active && cycle_ == entry_.cycle + 4) irq_finish_entry();
     system_cycle();
+    irq_confirm_entry();
 
     if (cycle_ == halted_cycle_) {
       log(cycle_, "H");

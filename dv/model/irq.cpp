@@ -82,15 +82,38 @@ void Model::irq_decide() {
     uint32_t count = seq_.kernel.count & 0x7F;
     entry_.eseq = (seq_.pc & PC_MASK) | (1u << 11) |
                   (((seq_.kernel.start & PC_MASK) << 7 | count) << 12);
+    entry_.suspended_kernel = !seq_.suspended;
     seq_.suspended = true;
   }
   irq_pending_ &= ~(1u << line);
+  entry_.was_loose = loose_;
   if (loose_) mode_changes_.push_back({cycle_, false});
   loose_ = false;
+}
 
-  char text[32];
-  std::snprintf(text, sizeof text, "T %02x %03x %08x", 0x20 + line, entry_.epc, entry_.eseq);
-  log(cycle_ + 2, text);
+// A trap of the interrupted context raised up to the cycle in which the entry
+// would be logged (the line's T + 3) takes the boundary instead, and the line
+// stays pending
+void Model::irq_confirm_entry() {
+  if (!entry_.active || cycle_ > entry_.cycle + 2) return;
+  if (trap_.active) {
+    irq_pending_ |= 1u << entry_.line;
+    if (entry_.suspended_kernel) seq_.suspended = false;
+    if (entry_.was_loose) {
+      loose_ = true;
+      if (!mode_changes_.empty() && mode_changes_.back().first == entry_.cycle)
+        mode_changes_.pop_back();
+    }
+    entry_.active = false;
+    irq_block_ = true;
+    return;
+  }
+  if (cycle_ == entry_.cycle + 2) {
+    char text[32];
+    std::snprintf(text, sizeof text, "T %02x %03x %08x", 0x20 + entry_.line, entry_.epc,
+                  entry_.eseq);
+    log(cycle_, text);
+  }
 }
 
 void Model::irq_finish_entry() {

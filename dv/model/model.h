@@ -202,6 +202,8 @@ struct Entry {
   uint32_t epc = 0;
   uint32_t estatus = 0;
   uint32_t eseq = 0;
+  bool was_loose = false;
+  bool suspended_kernel = false;
 };
 
 // =============================================================================
@@ -338,6 +340,7 @@ class Model {
   void irq_sample();
   void irq_decide();
   void irq_finish_entry();
+  void irq_confirm_entry();
   void trigger_step();
 
   // Decode and holds
