@@ -35,8 +35,9 @@ The findings of the first review are listed in the following table.
      FFT keeps busy, so the chained pair takes                 moves blocks between VMEM and DMEM in idle cycles   pairs, random grants); planned:
      about 1.7 times the longer kernel.                        (built).                                            ``bench_fft_demap``
 5    Producers of different latency meet on one SRF  medium    One SRF write port per producer. Every MMRF write   ``vec_mixed_latency``,
-     or MMRF write port.                                       lands at issue + 6, and two MMRF writes in one      ``unit_su_s1``; MMRF planned
-                                                               packet trap.
+     or MMRF write port.                                       lands at issue + 6, and two MMRF writes in one      ``unit_su_s1``,
+                                                               packet trap.                                        ``mmrf_trap_double_vv``,
+                                                                                                                   ``mmrf_trap_double_load``
 6    A kernel's parity trap lands after the          high      Traps of the interrupted context are raised by the  ``irq_parity_tight``,
      handler's first packets and cancels them, or              end of *t* + 3, before the handler issues, and      ``irq_parity_loose``
      skips the faulting packet.                                take precedence.
@@ -78,9 +79,9 @@ The cases of the second reading are listed in the following table.
                                                                in-flight rule.
 2    A prefetch accepted before ``start_l``          high      Accepting a prefetch removes every completed        ``couple_prefetch_overlap``
      overwrites a resident kernel while it runs.               descriptor whose entries it will overwrite.
-3    An interrupt between a template write or        medium    Templates and the MMRF configuration are in the     planned: ``shuf_template_rewrite``
-     ``mcfg`` and a use within its latency changes             in-flight rule, so such a use is a program error
-     the result.                                               that the model reports.
+3    An interrupt between a template write or        medium    Templates and the MMRF configuration are in the     ``shuf_rewrite_4``,
+     ``mcfg`` and a use within its latency changes             in-flight rule, so such a use is a program error    ``shuf_rewrite_3``,
+     the result.                                               that the model reports.                             ``mmrf_mcfg_6``, ``mmrf_mcfg_5``
 4    A handler that broadcasts takes the suspended   medium    BCQ_COUNT and BCQ_DATA let a handler save, empty    ``irq_bcq_save``
      kernel's queue words.                                     and refill the queue.
 5    A full push traps as a deadlock although an     medium    A full push in loose mode with the sequencer idle   ``trig_push_held``

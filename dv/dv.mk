@@ -102,18 +102,23 @@ STARTL_TESTS := couple_startl_resident couple_startl_absent couple_startl_partia
   couple_prefetch_overlap couple_wait_loose couple_slp_loops couple_bcq_kernel \
   couple_pipeline
 
-.PHONY: irq-latency trig-latency startl-latency
+.PHONY: latency irq-latency trig-latency startl-latency
+latency:
+	@$(MAKE) --no-print-directory startl-latency
+	@$(MAKE) --no-print-directory irq-latency
+	@$(MAKE) --no-print-directory trig-latency
+
 startl-latency:
-	-@$(MAKE) --no-print-directory $(addprefix test-,$(STARTL_TESTS))
+	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-,$(STARTL_TESTS))
 	python3 dv/check_latency.py startl --min-trials 10 \
 	  $(foreach test,$(STARTL_TESTS),--run $(LATENCY_WORK)/$(test)/work/$(test).load:$(LATENCY_WORK)/$(test)/work/sim_main.commit)
 
 irq-latency:
-	-@$(MAKE) --no-print-directory $(addprefix test-rand_irqlat_,$(IRQ_LATENCY_SEEDS))
+	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-rand_irqlat_,$(IRQ_LATENCY_SEEDS))
 	python3 dv/check_latency.py irq --ivec 0x700 --min-trials 1000 \
 	  $(foreach seed,$(IRQ_LATENCY_SEEDS),--run $(LATENCY_WORK)/rand_irqlat_$(seed)/work/rand_irqlat_$(seed).stim:$(LATENCY_WORK)/rand_irqlat_$(seed)/work/sim_main.commit)
 
 trig-latency:
-	-@$(MAKE) --no-print-directory $(addprefix test-rand_triglat_,$(TRIG_LATENCY_SEEDS))
+	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-rand_triglat_,$(TRIG_LATENCY_SEEDS))
 	python3 dv/check_latency.py trig --min-trials 1000 \
 	  $(foreach seed,$(TRIG_LATENCY_SEEDS),--run $(LATENCY_WORK)/rand_triglat_$(seed)/work/rand_triglat_$(seed).stim:$(LATENCY_WORK)/rand_triglat_$(seed)/work/sim_main.commit:$(LATENCY_WORK)/rand_triglat_$(seed)/work/rand_triglat_$(seed).s)
