@@ -64,4 +64,7 @@ module mvd_dma_port #(
   a_request_held :
   assert property (o_valid && !i_grant |=> o_valid && $stable(o_data));
 
+  a_priority_turns_on_grant :
+  assert property (prio_r != $past(prio_r) |-> $past(o_valid && i_grant));
+
 endmodule

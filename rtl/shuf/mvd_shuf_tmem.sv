@@ -272,4 +272,8 @@ module mvd_shuf_tmem
   a_rvalid_only_after_read :
   assert property (o_tmem_rvalid |-> $past(axi_read_go, TMEM_RD_LATENCY));
 
+  // Checked in reset too, because no port may answer while it is held
+  a_no_rvalid_in_reset :
+  assert property (disable iff (1'b0) !i_rst_n |-> !o_tmem_rvalid);
+
 endmodule
