@@ -3,71 +3,87 @@
 Meilen-VDSP is a 16-lane VLIW vector DSP core in synthesizable SystemVerilog
 for a 5G radio-unit SoC. A 256-bit packet of eight slots issues every cycle,
 every operation has a fixed latency, and the core never stalls on a data
-hazard, so each kernel retires every packet in a cycle that the reference
-model predicts exactly. The target is 425 MHz on ASAP7.
+hazard, so each program retires every packet in a cycle that the reference
+model predicts exactly. The scalar unit and the SIMD side run coupled in tight
+mode or decoupled in loose mode, where a micro-control sequencer issues kernels
+from an instruction buffer while the scalar unit runs on. The target is
+425 MHz on ASAP7.
 
 ```
-            APB4 ──► mvd_ctrl (run, halt, trap status, parity injection)
-  AXI4 sub 64 ──► mvd_axi_sub ──► IMEM, DMEM, VMEM (cycles the core leaves free)
-                       │
-  IMEM 64 KiB ──► mvd_fetch ──► mvd_dispatch ──► mvd_scalar (SRF, 2 ALUs, MAC, SAGU) ──► DMEM 64 KiB
-                  (LP0, LP1)       │    ▲
-                                   │    └── mvd_csr (CSRs, traps, kill, run and halt)
-                                   ▼
-                              mvd_vissue ──► mvd_lane_array x LANES (VRF, ALU, 2 CMACs, BFP)
-                                   │                 ▲ │
-                                   └──► mvd_vmem ────┘ └── store data
-                                        (VAGU, 2 halves x 16 banks, rotators, parity,
-                                         delayed-store buffers)
+             APB4 ──► mvd_ctrl (run, halt, windows) ──► mvd_counters, DMA and TIU registers
+  AXI4 sub 64 ──► mvd_axi_sub ──► IMEM, DMEM, VMEM, templates (cycles the core leaves free)
+                        │
+  IMEM 64 KiB ──► mvd_fetch ──► mvd_dispatch ──► mvd_scalar (SRF, ALUs, MAC, SAGU) ──► DMEM 64 KiB
+        │         (LP0, LP1)       │   ▲   └── mvd_csr (CSRs, traps, interrupt entry, kill)
+        │                          │   │
+        └──► mvd_couple ───────────┤   └── BCQ (bpush)             i_irq, i_sys_time
+             (I-Buff 128, prefetch,│                                      │
+              sequencer, BCQ)      ▼                                      ▼
+                              mvd_vissue ──► mvd_lane_array x LANES    mvd_tiu (32 lines,
+                                   │         (VRF, ALU, 2 CMACs, BFP)   8 triggers) ──► o_irq
+                                   │              │  ▲
+                                   │              ├──► mvd_mmrf (16 x 16 words, rows and columns)
+                                   │              └──► mvd_shuf (64 templates, crossbar)
+                                   └──► mvd_vmem (VAGU, 2 halves x 16 banks, rotators, parity)
+                                            ▲
+                  AXI4 mgr 256 ◄── mvd_dma (8 channels, 3-D) ──► DMEM
 ```
 
 ## Features
 
-The following parts are built, wired into `mvd_top` and tested there:
+Every unit below is built, wired into `mvd_top` and tested there against the
+reference model. No unit is tied off.
 
 - Fetch from a 64 KiB IMEM, taken branches with a 3-cycle target issue, two
   nested zero-overhead loops with no loop-back bubble, and trap entry and
   return (`rti`).
-- Dispatch of all eight slots with every decode trap of the built units.
+- Dispatch of all eight slots with every decode trap of the specification.
 - Scalar unit: 64 predicated registers with full bypass, ALUs in S0 and S1, a
   32-bit MAC, the SAGU with offset, indexed and post-modify addressing, and a
   64 KiB DMEM in two halves with delayed-store buffers and load merge.
 - Commit at issue + 4 and precise traps that cancel the faulting packet and
-  every younger one.
+  every younger one in both streams.
 - Lane array: 32 vector registers per lane, integer, saturating and complex
   ALU operations at byte, halfword and word grain, compare and select, two
-  complex 16x16 MACs per lane with four 2 x 40-bit accumulators (back-to-back
-  accumulation on one accumulator), butterflies with -j and two block floating
-  point scale registers, reductions and vector-to-scalar moves.
+  complex 16x16 MACs per lane with four 2 x 40-bit accumulators, butterflies
+  with -j and two block floating point scale registers, reductions and
+  vector-to-scalar moves.
+- Matrix register file: 16 x 16 words configured as one 16x16, four 8x8 or
+  sixteen 4x4 matrices, row and column access, one write and two reads a
+  cycle, written by V slots and straight by vector loads, read by V slots and
+  straight by vector stores (`doc/mmrf.rst`).
+- Shuffle unit: 64 templates of binary source indices, expanded into one-hot
+  byte selects that drive a 64 x 64 byte crossbar at byte, halfword and word
+  grain, written by `vtm.wr` and by the AXI subordinate (`doc/shuffle.rst`).
 - Vector memory: 256 KiB in two halves of 16 banks, unaligned 64-byte access at
   any byte offset with wrap inside a half, access sizes and predicates, the VAGU
   with linear, stride, circular and bit-reversed post-modify, byte parity with a
   precise trap, and delayed-store buffers.
-- 64-bit AXI4 subordinate for loading and reading IMEM, DMEM and VMEM, and an
-  APB4 port for run, halt and trap status.
 - Coupling control: tight and loose mode with `start_l`, `wait` and `vrel`, a
   128-packet I-Buff filled by a prefetch engine in the IMEM cycles that fetch
   leaves free, a table of four resident kernels, a micro-control sequencer with
-  its own two loops, a 16-word broadcast queue, the coupling traps, interrupt
-  entry that suspends a kernel and `rti` that resumes it (`doc/coupling.rst`).
-
+  its own two loops, a 16-word broadcast queue, the coupling traps, and
+  interrupt entry that suspends a kernel and `rti` that resumes it
+  (`doc/coupling.rst`).
 - Trigger and interrupt unit: 32 edge-triggered lines with enables and fixed
-  priority, the request to interrupt entry and `o_irq` to the SoC, and 8
-  trigger entries that start a kernel 4 cycles after `i_sys_time` reaches their
-  time or record a late event (doc/tiu.rst).
-- APB register windows of the DMA, the trigger and interrupt unit and the debug
-  counters, each also reached as CSRs, and debug counters of cycles, issued
-  packets per stream, hold cycles by cause, late triggers and DMA beats.
-
-Not built yet: the MMRF, the shuffle unit and template memory, the DMA engine,
-and the debug features beyond run, halt and the counters. Their operations
-raise the illegal-operation trap, as the Known Issues
-list below says.
+  priority, `o_irq` to the SoC, and 8 trigger entries that start a kernel 4
+  cycles after `i_sys_time` reaches their time or record a late event
+  (`doc/tiu.rst`). `trig.arm` takes its time from a register pair or as a
+  literal (`trig.arm q0, 0x1_0000, kb_chest`).
+- DMA: 8 channels with 3-D descriptors, a 256-bit AXI4 manager with INCR
+  bursts of up to 16 beats, no 4 KiB crossing and at most 16 bursts in flight,
+  round-robin service, local ports to the VMEM and DMEM in the bank cycles the
+  core leaves idle, done and error status with events to the interrupt lines
+  (`doc/dma.rst`).
+- 64-bit AXI4 subordinate for loading and reading IMEM, DMEM, VMEM and the
+  templates, and an APB4 port for run, halt, trap status, parity injection,
+  the DMA and TIU register windows and debug counters of cycles, issued packets
+  per stream, hold cycles by cause, late triggers and DMA beats.
 
 ## Running
 
 The CI entry is `bash .ci/run`, which runs the test command
-`make lint elab test prove mutants-ci`. The targets are:
+`make lint elab test latency prove mutants-ci`. The targets are:
 
 | Target | What it does |
 | --- | --- |
@@ -75,6 +91,7 @@ The CI entry is `bash .ci/run`, which runs the test command
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test, in the simulator and a subset in Verilator |
 | `make sim TEST=name` | one test |
+| `make latency` | the Start_L, interrupt and trigger latency trials, measured on the simulator's commit logs |
 | `make prove` | every SymbiYosys proof in `formal/` |
 | `make mutants`, `make mutants-ci` | the mutant table, all rows or those of `mutants/ci_units.txt` |
 | `make synth`, `make synth-unit UNIT=m` | synthesis and timing of the core or of one unit |
@@ -88,74 +105,74 @@ that measured it.
 
 | Measure | Result | Target |
 | --- | --- | --- |
-| Unit and top-level tests, simulator and Verilator | 187 passed, 0 failed | `make test` |
-| Top-level programs compared with the model cycle by cycle (commit log and memory image) | 121 programs, of which 24 are random on fixed seeds | `make test` |
-| Unaligned VMEM loads and stores against a byte-array model, 4 lanes | proved to depth 11 | `make prove` |
-| Issue order of SU and kernel packets across `start_l`, `wait`, `vrel`, `ibpf`, interrupts and `rti` | proved to depth 19 | `make prove` |
-| Mutants (30 one-line faults, 15 in control logic) | 29 killed, 1 proved equivalent | `make mutants` |
-| Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +56 ps, 706,444 cells, 633,149 um2 | `make synth` |
-| Lint (Verilator `-Wall`, slang) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
-| Interrupt line rise to first handler packet, 1,000 randomized trials in tight mode, with a kernel running and during `wait`, `start_l` and empty-pop holds | 6 cycles in every trial | `make irq-latency` |
-| `i_sys_time` reaching an armed time to first kernel packet, 1,000 randomized trials with the time stepping by 1, by 2 to 5, and in mixed steps and holds | 4 cycles in every trial | `make trig-latency` |
-| `start_l` to first kernel packet, kernels resident, partly resident and absent | 2 cycles in all 18 `start_l` of 8 programs | `make startl-latency` |
-| Background DMA beside the directed programs (channels 4 to 7, AXI memory at full rate), manager-port beats per cycle from RUN to the halt | 1.00 read and 0.98 write beats a cycle over 96 program runs, lowest 0.86 (`irq_tight`) | `make test` |
-| DMA full rate, AXI to VMEM and VMEM to AXI at once with free banks | a beat each way in each of 497 consecutive cycles (512-beat transfers) | `make sim TEST=dma_full_rate_vmem` |
+| Unit and top-level tests, simulator and Verilator | 284 passed, 0 failed | `make test` |
+| Top-level programs compared with the model cycle by cycle (commit log and memory image), each beside background DMA at full rate unless it opts out | 185 programs, of which 38 are random on fixed seeds | `make test` |
+| `start_l` to first kernel packet, kernels resident, partly resident and absent | 2 cycles in all 18 `start_l` of 8 programs | `make latency` |
+| Interrupt line rise to first handler packet, 1,000 randomized trials in tight mode, with a kernel running and during `wait`, `start_l` and empty-pop holds | 6 cycles in every trial | `make latency` |
+| `i_sys_time` reaching an armed time to first kernel packet, 1,000 randomized trials with the time stepping by 1, by 2 to 5, and in mixed steps and holds | 4 cycles in every trial | `make latency` |
+| DMA full rate, AXI to VMEM and VMEM to AXI at once with free banks | a beat each way in each of 497 consecutive cycles | `make sim TEST=dma_full_rate_vmem` |
 | DMA full rate, AXI to DMEM and DMEM to AXI at once | a beat in each of 386 consecutive cycles, shared by the two directions | `make sim TEST=dma_full_rate_dmem` |
-| AXI bursts in flight with a 40-cycle AXI latency | 16, never more on any test | `make sim TEST=dma_inflight_limit` |
+| AXI bursts in flight with a 40-cycle AXI latency | 16, never more | `make sim TEST=dma_inflight_limit` |
+| Unaligned VMEM loads and stores against a byte-array model, 4 lanes | proved to depth 11 | `make prove` |
+| MMRF words read back by row and column after row and column writes, every order, 4 lanes | proved for all depths (property-directed reachability) | `make prove` |
+| Decompressed template equals its expanded pattern, every grain, 4 lanes | proved for all depths (induction) | `make prove` |
+| Every SU packet and kernel packet issues once and in order across `start_l`, `wait`, `vrel`, `ibpf`, interrupts and `rti` | proved to depth 19 | `make prove` |
+| Mutants (50 one-line faults, 25 in control logic) | 47 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +31 ps, 929,391 cells, 674,771 um2 | `make synth` |
+| Lint (Verilator `-Wall`, slang) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
 
 The unit figures of synthesis are in `syn/README.rst`. The latency figures are
 measured on the simulator's commit logs (Verification document, section Latency
-trials). The FFT cycles and SQNR and the chained demap are not measured yet,
-because their units are not built.
+trials).
 
 ## Known Issues
 
 Each line below is a missed target, a feature not built yet, a check not run,
 or a weakness that a test, a probe or reasoning found.
 
-- Not built: the MMRF, the shuffle unit and template memory, the DMA engine,
-  and debug beyond run, halt and the counters (step, breakpoints,
-  watchpoints). Their operations raise ILLEGAL, AXI accesses to the template
-  region answer SLVERR, the APB DMA window answers PSLVERR, CTRL.STEP does
-  nothing, and the AXI manager port stays idle.
-- A trigger prefetch is a single pulse, and the coupling control drops it when
-  its prefetch queue is full, so such a kernel may not be resident at its time
-  and the trigger goes late. A `csrr` of a TIU or counter register in the commit
-  cycle of a `csrw` to it returns the old value, unlike the core CSRs.
-- The requirements' targets 1, 3 and the chained demap of target 4 (cycle
-  match with DMA at full rate, the 4096-point FFT in 2,500 cycles at 60 dB SQNR)
-  are not measured, because their units are not built. The latency trials of
-  target 2 and the Start_L latency of target 4 are measured above.
-- Only two of the four required proofs exist. Unaligned VMEM access is
-  bounded at depth 11 at 4 lanes with 4 lines per half, leaves post-modify, the
-  external ports and parity injection out, and did not finish at depth 12
-  within 15 minutes. The issue order of both streams across `start_l`, `wait`
-  and interrupts (`formal/couple_order.sby`) is bounded at depth 19, the least
-  that holds a copied kernel, its suspension and its resume, for a program of
+- Not built: debug beyond run, halt and the counters (CTRL.STEP, the four
+  breakpoints and two watchpoints). CTRL.STEP does nothing. The debug counters
+  are not compared with the model at the top level.
+- The requirements' target 3 (the 4096-point FFT in 2,500 cycles at 60 dB SQNR)
+  and the chained demap of target 4 are not measured, because no FFT or demap
+  program exists yet. Target 1 is measured only for the directed programs
+  that run beside the testbench's background DMA, which most programs do.
+- The DMEM has one DMA port, so AXI to DMEM and DMEM to AXI share one beat a
+  cycle, while the DMA is specified to move a beat a cycle in each direction.
+- DMA timing is not architected, so the program tests compare DMA results only
+  after the halt. No program polls DONE, the done and error interrupt lines 29
+  and 30 are not exercised at the top level, and STOP is covered only by the
+  DMA unit testbench.
+- Two mutants are waived: the refill hold cause of the coupling control feeds
+  only a debug counter that no test compares with a reference, and a DMA buffer
+  slot lost on a discarded burst shows only after 16 discarded bursts, which no
+  test reaches.
+- Proofs: the unaligned-access proof is bounded at depth 11 at 4 lanes with 4
+  lines per half and leaves post-modify, the external ports and parity
+  injection out. The issue-order proof is bounded at depth 19 for a program of
   fixed shape without loops, queue traffic or triggers and with a one-packet
-  handler. It took 30 minutes. The same property runs as an assertion in every
-  top-level simulation.
+  handler. Its property also runs as an assertion in every top-level
+  simulation. The shuffle proof covers decompression and the crossbar, not the
+  template memory or its ports.
 - Coupling control: a `loop` with a register count is illegal in a kernel
   packet, an `ibpf` that finds four prefetch requests queued is dropped without
-  a trap, and a trigger prefetch that overlaps the running kernel blocks the
-  requests behind it until that kernel ends.
+  a trap, a trigger prefetch that overlaps the running kernel blocks the
+  requests behind it until that kernel ends, and a trigger prefetch that finds
+  the queue full is dropped, so its kernel may not be resident in time and the
+  trigger goes late.
+- A `csrr` of a TIU, DMA or counter register in the commit cycle of a `csrw` to
+  it returns the old value, unlike the core CSRs.
 - `make coverage`, `make pnr`, the equivalence check of a routed netlist and the
   netlist simulation from X are not set up.
-- Synthesis figures are estimates before layout. `mvd_vmem` misses by 31 ps at
-  the unit level on its input-to-output path from the issue word to the CSR
-  read data, which the core meets (`make synth-unit UNIT=mvd_vmem`).
+- Synthesis figures are estimates before layout, with the macros timed at the
+  typical corner. `mvd_vmem` misses by 31 ps at the unit level on a path that
+  the core meets (`syn/README.rst`).
 - The DMEM takes 256 `fakeram7_256x32` macros, four times its capacity, because
   each byte column of 1024 x 8 bits is tiled from macros without a write mask.
 - A load that takes a byte from a VMEM delayed-store buffer does not check its
   parity. The model follows the buffers cycle by cycle to predict this, and its
   reading of two unstated details (an emptied entry is dropped, a committed
   store drains from the next cycle) is given in the Verification document.
-- DMA timing is not architected, so the program tests compare DMA results only
-  after the halt. No program polls DONE, and the done and error events and
-  interrupt lines 29 and 30 are not checked at the top level. STOP is not
-  modelled and is covered only by the DMA unit testbench.
-- The DMEM has one DMA port, so AXI to DMEM and DMEM to AXI share one beat a
-  cycle, while the requirements ask for a beat a cycle in each direction.
 - The front end evaluates a loop END two cycles ahead of issue. A `loop` that
   rewrites an active loop whose END is in the next two packets, or an LP CSR
   write fewer than 6 cycles before the END is fetched, takes effect late. The
@@ -166,14 +183,12 @@ or a weakness that a test, a probe or reasoning found.
 - The AXI subordinate waits without bound while the core uses a memory port in
   every cycle, and a half whose store buffer is not empty holds external
   accesses to the DMEM.
-- The BEXP update of `vbfp` has no commit-log event, and the cycle counters are
-  not compared with the model.
-- At 4 lanes `vmov.s` takes its lane from fn[1:0], while the specification makes
-  a lane at or above `LANES` illegal. Top-level tests run at 16 lanes only; the
-  4-lane builds are covered by the unit testbenches.
 - AXI FIXED and WRAP bursts and narrow transfers are answered with SLVERR and are
   not exercised at the top level. The Verilator testbench builds use
   `-Wno-fatal`, so testbench style warnings do not fail them.
+- The top-level testbench runs at 16 lanes only. The 4-lane behaviour of the
+  MMRF, the shuffle unit and `vmov.s` is covered by their unit testbenches and
+  the model's own check against NumPy.
 - The store-buffer depth bound of the VMEM (three entries) rests on reasoning
   and assertions in random tests, not on a proof.
 
