@@ -12,6 +12,14 @@ namespace mvd {
 
 namespace {
 
+// Index of the lowest set bit of a non-zero mask, which is the highest
+// priority line and the lowest due trigger entry
+int lowest_set(uint32_t mask) {
+  int index = 0;
+  while (!((mask >> index) & 1u)) ++index;
+  return index;
+}
+
 // IRQ window registers, CSR numbers
 constexpr uint32_t CSR_IRQ_PENDING = 0x200;
 constexpr uint32_t CSR_IRQ_ENABLE = 0x201;
@@ -63,8 +71,7 @@ void Model::irq_decide() {
     irq_block_ = true;
     return;
   }
-  int line = 0;
-  while (!((ready >> line) & 1u)) ++line;
+  int line = lowest_set(ready);
   if (trigger_claim_ >= 0 && cycle_ <= trigger_first_) {
     entry_.active = true;
     trigger_cancel();
@@ -155,9 +162,7 @@ uint32_t Model::read_irq_csr(uint32_t number) {
     case CSR_IRQ_ENABLE: return irq_enable_;
     case CSR_IRQ_NEXT: {
       if (!ready) return 0;
-      uint32_t line = 0;
-      while (!((ready >> line) & 1u)) ++line;
-      return line | (1u << 31);
+      return uint32_t(lowest_set(ready)) | (1u << 31);
     }
     case CSR_IRQ_OUT_EN: return irq_out_enable_;
     case CSR_IRQ_LINES: return irq_level_previous_;
@@ -341,8 +346,7 @@ void Model::trigger_step() {
   }
   if (!due) return;
 
-  int first = 0;
-  while (!((due >> first) & 1u)) ++first;
+  int first = lowest_set(due);
   bool in_flight = false;
   for (int64_t cycle : vector_issues_) in_flight |= cycle_ < cycle + 6;
   Kernel kernel = kernel_of(trigger_[first].descriptor);
