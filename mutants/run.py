@@ -93,12 +93,12 @@ def apply_row(args, row, work_dir):
     if not target.exists():
         return "line-gone"
     lines = target.read_text().splitlines(keepends=True)
+    texts = [line.split("//", 1)[0].strip() for line in lines]
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"]:
+    if index >= len(lines) or texts[index] != row["old"]:
         # A line that other edits moved keeps its row when its text stands
         # exactly once in the file
-        matches = [number for number, text in enumerate(lines)
-                   if text.split("//", 1)[0].strip() == row["old"]]
+        matches = [number for number, text in enumerate(texts) if text == row["old"]]
         if len(matches) != 1:
             return "line-gone"
         index = matches[0]
