@@ -195,6 +195,12 @@ Precise or decode trap       end of *t* + 3         kill in *t* + 4 (precise), h
 ``halt`` issued in *t*       end of *t* + 3         ``o_halted`` from *t* + 7
 Interrupt, line high in *T*  end of *T* + 3         ``o_irq_ack`` in *T* + 3, handler in *T* + 6
 Debug halt in cycle *H*      end of *H* + 2         ``o_halted`` from *H* + 6
+Breakpoint next to issue     end of *H* + 2         the packet does not issue, ``o_halted``
+in cycle *H*                                        from *H* + 6
+Watchpoint, packet issued    end of *t* + 5         request in *H* = *t* + 3, ``o_halted`` from
+in *t*                                              *t* + 9
+Step, first issue in *F*     end of *F* + 3         request in *H* = *F* + 1, ``o_halted`` from
+                                                    *F* + 7
 ===========================  =====================  ==============================================
 
 A debug halt that meets an interrupt window takes its place, and the interrupt

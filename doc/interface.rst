@@ -153,7 +153,10 @@ in the following table.
 Offsets            Window                      Response
 =================  ==========================  =================================
 0x000 to 0x028     control group               OKAY
-0x02C to 0x3FF     unused                      ``o_pslverr``
+0x02C to 0x03F     unused                      ``o_pslverr``
+0x040 to 0x070     debug group                 OKAY, ``o_pslverr`` for a
+                                               reserved word
+0x074 to 0x3FF     unused                      ``o_pslverr``
 0x400 to 0x7FF     DMA registers               from the DMA, ``o_pslverr`` while
                                                the DMA is not built
 0x800 to 0x8FF     interrupt and trigger       from the TIU, ``o_pslverr`` for a
@@ -201,7 +204,7 @@ Bit    Field       Acc   Reset  Description
 =====  ==========  ====  =====  =======================================================
 0      RUN         RW    0      write 1 to start at START_PC, reads 1 while running
 1      HALT        WO    0      write 1 to request a halt, reads 0
-2      STEP        --    0      reserved, reads 0, writes ignored
+2      STEP        WO    0      write 1 while halted to step, reads 0
 3      TRAP_HALT   RW    1      a trap halts the core instead of entering the handler
 31:4   --          --    0      reserved
 =====  ==========  ====  =====  =======================================================
@@ -227,7 +230,16 @@ one-cycle request in cycle *E* + 1, and the first packet issues in cycle
 *E* + 3. The front end ignores the request unless the core is halted. A write of
 1 to CTRL.HALT reaches the front end in the same way and halts the core at the
 next packet boundary, and ``o_halted`` follows once every operation in flight
-has landed. TRAP_HALT takes the value written with RUN and HALT.
+has landed. TRAP_HALT takes the value written with RUN, HALT and STEP.
+
+RUN releases both streams together. The SU's first packet and, when the
+sequencer was stopped inside a kernel, the kernel's next packet can both issue
+from cycle *E* + 3, and neither issues earlier. A halt boundary keeps the state
+of the sequencer, so RUN resumes a kernel where it stopped. A write of 1 to
+CTRL.STEP while the core is halted starts the core in the same way and raises
+a debug halt request in the cycle after the first cycle in which a packet
+issues (section 2.8). A write with both RUN and STEP set is a RUN. HALT and STEP
+written while the core runs have no effect.
 
 When the core halts, START_PC is loaded with the next unissued SU PC, so a
 later RUN resumes where the program stopped. A trap loads TRAP_CAUSE, TRAP_PC
@@ -376,6 +388,86 @@ for ERROR and CFG.ERR_IE. The cycle in which a transfer ends depends on free
 memory cycles and on the AXI latency and is not architected. Only the final
 contents of the destination, the final STATUS and the rule that data are in
 place once DONE reads 1 are architected.
+
+2.8 Debug Registers
+-------------------
+
+The debug group holds four breakpoints, two watchpoints and the cause of the
+last debug halt. Every register resets to 0, and a write takes effect from the
+cycle after its access cycle. The registers are listed in the following table.
+The words 0x05C and 0x06C are reserved.
+
+=======  ==============  ====  ==============================================================
+Offset   Name            Acc   Content
+=======  ==============  ====  ==============================================================
+0x040    BP0             RW    [10:0] ADDR, [16] KERNEL, [31] EN
+0x044    BP1             RW    the same for breakpoint 1
+0x048    BP2             RW    the same for breakpoint 2
+0x04C    BP3             RW    the same for breakpoint 3
+0x050    WP_LO0          RW    [17:0] first byte address of watchpoint 0
+0x054    WP_HI0          RW    [17:0] last byte address of watchpoint 0
+0x058    WP_CFG0         RW    [0] READ, [1] WRITE, [2] VMEM
+0x060    WP_LO1          RW    [17:0] first byte address of watchpoint 1
+0x064    WP_HI1          RW    [17:0] last byte address of watchpoint 1
+0x068    WP_CFG1         RW    [0] READ, [1] WRITE, [2] VMEM
+0x070    DBG_CAUSE       RO    [3:0] BP hit, [5:4] WP hit, [8] STEP, [9] HALT
+=======  ==============  ====  ==============================================================
+
+A debug halt request has the timing of a CTRL.HALT request that reaches the
+front end in the same cycle *H*. Issue is blocked from *H*, the boundary is
+taken at the end of *H* + 2, and ``o_halted`` rises in *H* + 6 (Meilen-VDSP Front
+End, section 4.1). The sources of debug halt requests are listed in the
+following table.
+
+==============================  ===================================================
+Source                          Request cycle *H*
+==============================  ===================================================
+CTRL.HALT written in *E*        *E* + 1
+CTRL.STEP written in *E*        the cycle after the first cycle in which a packet
+                                issues, which is *E* + 4 when the SU's packet
+                                issues in *E* + 3
+breakpoint                      the cycle in which the matching packet is next to
+                                issue in its stream
+watchpoint                      *t* + 3 for a matching packet issued in *t*
+==============================  ===================================================
+
+**Breakpoints.** A breakpoint with EN set and KERNEL clear matches the SU packet
+at packet address ADDR, and one with KERNEL set matches the kernel packet at
+IMEM packet address ADDR. The packet is next to issue in its stream from the
+first cycle in which it could issue if no hold and no block stood in its way,
+so a packet held by ``wait``, ``start_l``, a full queue or an empty pop is next
+to issue during its hold. A breakpoint matches only while the core runs and no
+window of the front end is open. The matching packet does not issue, and when
+the core halts, START_PC holds the SU packet that is next to issue, and the
+sequencer keeps the kernel's next packet. After RUN or STEP a breakpoint does
+not match the SU's first packet, nor the kernel's next packet when the
+sequencer was stopped inside a kernel, until that packet has issued, so the
+core resumes past the breakpoint that halted it.
+
+**Watchpoints.** A watchpoint with READ or WRITE set compares the core's own
+accesses: with VMEM clear, the DMEM loads and stores of the SU (address bits
+[15:0]), and with VMEM set, the vector loads and stores of either stream,
+including ``vld.m`` and ``vst.m`` (address bits [17:0]). An access matches when
+one of its bytes lies between WP_LO and WP_HI inclusive, with READ set for a
+load and WRITE set for a store. The bytes of an access are those that
+the Meilen-VDSP Instruction Set gives, from EA to EA + size - 1 with the wrap
+inside the half, whatever the predicate. A packet
+whose own access traps, and a packet cancelled by the kill of an older trap,
+raise no request. Packets issued in *t* + 1 and *t* + 2 also complete, so the
+core halts a fixed number of packets after the matching one. DMA and AXI
+subordinate accesses are never compared.
+
+**Cause.** DBG_CAUSE sets the bit of every request raised while the core runs,
+from the request cycle, and a write of RUN or STEP clears it in the cycle of
+the request to the front end. A breakpoint sets its BP bit in the cycle in
+which it matches. A ``halt`` operation and a trap with TRAP_HALT set no bit.
+
+**Steps in each mode.** In tight mode a step issues one SU packet. In loose
+mode it issues the SU packet and the kernel's next packet together, unless one
+of them is held in that cycle, in which case the step issues only the other. A
+step that meets a pending interrupt with IE set, or a decode trap, issues the
+first packet of the handler. A halt, a step and a breakpoint inside a handler
+behave as outside, and RUN returns to the handler.
 
 3 AXI Subordinate
 =================

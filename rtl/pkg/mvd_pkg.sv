@@ -502,6 +502,32 @@ package mvd_pkg;
   localparam logic [APB_ADDR_W-1:0] APB_PARITY_INJ_LO = 12'h024;
   localparam logic [APB_ADDR_W-1:0] APB_PARITY_INJ_HI = 12'h028;
 
+  // Debug group
+  localparam logic [APB_ADDR_W-1:0] APB_BP_BASE       = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] APB_WP_BASE       = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] APB_DBG_CAUSE     = 12'h070;
+  localparam int                    APB_WP_STRIDE     = 16;
+  localparam int                    APB_WP_LO         = 0;
+  localparam int                    APB_WP_HI         = 4;
+  localparam int                    APB_WP_CFG        = 8;
+
+  localparam int DBG_BREAKPOINTS = 4;
+  localparam int DBG_WATCHPOINTS = 2;
+  localparam int DBG_WATCH_AGE   = 3;
+
+  localparam int BP_ADDR_LSB = 0;
+  localparam int BP_KERNEL   = 16;
+  localparam int BP_EN       = 31;
+
+  localparam int WP_READ  = 0;
+  localparam int WP_WRITE = 1;
+  localparam int WP_VMEM  = 2;
+
+  localparam int DBG_CAUSE_BP   = 0;
+  localparam int DBG_CAUSE_WP   = 4;
+  localparam int DBG_CAUSE_STEP = 8;
+  localparam int DBG_CAUSE_HALT = 9;
+
   localparam logic [31:0] CORE_ID = 32'h4D56_4401;
 
   localparam int CTRL_RUN       = 0;
