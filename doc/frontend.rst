@@ -247,7 +247,7 @@ The core leaves reset halted. ``i_run_req`` while halted starts fetch at
 ``i_start_pc`` in the same cycle. After a halt boundary ``o_running`` stays
 asserted until ``o_halted`` rises, and ``o_halt_pc_valid`` pulses in the first
 halted cycle with ``o_halt_pc``. The halt PC is the next unissued packet, or the
-faulting packet after a trap with TRAP_HALT. The trap report ``o_trap_*`` is
+PC that a trap with TRAP_HALT reports, which is its EPC. The trap report ``o_trap_*`` is
 registered and valid in *t* + 4, while ``o_trace_trap`` is valid in the cycle
 the trap is taken.
 

@@ -227,22 +227,31 @@ Bit    Field       Reset  Description
 
 A write of 1 to CTRL.RUN whose access cycle is *E* reaches the front end as a
 one-cycle request in cycle *E* + 1, and the first packet issues in cycle
-*E* + 3. The front end ignores the request unless the core is halted. A write of
-1 to CTRL.HALT reaches the front end in the same way and halts the core at the
-next packet boundary, and ``o_halted`` follows once every operation in flight
-has landed. TRAP_HALT takes the value written with RUN, HALT and STEP.
+*E* + 3. RUN and STEP take effect only when STATUS.HALTED reads 1 in *E*, and
+HALT only when it reads 0 in *E*. Any other write of these bits has no effect. A
+write with RUN and STEP set is a RUN, and HALT written together with RUN or STEP
+while the core is halted is ignored. TRAP_HALT takes the value written with
+any of them, and RUN and STEP clear STATUS.TRAPPED.
 
 RUN releases both streams together. The SU's first packet and, when the
 sequencer was stopped inside a kernel, the kernel's next packet can both issue
 from cycle *E* + 3, and neither issues earlier. A halt boundary keeps the state
-of the sequencer, so RUN resumes a kernel where it stopped. A write of 1 to
-CTRL.STEP while the core is halted starts the core in the same way and raises
-a debug halt request in the cycle after the first cycle in which a packet
-issues (section 2.8). A write with both RUN and STEP set is a RUN. HALT and STEP
-written while the core runs have no effect.
+of the sequencer, so RUN resumes a kernel where it stopped. An interrupt that is
+pending and enabled, with IE set, when RUN or STEP reaches the front end is
+taken as if its line had risen in *E* + 1, so its window blocks issue from
+*E* + 2 and the handler's first packet issues in *E* + 7. STEP starts the core
+as RUN does and raises a debug halt request in the cycle after the first cycle
+in which a packet issues. HALT stops the core at the next packet boundary, and
+``o_halted`` follows once every operation in flight has landed. Section 2.8
+gives the timing of every debug halt.
 
-When the core halts, START_PC is loaded with the next unissued SU PC, so a
-later RUN resumes where the program stopped. A trap loads TRAP_CAUSE, TRAP_PC
+Issue counts as blocked from a halt boundary until *E* + 2 of the next RUN or
+STEP. In that time no packet issues and no trap is raised, a trigger entry that
+falls due is late, and the prefetch engine goes on copying.
+
+When the core halts, START_PC is loaded with the next unissued SU PC, or, after
+a trap with TRAP_HALT, with the PC that the trap reports, which is its EPC
+(Meilen-VDSP Coupling Control, section 6.2). A later RUN resumes there. A trap loads TRAP_CAUSE, TRAP_PC
 and TRAP_TVAL whatever the value of TRAP_HALT, and sets STATUS.TRAPPED only
 when TRAP_HALT is 1.
 
@@ -431,43 +440,74 @@ breakpoint                      the cycle in which the matching packet is next t
 watchpoint                      *t* + 3 for a matching packet issued in *t*
 ==============================  ===================================================
 
+**Meeting other boundaries.** A debug request raised while the window of a
+``halt`` operation or of another debug request is open joins that boundary, so
+the first boundary stands and the later request only sets its DBG_CAUSE bit. A
+HALT, STEP or watchpoint request raised during an interrupt window turns that
+window into a debug halt with the same boundary. ``o_irq_ack`` is then not
+raised, and the line stays pending. No interrupt is taken during a debug window
+or while the core is stopping or halted. A HALT, STEP or watchpoint request
+raised during the window of a decode trap, or whose window a precise trap
+closes, is raised again in the cycle after the trap is taken. The core then
+halts at the first packet of the handler without issuing it, or, with
+TRAP_HALT set, halts with the trap. A breakpoint request in that case is
+dropped.
+
 **Breakpoints.** A breakpoint with EN set and KERNEL clear matches the SU packet
 at packet address ADDR, and one with KERNEL set matches the kernel packet at
-IMEM packet address ADDR. The packet is next to issue in its stream from the
-first cycle in which it could issue if no hold and no block stood in its way,
-so a packet held by ``wait``, ``start_l``, a full queue or an empty pop is next
-to issue during its hold. A breakpoint matches only while the core runs and no
-window of the front end is open. The matching packet does not issue, and when
-the core halts, START_PC holds the SU packet that is next to issue, and the
-sequencer keeps the kernel's next packet. After RUN or STEP a breakpoint does
-not match the SU's first packet, nor the kernel's next packet when the
-sequencer was stopped inside a kernel, until that packet has issued, so the
-core resumes past the breakpoint that halted it.
+IMEM packet address ADDR. An SU packet is next to issue in every cycle in which
+the dispatch holds it by ``wait``, ``start_l`` or a full queue, or would issue
+it but for a block. A kernel packet is next to issue in every cycle in which the
+sequencer holds it on an empty pop, or would issue it but for a block. The first
+packet of a kernel is therefore next to issue 2 cycles after its ``start_l``
+issues, and the resume packet after ``rti`` in the cycle in which it would
+issue. A breakpoint matches in every cycle in which the core runs and no window
+opened in an earlier cycle is open. It takes precedence over an interrupt
+request of the same cycle, which stays pending, and its packet does not issue,
+so the packet raises no decode trap. When the core halts, START_PC holds the SU
+packet that is next to issue, and the sequencer keeps the kernel's next packet.
+
+After a breakpoint has matched the next packet of a stream, no breakpoint
+matches in that stream again until the stream issues a packet or a trap or
+interrupt entry is taken. For the SU a write of START_PC ends this as well, and
+for the sequencer the end or suspension of its kernel. RUN therefore resumes
+past the breakpoint that halted the core, and a breakpoint of the other stream
+that was not reported halts it again. A breakpoint on the first packet of a
+triggered kernel keeps that packet from issuing on time, so the trigger is
+late (Meilen-VDSP Trigger and Interrupt Unit).
 
 **Watchpoints.** A watchpoint with READ or WRITE set compares the core's own
-accesses: with VMEM clear, the DMEM loads and stores of the SU (address bits
-[15:0]), and with VMEM set, the vector loads and stores of either stream,
-including ``vld.m`` and ``vst.m`` (address bits [17:0]). An access matches when
-one of its bytes lies between WP_LO and WP_HI inclusive, with READ set for a
-load and WRITE set for a store. The bytes of an access are those that
-the Meilen-VDSP Instruction Set gives, from EA to EA + size - 1 with the wrap
-inside the half, whatever the predicate. A packet
-whose own access traps, and a packet cancelled by the kill of an older trap,
-raise no request. Packets issued in *t* + 1 and *t* + 2 also complete, so the
-core halts a fixed number of packets after the matching one. DMA and AXI
-subordinate accesses are never compared.
+accesses: with VMEM clear, the DMEM loads and stores of the SU, whose address
+is taken as an 18-bit value with bits [17:16] zero, and with VMEM set, the
+vector loads and stores of either stream, including ``vld.m`` and ``vst.m``. An
+access matches when one of its bytes lies between WP_LO and WP_HI inclusive,
+with READ set for a load and WRITE set for a store, compared with the register
+values of cycle *t* + 2. The bytes of a vector access are those that the
+Meilen-VDSP Instruction Set gives, from EA to EA + size - 1 with the wrap inside
+the half, whatever its predicate. A scalar load or store whose predicate is
+false is no access and never matches. A packet cancelled by a precise trap,
+its own or an older one (Meilen-VDSP Coupling Control, section 6.2), raises no
+request. Packets issued in *t* + 1 and *t* + 2 complete unless they are held or
+blocked, so the core halts a fixed number of cycles after the matching packet
+issues. DMA and AXI subordinate accesses are never compared.
 
-**Cause.** DBG_CAUSE sets the bit of every request raised while the core runs,
-from the request cycle, and a write of RUN or STEP clears it in the cycle of
-the request to the front end. A breakpoint sets its BP bit in the cycle in
-which it matches. A ``halt`` operation and a trap with TRAP_HALT set no bit.
+**Cause.** DBG_CAUSE sets the bit of each request at the end of the cycle in
+which the request is raised, so the bit reads 1 from the next cycle. A breakpoint
+sets its BP bit for every match, also for one that a trap drops. A RUN or STEP
+write that takes effect clears DBG_CAUSE at the end of its access cycle, and a
+write without effect leaves it. A ``halt`` operation and a trap with TRAP_HALT
+set no bit.
 
 **Steps in each mode.** In tight mode a step issues one SU packet. In loose
 mode it issues the SU packet and the kernel's next packet together, unless one
 of them is held in that cycle, in which case the step issues only the other. A
-step that meets a pending interrupt with IE set, or a decode trap, issues the
-first packet of the handler. A halt, a step and a breakpoint inside a handler
-behave as outside, and RUN returns to the handler.
+step that meets a pending interrupt issues the first packet of the handler, and
+so does a step whose packet has a decode trap, because that packet does not
+issue. A step whose packet takes a precise trap halts at the first packet of the
+handler without issuing it, or with the trap when TRAP_HALT is set. A step lasts
+while both streams are held, for example by a push to a full queue while a
+trigger entry is armed, and a HALT write ends it. A halt, a step and a
+breakpoint inside a handler behave as outside, and RUN returns to the handler.
 
 3 AXI Subordinate
 =================
