@@ -149,9 +149,12 @@ every cycle of straight-line issue, the cycle of a redirect target and the
 first cycle of a hold. While DI holds its packet, F1 keeps its own packet in a
 register and reads no further block until DI issues.
 
-A trigger prefetch that overlaps the running or suspended kernel waits at the
-head of the queue until that kernel has ended. It then blocks the requests
-behind it.
+A trigger prefetch that overlaps the running kernel waits at the head of the
+queue until that kernel has ended, and it blocks the requests behind it. A
+trigger prefetch at the head that overlaps the suspended kernel is dropped in
+that cycle, because the kernel's own request after ``rti`` would queue behind
+it and neither could move again. Its entry is then late when it falls due,
+unless the kernel has been made resident again.
 
 3.4 Resident table
 ------------------

@@ -64,7 +64,7 @@ bool Model::queued(const Kernel &kernel) const {
 
 // A request is accepted when fewer than four were queued at the start of the
 // cycle, and every resident kernel that it overlaps leaves the table
-bool Model::request_prefetch(const Kernel &kernel) {
+bool Model::request_prefetch(const Kernel &kernel, bool trigger) {
   if (prefetch_start_count_ >= PREFETCH_QUEUE) return false;
   std::deque<Kernel> kept;
   for (const Kernel &entry : resident_)
@@ -73,6 +73,7 @@ bool Model::request_prefetch(const Kernel &kernel) {
   PrefetchJob job;
   job.kernel = kernel;
   job.accept = cycle_;
+  job.trigger = trigger;
   prefetch_.push_back(job);
   return true;
 }
@@ -121,7 +122,19 @@ void Model::prefetch_step() {
   }
   writing_.swap(still);
 
+  // A trigger prefetch waits at the head while it overlaps the running
+  // kernel, and is dropped while it overlaps the suspended one
+  bool head_waits = false;
   if (!prefetch_.empty()) {
+    const PrefetchJob &head = prefetch_.front();
+    head_waits = head.trigger && (seq_.busy || seq_.suspended) && overlaps(head.kernel, seq_.kernel);
+    if (head_waits && seq_.suspended) {
+      prefetch_.pop_front();
+      prefetch_free_ = cycle_ + 1;
+    }
+  }
+
+  if (!prefetch_.empty() && !head_waits) {
     PrefetchJob &job = prefetch_.front();
     uint32_t address = (job.kernel.start + job.copied) & PC_MASK;
     if (cycle_ > job.accept && cycle_ >= prefetch_free_ && int(address >> 8) != fetch_block_) {

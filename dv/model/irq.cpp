@@ -291,7 +291,7 @@ void Model::trigger_prefetch_step() {
     if (!entry.armed || !entry.prefetch || entry.arm_cycle >= cycle_) continue;
     entry.prefetch = false;
     Kernel kernel = kernel_of(entry.descriptor);
-    if (!resident(kernel) && !queued(kernel)) request_prefetch(kernel);
+    if (!resident(kernel) && !queued(kernel)) request_prefetch(kernel, true);
     break;
   }
 }

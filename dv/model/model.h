@@ -170,6 +170,7 @@ struct PrefetchJob {
   uint32_t copied = 0;
   int64_t accept = 0;
   int64_t enter = 0;
+  bool trigger = false;
 };
 
 // State of the SU's DI stage in one cycle, which decides whether fetch reads
@@ -355,7 +356,7 @@ class Model {
   void trigger_prefetch_step();
   bool overlaps(const Kernel &first, const Kernel &second) const;
   bool overwrites_live_kernel(const Kernel &kernel) const;
-  bool request_prefetch(const Kernel &kernel);
+  bool request_prefetch(const Kernel &kernel, bool trigger = false);
   Kernel kernel_of(uint32_t word) const;
 
   // Operations

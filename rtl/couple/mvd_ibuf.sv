@@ -16,6 +16,7 @@ module mvd_ibuf
 
     // Running or suspended kernel, which a trigger prefetch waits for
     input logic   i_busy_valid,
+    input logic   i_busy_suspended,
     input kdesc_t i_busy_kernel,
 
     // Residency lookups
@@ -78,6 +79,8 @@ module mvd_ibuf
   logic     [KERNEL_SIZE_W-1:0] head_left;
   logic                         head_valid;
   logic                         head_waits;
+  logic                         head_drop;
+  logic                         dequeue;
   logic                         last_grant;
   qcount_t                      room;
   qcount_t                      slot            [    PF_SOURCES];
@@ -92,9 +95,14 @@ module mvd_ibuf
       queue_r[0].kernel, i_busy_kernel
   );
 
+  // The kernel's own request after rti would queue behind a waiting trigger
+  // prefetch, so one that overlaps the suspended kernel is dropped instead
+  assign head_drop = head_valid && head_waits && i_busy_suspended;
+
   assign o_imem_valid = head_valid && !head_waits;
   assign o_imem_pc = head_pc;
   assign last_grant = i_imem_grant && head_left == KERNEL_SIZE_W'(1);
+  assign dequeue = last_grant || head_drop;
 
   // Accepted in source order while there is room. The room does not count a
   // dequeue in the same cycle, which keeps the grant out of this path.
@@ -113,11 +121,11 @@ module mvd_ibuf
   always_comb begin
     qcount_t base;
     for (int e = 0; e < PREFETCH_QUEUE; e++) queue_nxt[e] = queue_r[e];
-    if (last_grant) begin
+    if (dequeue) begin
       for (int e = 0; e < PREFETCH_QUEUE - 1; e++) queue_nxt[e] = queue_r[e+1];
       queue_nxt[PREFETCH_QUEUE-1] = '0;
     end
-    base            = queue_count_r - qcount_t'(last_grant);
+    base            = queue_count_r - qcount_t'(dequeue);
     queue_count_nxt = base;
     for (int k = 0; k < PF_SOURCES; k++) begin
       if (o_req_accept[k]) begin
@@ -332,12 +340,15 @@ module mvd_ibuf
       (!table_valid_r[1] || table_valid_r[0]) && (!table_valid_r[2] || table_valid_r[1])
       && (!table_valid_r[3] || table_valid_r[2]));
 
+  a_drop_not_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_drop |-> !head_started_r);
+
   a_head_left_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> head_left != '0);
 
   a_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_imem_grant, i_imem_rvalid, i_rd_en, i_busy_valid}
+      {i_imem_grant, i_imem_rvalid, i_rd_en, i_busy_valid, i_busy_suspended}
   ));
 
 `endif
