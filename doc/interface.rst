@@ -451,7 +451,8 @@ raised during the window of a decode trap, or whose window a precise trap
 closes, is raised again in the cycle after the trap is taken. The core then
 halts at the first packet of the handler without issuing it, or, with
 TRAP_HALT set, halts with the trap. A breakpoint request in that case is
-dropped.
+dropped. A HALT that reaches the front end after a boundary has been
+taken, while the core is stopping, has no effect and sets no bit.
 
 **Breakpoints.** A breakpoint with EN set and KERNEL clear matches the SU packet
 at packet address ADDR, and one with KERNEL set matches the kernel packet at
