@@ -50,8 +50,8 @@ module mvd_dma
     input  logic                              i_m_rvalid,
     output logic                              o_m_rready,
     // Local memory ports
-    output dmem_req_t                         o_dmem_req,
-    input  logic                              i_dmem_grant,
+    output dmem_req_t                         o_dmem_req   [2],
+    input  logic         [               1:0] i_dmem_grant,
     input  logic                              i_dmem_rvalid,
     input  logic         [   DMEM_LINE_W-1:0] i_dmem_rdata,
     output vmem_req_t                         o_vmem_req,
@@ -62,7 +62,6 @@ module mvd_dma
 );
 
   localparam int VMEM_PORT_W = 1 + (VMEM_ADDR_W - 6) + 512 + 64;
-  localparam int DMEM_PORT_W = 1 + DMEM_LINE_IDX_W + DMEM_LINE_W + DMEM_LINE_B;
   localparam int READER = 0;
   localparam int WRITER = 1;
 
@@ -178,11 +177,8 @@ module mvd_dma
   logic          [                1:0] vmem_grants;
   logic          [    VMEM_PORT_W-1:0] vmem_out;
   logic                                vmem_out_valid;
-  logic          [                1:0] dmem_valid;
-  logic          [    DMEM_PORT_W-1:0] dmem_data       [           2];
-  logic          [                1:0] dmem_grants;
-  logic          [    DMEM_PORT_W-1:0] dmem_out;
-  logic                                dmem_out_valid;
+  dmem_req_t                           dmem_read;
+  dmem_req_t                           dmem_write;
 
   // ===========================================================================
   // Registers and channels
@@ -551,10 +547,6 @@ module mvd_dma
     vmem_valid[WRITER] = lwr_req_valid && lwr_req_ep == DMA_EP_VMEM;
     vmem_data[READER]  = {1'b0, lrd_vmem_line, 512'd0, 64'd0};
     vmem_data[WRITER]  = {1'b1, lwr_vmem_line, lwr_wdata, lwr_wbe};
-    dmem_valid[READER] = lrd_req_valid && lrd_req_ep == DMA_EP_DMEM;
-    dmem_valid[WRITER] = lwr_req_valid && lwr_req_ep == DMA_EP_DMEM;
-    dmem_data[READER]  = {1'b0, lrd_dmem_line, 256'd0, 32'd0};
-    dmem_data[WRITER]  = {1'b1, lwr_dmem_line, lwr_wdata[255:0], lwr_wbe[31:0]};
   end
 
   mvd_dma_port #(
@@ -570,27 +562,29 @@ module mvd_dma
       .i_grant(i_vmem_grant)
   );
 
-  mvd_dma_port #(
-      .WIDTH(DMEM_PORT_W)
-  ) u_dmem_port (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(dmem_valid),
-      .i_data (dmem_data),
-      .o_grant(dmem_grants),
-      .o_valid(dmem_out_valid),
-      .o_data (dmem_out),
-      .i_grant(i_dmem_grant)
-  );
+  // The DMEM has a port for the reader and one for the writer, and it makes
+  // them take turns when their lines fall in one half. No line is written
+  // while the engine is in reset.
+  always_comb begin
+    dmem_read        = '0;
+    dmem_read.valid  = lrd_req_valid && lrd_req_ep == DMA_EP_DMEM && i_rst_n;
+    dmem_read.line   = lrd_dmem_line;
+    dmem_write       = '0;
+    dmem_write.valid = lwr_req_valid && lwr_req_ep == DMA_EP_DMEM && i_rst_n;
+    dmem_write.write = 1'b1;
+    dmem_write.line  = lwr_dmem_line;
+    dmem_write.wdata = lwr_wdata[DMEM_LINE_W-1:0];
+    dmem_write.wbe   = lwr_wbe[DMEM_LINE_B-1:0];
+  end
 
-  // No line is written while the engine is in reset
-  assign o_vmem_req = {vmem_out_valid && i_rst_n, vmem_out};
-  assign o_dmem_req = {dmem_out_valid && i_rst_n, dmem_out};
-  assign lrd_grant  = vmem_grants[READER] || dmem_grants[READER];
-  assign lwr_grant  = vmem_grants[WRITER] || dmem_grants[WRITER];
+  assign o_dmem_req[READER] = dmem_read;
+  assign o_dmem_req[WRITER] = dmem_write;
+  assign o_vmem_req         = {vmem_out_valid && i_rst_n, vmem_out};
+  assign lrd_grant          = vmem_grants[READER] || (dmem_read.valid && i_dmem_grant[READER]);
+  assign lwr_grant          = vmem_grants[WRITER] || (dmem_write.valid && i_dmem_grant[WRITER]);
 
   // Beats moved on the manager port this cycle, for the debug counters
-  assign o_beats    = 2'(i_m_rvalid && o_m_rready) + 2'(o_m_wvalid && i_m_wready);
+  assign o_beats            = 2'(i_m_rvalid && o_m_rready) + 2'(o_m_wvalid && i_m_wready);
 
   // ===========================================================================
   // Assertions
@@ -640,6 +634,25 @@ module mvd_dma
   a_quiet_in_reset :
   assert property (@(posedge i_clk) disable iff (1'b0) !i_rst_n |-> !o_m_rready && !o_m_bready &&
                    !o_m_arvalid && !o_m_awvalid && !o_m_wvalid && !o_vmem_req.valid &&
-                   !o_dmem_req.valid);
+                   !dmem_read.valid && !dmem_write.valid);
+
+  a_dmem_grants_known :
+  assert property (!$isunknown(i_dmem_grant));
+
+  a_dmem_read_granted_on_request :
+  assert property (i_dmem_grant[READER] |-> dmem_read.valid);
+
+  a_dmem_write_granted_on_request :
+  assert property (i_dmem_grant[WRITER] |-> dmem_write.valid);
+
+  a_dmem_read_held :
+  assert property (dmem_read.valid && !i_dmem_grant[READER] |=> dmem_read.valid && $stable(
+      dmem_read
+  ));
+
+  a_dmem_write_held :
+  assert property (dmem_write.valid && !i_dmem_grant[WRITER] |=> dmem_write.valid && $stable(
+      dmem_write
+  ));
 
 endmodule

@@ -7,6 +7,10 @@
 // of the half takes any other slot, and the external ports take what is left.
 // External accesses wait until the store buffer of their half is empty, so
 // they always find the committed stores in the RAM.
+//
+// The DMA reads and writes through ports of its own, so a DMA read and a DMA
+// write in different halves are served in one cycle. Where they meet on one
+// half they take turns.
 module mvd_dmem
   import mvd_pkg::*;
 #(
@@ -36,9 +40,12 @@ module mvd_dmem
     input ls_size_e                   i_st_size,
     input logic     [     WORD_W-1:0] i_st_data,
 
-    // External ports
-    input  dmem_req_t                   i_dma_req,
-    output logic                        o_dma_grant,
+    // External ports. DMA element 0 only reads and element 1 only writes,
+    // so the data fields of the read request are not used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dmem_req_t                   i_dma_req   [2],
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      [            1:0] o_dma_grant,
     input  dmem_req_t                   i_axi_req,
     output logic                        o_axi_grant,
     output logic                        o_rvalid_dma,
@@ -47,6 +54,8 @@ module mvd_dmem
 );
 
   localparam int HALVES = 2;
+  localparam int DMA_READ = 0;
+  localparam int DMA_WRITE = 1;
   localparam int HALF_BIT = DMEM_ADDR_W - 1;
   localparam int LINES = 2 ** (DMEM_LINE_IDX_W - 1);
   localparam int LINE_W = DMEM_LINE_IDX_W - 1;
@@ -62,25 +71,35 @@ module mvd_dmem
   } sb_entry_t;
 
   // Store buffers
-  sb_entry_t                   sb_r        [HALVES] [   SB_DEPTH];
-  logic      [    COUNT_W-1:0] sb_count_r  [HALVES];
-  logic                        sb_push     [HALVES];
-  logic                        sb_pop      [HALVES];
+  sb_entry_t                   sb_r         [HALVES] [   SB_DEPTH];
+  logic      [    COUNT_W-1:0] sb_count_r   [HALVES];
+  logic                        sb_push      [HALVES];
+  logic                        sb_pop       [HALVES];
   sb_entry_t                   st_entry;
 
   // Port arbitration
   logic      [     HALVES-1:0] core_use;
   logic      [     HALVES-1:0] drain_use;
   logic      [     HALVES-1:0] ext_free;
-  logic                        dma_half;
+  logic      [     HALVES-1:0] dma_rd_want;
+  logic      [     HALVES-1:0] dma_wr_want;
+  logic      [     HALVES-1:0] dma_want;
+  logic      [     HALVES-1:0] dma_read;
+  logic      [     HALVES-1:0] dma_use;
+  logic      [     HALVES-1:0] axi_use;
+  logic      [     LINE_W-1:0] dma_line     [HALVES];
+  logic                        dma_rd_half;
+  logic                        dma_wr_half;
   logic                        axi_half;
+  logic                        turn_write_r;
+  logic                        dma_contest;
 
   // RAM ports
-  logic                        ram_en      [HALVES] [DMEM_LINE_B];
-  logic                        ram_we      [HALVES];
-  logic      [     LINE_W-1:0] ram_addr    [HALVES];
-  logic      [DMEM_LINE_W-1:0] ram_wdata   [HALVES];
-  logic      [DMEM_LINE_W-1:0] ram_rdata   [HALVES];
+  logic                        ram_en       [HALVES] [DMEM_LINE_B];
+  logic                        ram_we       [HALVES];
+  logic      [     LINE_W-1:0] ram_addr     [HALVES];
+  logic      [DMEM_LINE_W-1:0] ram_wdata    [HALVES];
+  logic      [DMEM_LINE_W-1:0] ram_rdata    [HALVES];
 
   // Load merge, ages 2 and 3
   logic      [     WORD_B-1:0] merge_mask;
@@ -115,23 +134,43 @@ module mvd_dmem
   // Arbitration
   // ---------------------------------------------------------------------------
 
-  assign dma_half = i_dma_req.line[DMEM_LINE_IDX_W-1];
-  assign axi_half = i_axi_req.line[DMEM_LINE_IDX_W-1];
+  assign dma_rd_half = i_dma_req[DMA_READ].line[DMEM_LINE_IDX_W-1];
+  assign dma_wr_half = i_dma_req[DMA_WRITE].line[DMEM_LINE_IDX_W-1];
+  assign axi_half    = i_axi_req.line[DMEM_LINE_IDX_W-1];
+  assign dma_contest = (dma_rd_want & dma_wr_want) != '0;
 
+  // The DMA choice of a half depends on the requests and the turn only, so
+  // it settles beside the core and store buffer terms
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
-      core_use[h]  = i_ld_valid && (i_ld_addr[HALF_BIT] == 1'(h));
+      core_use[h] = i_ld_valid && (i_ld_addr[HALF_BIT] == 1'(h));
       drain_use[h] = !core_use[h] && (sb_count_r[h] != '0);
-      ext_free[h]  = !core_use[h] && (sb_count_r[h] == '0);
+      ext_free[h] = i_rst_n && !core_use[h] && (sb_count_r[h] == '0);
+      dma_rd_want[h] = i_dma_req[DMA_READ].valid && (dma_rd_half == 1'(h));
+      dma_wr_want[h] = i_dma_req[DMA_WRITE].valid && (dma_wr_half == 1'(h));
+      dma_want[h] = dma_rd_want[h] || dma_wr_want[h];
+      dma_read[h] = dma_rd_want[h] && !(dma_wr_want[h] && turn_write_r);
+      dma_use[h] = ext_free[h] && dma_want[h];
+      dma_line[h]    = dma_read[h] ? i_dma_req[DMA_READ].line[LINE_W-1:0] :
+          i_dma_req[DMA_WRITE].line[LINE_W-1:0];
     end
 
-    o_dma_grant = i_dma_req.valid && ext_free[dma_half];
+    o_dma_grant[DMA_READ]  = (dma_use & dma_read) != '0;
+    o_dma_grant[DMA_WRITE] = (dma_use & ~dma_read) != '0;
 
-    // Both external ports can be served in one cycle on different halves,
-    // but only one read returns per cycle on the shared data bus
-    o_axi_grant = i_axi_req.valid && ext_free[axi_half] &&
-        !(o_dma_grant && (dma_half == axi_half)) &&
-        !(o_dma_grant && !i_dma_req.write && !i_axi_req.write);
+    // Only one read returns per cycle on the shared data bus
+    for (int h = 0; h < HALVES; h++) begin
+      axi_use[h] = ext_free[h] && !dma_want[h] && i_axi_req.valid && (axi_half == 1'(h)) &&
+          !(o_dma_grant[DMA_READ] && !i_axi_req.write);
+    end
+    o_axi_grant = axi_use != '0;
+  end
+
+  // The turn passes when the reader and the writer met on one half and one of
+  // them was served
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) turn_write_r <= 1'b0;
+    else if (dma_contest && o_dma_grant != '0) turn_write_r <= o_dma_grant[DMA_READ];
   end
 
   // ---------------------------------------------------------------------------
@@ -199,14 +238,14 @@ module mvd_dmem
         for (int col = 0; col < DMEM_LINE_B; col++) begin
           ram_en[h][col] = ((col / WORD_B) == 32'(head.word[2:0])) && head.be[col%WORD_B];
         end
-      end else if (o_dma_grant && (dma_half == 1'(h))) begin
-        ram_we[h]    = i_dma_req.write;
-        ram_addr[h]  = i_dma_req.line[LINE_W-1:0];
-        ram_wdata[h] = i_dma_req.wdata;
+      end else if (dma_use[h]) begin
+        ram_we[h]    = !dma_read[h];
+        ram_addr[h]  = dma_line[h];
+        ram_wdata[h] = i_dma_req[DMA_WRITE].wdata;
         for (int col = 0; col < DMEM_LINE_B; col++) begin
-          ram_en[h][col] = !i_dma_req.write || i_dma_req.wbe[col];
+          ram_en[h][col] = dma_read[h] || i_dma_req[DMA_WRITE].wbe[col];
         end
-      end else if (o_axi_grant && (axi_half == 1'(h))) begin
+      end else if (axi_use[h]) begin
         ram_we[h]    = i_axi_req.write;
         ram_addr[h]  = i_axi_req.line[LINE_W-1:0];
         ram_wdata[h] = i_axi_req.wdata;
@@ -312,15 +351,15 @@ module mvd_dmem
       xr2_valid_r <= 1'b0;
       xr3_valid_r <= 1'b0;
     end else begin
-      xr1_valid_r <= (o_dma_grant && !i_dma_req.write) || (o_axi_grant && !i_axi_req.write);
+      xr1_valid_r <= o_dma_grant[DMA_READ] || (o_axi_grant && !i_axi_req.write);
       xr2_valid_r <= xr1_valid_r;
       xr3_valid_r <= xr2_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    xr1_dma_r  <= o_dma_grant && !i_dma_req.write;
-    xr1_half_r <= (o_dma_grant && !i_dma_req.write) ? dma_half : axi_half;
+    xr1_dma_r  <= o_dma_grant[DMA_READ];
+    xr1_half_r <= o_dma_grant[DMA_READ] ? dma_rd_half : axi_half;
     xr2_dma_r  <= xr1_dma_r;
     xr2_data_r <= ram_rdata[xr1_half_r];
     xr3_dma_r  <= xr2_dma_r;
@@ -344,19 +383,48 @@ module mvd_dmem
   assert property (!$isunknown({i_ld_valid, i_st_valid, o_ld4_valid}));
 
   a_request_known :
-  assert property (!$isunknown({i_dma_req.valid, i_axi_req.valid}));
+  assert property (!$isunknown(
+      {i_dma_req[DMA_READ].valid, i_dma_req[DMA_WRITE].valid, i_axi_req.valid}
+  ));
 
-  a_dma_grant_needs_request :
-  assert property (o_dma_grant |-> i_dma_req.valid);
+  a_dma_read_port_reads :
+  assert property (i_dma_req[DMA_READ].valid |-> !i_dma_req[DMA_READ].write);
+
+  a_dma_write_port_writes :
+  assert property (i_dma_req[DMA_WRITE].valid |-> i_dma_req[DMA_WRITE].write);
+
+  a_dma_read_grant_needs_request :
+  assert property (o_dma_grant[DMA_READ] |-> i_dma_req[DMA_READ].valid);
+
+  a_dma_write_grant_needs_request :
+  assert property (o_dma_grant[DMA_WRITE] |-> i_dma_req[DMA_WRITE].valid);
 
   a_axi_grant_needs_request :
   assert property (o_axi_grant |-> i_axi_req.valid);
 
   a_one_read_return :
-  assert property (!(o_dma_grant && !i_dma_req.write && o_axi_grant && !i_axi_req.write));
+  assert property (!(o_dma_grant[DMA_READ] && o_axi_grant && !i_axi_req.write));
 
-  a_one_grant_per_half :
-  assert property (!(o_dma_grant && o_axi_grant && (dma_half == axi_half)));
+  a_axi_after_dma :
+  assert property (o_axi_grant |-> !dma_want[axi_half]);
+
+  a_dma_both_served :
+  assert property (i_dma_req[DMA_READ].valid && i_dma_req[DMA_WRITE].valid && !dma_contest &&
+                   ext_free == '1 |-> o_dma_grant == 2'b11);
+
+  a_dma_turn_kept :
+  assert property (dma_contest && ext_free[dma_rd_half] |->
+                   o_dma_grant == (turn_write_r ? 2'b10 : 2'b01));
+
+  a_dma_turn_passes :
+  assert property (dma_contest && o_dma_grant != '0 |=> turn_write_r != $past(turn_write_r));
+
+  a_turn_held :
+  assert property (!(dma_contest && o_dma_grant != '0) |=> $stable(turn_write_r));
+
+  a_nothing_granted_in_reset :
+  assert property (@(posedge i_clk) disable iff (1'b0) !i_rst_n |-> o_dma_grant == '0 &&
+                   !o_axi_grant);
 
   for (genvar h = 0; h < HALVES; h++) begin : g_half_checks
     a_sb_no_overflow :
@@ -369,18 +437,10 @@ module mvd_dmem
     end
 
     a_port_single_user :
-    assert property ($onehot0(
-        {
-          core_use[h],
-          drain_use[h],
-          o_dma_grant && (dma_half == 1'(h)),
-          o_axi_grant && (axi_half == 1'(h))
-        }
-    ));
+    assert property ($onehot0({core_use[h], drain_use[h], dma_use[h], axi_use[h]}));
 
     a_ext_after_drain :
-    assert property ((o_dma_grant && (dma_half == 1'(h))) || (o_axi_grant && (axi_half == 1'(h)))
-                     |-> sb_count_r[h] == '0);
+    assert property (dma_use[h] || axi_use[h] |-> sb_count_r[h] == '0);
   end
 
 endmodule

@@ -38,8 +38,8 @@ module mvd_scalar
     output logic [WORD_W-1:0] o_bpush_data,
 
     // DMEM external ports
-    input  dmem_req_t                   i_dmem_dma_req,
-    output logic                        o_dmem_dma_grant,
+    input  dmem_req_t                   i_dmem_dma_req   [2],
+    output logic      [            1:0] o_dmem_dma_grant,
     input  dmem_req_t                   i_dmem_axi_req,
     output logic                        o_dmem_axi_grant,
     output logic                        o_dmem_rvalid_dma,

@@ -269,9 +269,9 @@ module mvd_top
   tmem_req_t                       tmem_axi_req;
 
   // Units not built yet, tied in the last section
-  dmem_req_t                       dmem_dma_req;
+  dmem_req_t                       dmem_dma_req      [              2];
   vmem_req_t                       vmem_dma_req;
-  logic                            dmem_dma_grant;
+  logic         [             1:0] dmem_dma_grant;
   logic                            dmem_dma_rvalid;
   logic                            vmem_dma_grant;
   logic                            vmem_dma_rvalid;

@@ -90,11 +90,10 @@ module tb_dma;
   logic                              rvalid;
   logic                              rready;
 
-  dmem_req_t                         dmem_req;
-  logic                              dmem_grant;
+  dmem_req_t                         dmem_req           [2];
+  logic         [               1:0] dmem_grant;
   logic                              dmem_rvalid;
   logic         [   DMEM_LINE_W-1:0] dmem_rdata;
-  logic         [              31:0] dmem_rerror;
   vmem_req_t                         vmem_req;
   logic                              vmem_grant;
   logic                              vmem_rvalid;
@@ -221,22 +220,25 @@ module tb_dma;
       .o_rerror       (vmem_rerror)
   );
 
-  sys_mem_model #(
+  dma_dmem_model #(
       .LINES  (2048),
       .LINE_B (32),
       .LATENCY(DMEM_RD_LATENCY)
   ) u_dmem (
       .i_clk          (clk),
-      .i_valid        (dmem_req.valid),
-      .i_write        (dmem_req.write),
-      .i_line         (dmem_req.line),
-      .i_wdata        (dmem_req.wdata),
-      .i_wbe          (dmem_req.wbe),
+      .i_rd_valid     (dmem_req[0].valid),
+      .i_rd_write     (dmem_req[0].write),
+      .i_rd_line      (dmem_req[0].line),
+      .o_rd_grant     (dmem_grant[0]),
+      .i_wr_valid     (dmem_req[1].valid),
+      .i_wr_write     (dmem_req[1].write),
+      .i_wr_line      (dmem_req[1].line),
+      .i_wr_data      (dmem_req[1].wdata),
+      .i_wr_be        (dmem_req[1].wbe),
+      .o_wr_grant     (dmem_grant[1]),
       .i_grant_percent(dmem_grant_percent),
-      .o_grant        (dmem_grant),
       .o_rvalid       (dmem_rvalid),
-      .o_rdata        (dmem_rdata),
-      .o_rerror       (dmem_rerror)
+      .o_rdata        (dmem_rdata)
   );
 
   // ===========================================================================
@@ -501,7 +503,7 @@ module tb_dma;
       for (int b = 0; b < 64; b++) u_vmem.poke(line, b, 8'($urandom), 1'b0);
     end
     for (int line = 0; line < 2048; line++) begin
-      for (int b = 0; b < 32; b++) u_dmem.poke(line, b, 8'($urandom), 1'b0);
+      for (int b = 0; b < 32; b++) u_dmem.poke(line, b, 8'($urandom));
     end
   endtask
 
@@ -911,6 +913,49 @@ module tb_dma;
     check(write_rate >= 0.98, "VMEM to AXI below one beat a cycle");
   endtask
 
+  // AXI to DMEM beside DMEM to AXI. Lines in different halves move one beat a
+  // cycle each way, and lines in one half share its port.
+  task automatic test_rate_dmem(logic same_half);
+    desc_t list            [$];
+    real   read_rate;
+    real   write_rate;
+    int    both_before;
+    int    contests_before;
+    string name;
+    name = same_half ? "DMEM rate, one half" : "DMEM rate, two halves";
+    set_timing(100, 100, 0, 100);
+    list.push_back(make(
+                   2, EP_AXI, 32'hB000_0000, EP_DMEM, same_half ? 32'h4000 : 32'h8000, 4096, 4, 1));
+    list.push_back(make(3, EP_DMEM, 32'h0000_0000, EP_AXI, 32'hB100_0000, 4096, 4, 1));
+    both_before     = u_dmem.both_grants;
+    contests_before = u_dmem.contests;
+    u_axi.clear_counts();
+    run(list, name, 1'b0);
+    read_rate = real'(u_axi.read_beats) / real'(u_axi.last_read_cycle - u_axi.first_read_cycle + 1);
+    write_rate = real'(u_axi.write_beats) /
+        real'(u_axi.last_write_cycle - u_axi.first_write_cycle + 1);
+    $display("%s: %0d read beats at %0.3f a cycle, %0d write beats at %0.3f a cycle", name,
+             u_axi.read_beats, read_rate, u_axi.write_beats, write_rate);
+    $display("%s: %0d cycles with both DMEM ports granted, %0d contested grants", name,
+             u_dmem.both_grants - both_before, u_dmem.contests - contests_before);
+    if (same_half) begin
+      longint first;
+      longint last;
+      real    total_rate;
+      first = u_axi.first_read_cycle < u_axi.first_write_cycle ? u_axi.first_read_cycle :
+          u_axi.first_write_cycle;
+      last = u_axi.last_read_cycle > u_axi.last_write_cycle ? u_axi.last_read_cycle :
+          u_axi.last_write_cycle;
+      total_rate = real'(u_axi.read_beats + u_axi.write_beats) / real'(last - first + 1);
+      $display("%s: %0.3f beats a cycle in total", name, total_rate);
+      check(total_rate >= 0.9, "turns on one DMEM half left the half idle");
+      check(write_rate >= 0.45, "the reader did not get its turns on the shared half");
+    end else begin
+      check(read_rate >= 0.98, "AXI to DMEM below one beat a cycle");
+      check(write_rate >= 0.98, "DMEM to AXI below one beat a cycle");
+    end
+  endtask
+
   // Reset in the middle of traffic, then an access in the first cycle
   task automatic test_reset();
     desc_t        list        [$];
@@ -1011,6 +1056,8 @@ module tb_dma;
     test_random(4);
     test_inflight();
     test_rate();
+    test_rate_dmem(1'b0);
+    test_rate_dmem(1'b1);
     set_timing(100, 100, 0, 100);
     test_limits(long_counts);
     test_reset();
@@ -1019,6 +1066,8 @@ module tb_dma;
     check(beats_counted == handshakes && handshakes > 0, $sformatf(
           "beat output counted %0d, the port moved %0d", beats_counted, handshakes));
     check(u_axi.protocol_errors == 0, "AXI protocol errors");
+    check(u_dmem.both_grants > 0 && u_dmem.contests > 0,
+          "the DMEM ports were never granted together or never met on one half");
     errors += u_axi.protocol_errors + u_vmem.held_errors + u_dmem.held_errors - held_ignored;
     $display("memory requests cut by reset: %0d", held_ignored);
     $display("cycles %0d, done events %0d, error events %0d", cycle, done_events, error_events);

@@ -16,7 +16,8 @@ DMA_RTL = $(RTL_DIR)/pkg/mvd_pkg.sv $(RTL_DIR)/common/mvd_ram_pkg.sv \
   $(RTL_DIR)/common/mvd_ram_1r1w_tile.sv $(RTL_DIR)/common/mvd_ram_1r1w.sv \
   $(RTL_DIR)/common/mvd_fifo.sv $(RTL_DIR)/dma/mvd_dma_pkg.sv \
   $(filter-out %/mvd_dma_pkg.sv,$(sort $(wildcard $(RTL_DIR)/dma/mvd_*.sv)))
-DMA_TB = dv/unit/sys/sys_mem_model.sv $(DMA_TB_DIR)/dma_axi_memory.sv $(DMA_TB_DIR)/tb_dma.sv
+DMA_TB = dv/unit/sys/sys_mem_model.sv $(DMA_TB_DIR)/dma_dmem_model.sv \
+  $(DMA_TB_DIR)/dma_axi_memory.sv $(DMA_TB_DIR)/tb_dma.sv
 
 # -----------------------------------------------------------------------------
 # Simulator

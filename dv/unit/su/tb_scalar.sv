@@ -27,6 +27,8 @@ module tb_scalar;
   localparam int WR_CTL = 7;
   localparam int S_LD_X_OP = SLS_LD_X;
   localparam int S_ST_X_OP = SLS_ST_X;
+  localparam int DMA_READ = 0;
+  localparam int DMA_WRITE = 1;
 
   // ===========================================================================
   // DUT
@@ -51,8 +53,8 @@ module tb_scalar;
   trap_report_t                   trap;
   logic                           bpush_valid;
   logic         [     WORD_W-1:0] bpush_data;
-  dmem_req_t                      dma_req;
-  logic                           dma_grant;
+  dmem_req_t                      dma_req      [              2];
+  logic         [            1:0] dma_grant;
   dmem_req_t                      axi_req;
   logic                           axi_grant;
   logic                           rvalid_dma;
@@ -116,48 +118,52 @@ module tb_scalar;
     logic       value;
   } pwrite_t;
 
-  logic    [           31:0] srf              [        SREG_COUNT];
-  logic                      preds            [        PRED_COUNT];
-  logic    [            7:0] mem              [    2**DMEM_ADDR_W];
-  int                        reg_ready        [        SREG_COUNT];
-  int                        pred_ready       [        PRED_COUNT];
-  int                        word_ready       [2**(DMEM_ADDR_W-2)];
+  logic    [           31:0] srf                [        SREG_COUNT];
+  logic                      preds              [        PRED_COUNT];
+  logic    [            7:0] mem                [    2**DMEM_ADDR_W];
+  int                        reg_ready          [        SREG_COUNT];
+  int                        pred_ready         [        PRED_COUNT];
+  int                        word_ready         [2**(DMEM_ADDR_W-2)];
 
   // Expected results by cycle modulo RING
-  write_t                    exp_srf          [              RING] [TRACE_SRF_PORTS];
-  pwrite_t                   exp_pred         [              RING] [              2];
-  logic                      exp_st           [              RING];
-  logic    [           15:0] exp_st_addr      [              RING];
-  logic    [            2:0] exp_st_size      [              RING];
-  logic    [           31:0] exp_st_data      [              RING];
-  logic                      exp_push         [              RING];
-  logic    [           31:0] exp_push_data    [              RING];
-  logic                      exp_trap         [              RING];
-  logic    [            4:0] exp_cause        [              RING];
-  logic    [           31:0] exp_tval         [              RING];
-  logic                      kill_at          [              RING];
-  write_t                    v2s_plan         [              RING] [              2];
+  write_t                    exp_srf            [              RING] [TRACE_SRF_PORTS];
+  pwrite_t                   exp_pred           [              RING] [              2];
+  logic                      exp_st             [              RING];
+  logic    [           15:0] exp_st_addr        [              RING];
+  logic    [            2:0] exp_st_size        [              RING];
+  logic    [           31:0] exp_st_data        [              RING];
+  logic                      exp_push           [              RING];
+  logic    [           31:0] exp_push_data      [              RING];
+  logic                      exp_trap           [              RING];
+  logic    [            4:0] exp_cause          [              RING];
+  logic    [           31:0] exp_tval           [              RING];
+  logic                      kill_at            [              RING];
+  write_t                    v2s_plan           [              RING] [              2];
 
-  logic    [           31:0] exp_rd           [                 4];
+  logic    [           31:0] exp_rd             [                 4];
   logic    [            7:0] exp_pred_mask;
   logic    [            7:0] exp_pred_value;
 
   // External ports
-  logic    [DMEM_LINE_W-1:0] exp_rdata_q      [                 $];
-  logic                      exp_rdma_q       [                 $];
-  int                        exp_rtime_q      [                 $];
+  logic    [DMEM_LINE_W-1:0] exp_rdata_q        [                 $];
+  logic                      exp_rdma_q         [                 $];
+  int                        exp_rtime_q        [                 $];
 
   int                        cycle;
   int                        killed_until;
   int                        errors;
   int                        checks;
   int                        traps_seen;
-  int                        stats_ops        [string];
+  int                        stats_ops          [string];
   int                        cover_merge;
-  int                        recent_stores    [                 $];
+  int                        recent_stores      [                 $];
   int                        cover_sb_max;
   int                        cover_ext_wait;
   int                        cover_two_grants;
+  int                        cover_dma_pair;
+  int                        cover_dma_turn;
+  int                        arbitration_errors;
+  logic                      turn_write;
   int                        cover_conflict;
 
   typedef enum int {
@@ -172,7 +178,7 @@ module tb_scalar;
   int     issued;
   int     preload_line;
   int     readback_line;
-  bit     dma_wait;
+  bit     dma_wait      [2];
   bit     axi_wait;
   bit     reads_checked;
   int     last_issue;
@@ -694,14 +700,23 @@ module tb_scalar;
   // External ports
   // ===========================================================================
 
-  function automatic dmem_req_t ext_request();
+  // The DMA read port only reads and its write port only writes
+  function automatic dmem_req_t ext_request(int kind);
     dmem_req_t req;
     int        line = CORE_LINES + rand_range(0, EXT_LINES - 1);
     req.valid = 1'b1;
-    req.write = chance(50);
-    req.line  = {1'($urandom_range(1)), 10'(line)};
+    case (kind)
+      DMA_READ:  req.write = 1'b0;
+      DMA_WRITE: req.write = 1'b1;
+      default:   req.write = chance(50);
+    endcase
+    req.line = {1'($urandom_range(1)), 10'(line)};
     for (int k = 0; k < DMEM_LINE_W / 32; k++) req.wdata[32*k+:32] = $urandom;
     req.wbe = chance(50) ? '1 : $urandom;
+    if (!req.write) begin
+      req.wdata = '0;
+      req.wbe   = '0;
+    end
     return req;
   endfunction
 
@@ -886,11 +901,64 @@ module tb_scalar;
           cover_sb_max = int'(u_dut.u_dmem.sb_count_r[h]);
         end
       end
-      if ((dma_req.valid && !dma_grant && u_dut.u_dmem.sb_count_r[dma_req.line[10]] != 0) ||
-          (axi_req.valid && !axi_grant && u_dut.u_dmem.sb_count_r[axi_req.line[10]] != 0)) begin
+      for (int port = 0; port < 2; port++) begin
+        if (dma_req[port].valid && !dma_grant[port] &&
+            u_dut.u_dmem.sb_count_r[dma_req[port].line[10]] != 0) begin
+          cover_ext_wait++;
+        end
+      end
+      if (axi_req.valid && !axi_grant && u_dut.u_dmem.sb_count_r[axi_req.line[10]] != 0) begin
         cover_ext_wait++;
       end
-      if (dma_grant && axi_grant) cover_two_grants++;
+      if (dma_grant != '0 && axi_grant) cover_two_grants++;
+      if (dma_grant == 2'b11) cover_dma_pair++;
+    end
+  end
+
+  // Reference of the port order of each half: core load, store buffer, DMA,
+  // AXI. The DMA read and write take turns on one half, and an AXI read waits
+  // while the DMA reads, because both return on one bus. The core load and
+  // the store buffer level are taken from the unit's own nets.
+  always @(negedge clk) begin
+    logic [1:0] expect_dma;
+    logic       expect_axi;
+    logic       contest;
+    logic [1:0] busy;
+    if (!rst_n) begin
+      turn_write = 1'b0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        busy[h] = (u_dut.u_dmem.i_ld_valid && u_dut.u_dmem.i_ld_addr[15] == 1'(h)) ||
+            u_dut.u_dmem.sb_count_r[h] != 0;
+      end
+      contest = dma_req[DMA_READ].valid && dma_req[DMA_WRITE].valid &&
+          dma_req[DMA_READ].line[10] == dma_req[DMA_WRITE].line[10];
+      expect_dma = '0;
+      for (int port = 0; port < 2; port++) begin
+        if (dma_req[port].valid && !busy[dma_req[port].line[10]]) begin
+          expect_dma[port] = !contest || (turn_write == (port == DMA_WRITE));
+        end
+      end
+      expect_axi = axi_req.valid && !busy[axi_req.line[10]] &&
+          !(dma_req[DMA_READ].valid && dma_req[DMA_READ].line[10] == axi_req.line[10]) &&
+          !(dma_req[DMA_WRITE].valid && dma_req[DMA_WRITE].line[10] == axi_req.line[10]) &&
+          !(expect_dma[DMA_READ] && !axi_req.write);
+      checks++;
+      if (dma_grant !== expect_dma || axi_grant !== expect_axi) begin
+        arbitration_errors++;
+        fail($sformatf(
+             "cycle %0d grants: DMA %b AXI %b, expected DMA %b AXI %b",
+             cycle,
+             dma_grant,
+             axi_grant,
+             expect_dma,
+             expect_axi
+             ));
+      end
+      if (contest && expect_dma != '0) begin
+        cover_dma_turn++;
+        turn_write = expect_dma[DMA_READ];
+      end
     end
   end
 
@@ -912,16 +980,20 @@ module tb_scalar;
     if (!$value$plusargs("packets=%d", num_packets)) num_packets = 20000;
     void'($urandom(seed));
 
-    errors           = 0;
-    checks           = 0;
-    traps_seen       = 0;
-    cover_merge      = 0;
-    cover_sb_max     = 0;
-    cover_ext_wait   = 0;
-    cover_two_grants = 0;
-    cover_conflict   = 0;
-    cycle            = 0;
-    killed_until     = -1;
+    errors             = 0;
+    checks             = 0;
+    traps_seen         = 0;
+    cover_merge        = 0;
+    cover_sb_max       = 0;
+    cover_ext_wait     = 0;
+    cover_two_grants   = 0;
+    cover_dma_pair     = 0;
+    cover_dma_turn     = 0;
+    arbitration_errors = 0;
+    turn_write         = 1'b0;
+    cover_conflict     = 0;
+    cycle              = 0;
+    killed_until       = -1;
     for (int r = 0; r < SREG_COUNT; r++) begin
       srf[r]       = '0;
       reg_ready[r] = (r == 0) ? 0 : NEVER;
@@ -947,7 +1019,7 @@ module tb_scalar;
     ctl_wr_idx  = '0;
     ctl_wr_data = '0;
     kill        = 1'b0;
-    dma_req     = '0;
+    dma_req     = '{default: '0};
     axi_req     = '0;
     for (int k = 0; k < 2; k++) begin
       v2s_valid[k] = 1'b0;
@@ -962,7 +1034,7 @@ module tb_scalar;
     issued        = 0;
     preload_line  = 0;
     readback_line = 0;
-    dma_wait      = 1'b0;
+    dma_wait      = '{default: 1'b0};
     axi_wait      = 1'b0;
     last_issue    = 0;
 
@@ -1012,12 +1084,14 @@ module tb_scalar;
           issued++;
           last_issue = cycle;
           if (!axi_wait) begin
-            axi_req  = chance(20) ? ext_request() : '0;
+            axi_req  = chance(20) ? ext_request(2) : '0;
             axi_wait = axi_req.valid;
           end
-          if (!dma_wait) begin
-            dma_req  = chance(20) ? ext_request() : '0;
-            dma_wait = dma_req.valid;
+          for (int port = 0; port < 2; port++) begin
+            if (!dma_wait[port]) begin
+              dma_req[port]  = chance(25) ? ext_request(port) : '0;
+              dma_wait[port] = dma_req[port].valid;
+            end
           end
         end
 
@@ -1026,23 +1100,27 @@ module tb_scalar;
         default: begin
           idle_packet();
           if (!axi_wait) axi_req = '0;
-          if (!dma_wait && readback_line < ALL_LINES && cycle > last_issue + COMMIT_AGE) begin
-            dma_req.valid = 1'b1;
-            dma_req.write = 1'b0;
-            dma_req.line  = DMEM_LINE_IDX_W'(readback_line);
+          if (!dma_wait[DMA_WRITE]) dma_req[DMA_WRITE] = '0;
+          if (!dma_wait[DMA_READ] && readback_line < ALL_LINES &&
+              cycle > last_issue + COMMIT_AGE) begin
+            dma_req[DMA_READ]       = '0;
+            dma_req[DMA_READ].valid = 1'b1;
+            dma_req[DMA_READ].line  = DMEM_LINE_IDX_W'(readback_line);
             readback_line++;
-            dma_wait = 1'b1;
-          end else if (!dma_wait) begin
-            dma_req = '0;
+            dma_wait[DMA_READ] = 1'b1;
+          end else if (!dma_wait[DMA_READ]) begin
+            dma_req[DMA_READ] = '0;
           end
         end
       endcase
 
       @(negedge clk);
       check_cycle();
-      if (dma_grant) begin
-        ext_grant(dma_req, 1'b1);
-        dma_wait = 1'b0;
+      for (int port = 0; port < 2; port++) begin
+        if (dma_grant[port]) begin
+          ext_grant(dma_req[port], 1'b1);
+          dma_wait[port] = 1'b0;
+        end
       end
       if (axi_grant) begin
         ext_grant(axi_req, 1'b0);
@@ -1057,8 +1135,8 @@ module tb_scalar;
         phase = PHASE_RUN;
       end else if (phase == PHASE_RUN && issued == num_packets) begin
         phase = PHASE_READBACK;
-      end else if (phase == PHASE_READBACK && readback_line == ALL_LINES && !dma_wait &&
-                   !axi_wait && exp_rtime_q.size() == 0) begin
+      end else if (phase == PHASE_READBACK && readback_line == ALL_LINES && !dma_wait[DMA_READ] &&
+                   !dma_wait[DMA_WRITE] && !axi_wait && exp_rtime_q.size() == 0) begin
         break;
       end
       if (cycle > WATCHDOG_CYCLES) begin
@@ -1071,10 +1149,12 @@ module tb_scalar;
              num_packets, traps_seen, checks, errors);
     $display("  merged loads %0d, store buffer peak %0d, external waits %0d, double grants %0d,",
              cover_merge, cover_sb_max, cover_ext_wait, cover_two_grants);
+    $display("  both DMA ports granted %0d, DMA turns on one half %0d, arbitration errors %0d",
+             cover_dma_pair, cover_dma_turn, arbitration_errors);
     $display("  same-cycle write conflicts %0d", cover_conflict);
     foreach (stats_ops[name]) $display("  %s %0d", name, stats_ops[name]);
     if (errors == 0 && traps_seen > 0 && checks > 0 && cover_merge > 0 && cover_sb_max > 1 &&
-        cover_ext_wait > 0 && cover_two_grants > 0) begin
+        cover_ext_wait > 0 && cover_two_grants > 0 && cover_dma_pair > 0 && cover_dma_turn > 0) begin
       $display("TEST PASSED: tb_scalar, %0d checks", checks);
     end else begin
       $fatal(1, "TEST FAILED: tb_scalar, %0d errors in %0d checks", errors, checks);
