@@ -246,10 +246,24 @@ def tests():
         Channel(1, VMEM, AXI, 0x00000, 0x80510000, 0x4000),
     ], [REFERENCE, "background off", "plusargs +axi_expect_run=256"], None)
 
-    # The DMEM port takes one line a cycle, which both directions share
-    table["dma_full_rate_dmem"] = ("one beat a cycle in total, DMEM halves", [
-        Channel(0, AXI, DMEM, 0x80520000, 0x8000, 0x3000),
-        Channel(1, DMEM, AXI, 0x0000, 0x80530000, 0x3000),
+    # The DMEM serves a DMA read and a DMA write in one cycle when they fall in
+    # different halves. A run of 512 cycles, twice what the AXI read buffer
+    # holds, is reached only if both DMEM ports move a line in every cycle.
+    # The blocks stay below the background regions at 0x5000 and 0xD000.
+    table["dma_full_rate_dmem"] = ("one beat a cycle each way, DMEM halves", [
+        Channel(0, AXI, DMEM, 0x80520000, 0x8000, 0x5000),
+        Channel(1, DMEM, AXI, 0x0000, 0x80530000, 0x5000),
+    ], [REFERENCE, "background off", "plusargs +axi_expect_run=512"], None)
+
+    table["dma_full_rate_dmem_swap"] = ("one beat a cycle each way, DMEM halves swapped", [
+        Channel(0, AXI, DMEM, 0x80540000, 0x0000, 0x5000),
+        Channel(1, DMEM, AXI, 0x8000, 0x80550000, 0x5000),
+    ], [REFERENCE, "background off", "plusargs +axi_expect_run=512"], None)
+
+    # Both directions in one half take turns on its port
+    table["dma_full_rate_dmem_shared"] = ("one beat a cycle in total, one DMEM half", [
+        Channel(0, AXI, DMEM, 0x80560000, 0x2800, 0x2800),
+        Channel(1, DMEM, AXI, 0x0000, 0x80570000, 0x2800),
     ], [REFERENCE, "background off", "plusargs +axi_expect_any_run=256"], None)
 
     table["dma_random_delays"] = ("random delays on all five channels", [
