@@ -59,6 +59,8 @@ module mvd_dma_buf
   logic      [           3:0] free_slot_r;
   logic      [           3:0] free_slot_nxt;
   logic      [SLOT_COUNT-1:0] err_r;
+  logic      [           1:0] release_r;
+  logic      [           3:0] release_slot_r  [         2];
   dma_slot_t                  info_r          [SLOT_COUNT];
   logic                       prio_r;
   logic      [           1:0] queue_push;
@@ -75,14 +77,25 @@ module mvd_dma_buf
   // The lowest free slot is found from the next state and registered, so
   // that the scheduler sees it at the start of the cycle. Both outcomes of
   // an allocation are searched ahead of the allocation itself, which comes
-  // late in the cycle.
+  // late in the cycle. Releases come late too, from the sinks' choice of
+  // their next burst, so they are registered and free their slot one cycle
+  // later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) release_r <= '0;
+    else release_r <= i_release;
+  end
+
+  always_ff @(posedge i_clk) begin
+    release_slot_r <= i_release_slot;
+  end
+
   always_comb begin
     logic [SLOT_COUNT-1:0] kept;
     logic [SLOT_COUNT-1:0] taken;
     kept = used_r;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
       for (int sink = 0; sink < 2; sink++) begin
-        if (i_release[sink] && i_release_slot[sink] == 4'(slot)) kept[slot] = 1'b0;
+        if (release_r[sink] && release_slot_r[sink] == 4'(slot)) kept[slot] = 1'b0;
       end
     end
     taken                              = kept;
@@ -226,6 +239,12 @@ module mvd_dma_buf
 
   a_release_of_used_slot_local :
   assert property (i_release[1] |-> used_r[i_release_slot[1][SLOT_IDX_W-1:0]]);
+
+  a_registered_release_of_used_slot :
+  assert property (release_r[0] |-> used_r[release_slot_r[0][SLOT_IDX_W-1:0]]);
+
+  a_registered_release_of_used_slot_local :
+  assert property (release_r[1] |-> used_r[release_slot_r[1][SLOT_IDX_W-1:0]]);
 
   a_no_double_release :
   assert property (i_release == 2'b11 |-> i_release_slot[0] != i_release_slot[1]);
