@@ -31,7 +31,7 @@ Module                    Part                    Contents
 ``mvd_dma_axi_wr``        AXI write engine        AW register, W pipeline, B capture
 ``mvd_dma_local_rd``      local reader            VMEM and DMEM line reads into the local buffer
 ``mvd_dma_local_wr``      local writer            VMEM and DMEM line writes from either buffer
-``mvd_dma_port``          port share, two         reader and writer on one memory port
+``mvd_dma_port``          VMEM port share         reader and writer on the VMEM port
 ========================  ======================  =====================================================
 
 The sizes of the engine are listed in the following table.
@@ -74,8 +74,10 @@ Port                     Dir  Type or width         Function
 ``o_beats``              out  2                     R and W beats taken this cycle, for the
                                                     debug counters
 ``o_m_*``, ``i_m_*``     --   --                    256-bit AXI4 manager
-``o_dmem_req``           out  ``dmem_req_t``        DMEM line request
-``i_dmem_grant``         in   1                     request taken this cycle
+``o_dmem_req[2]``        out  ``dmem_req_t``        DMEM line requests, element 0 reads and
+                                                    element 1 writes
+``i_dmem_grant``         in   2                     request taken this cycle, one bit per
+                                                    element
 ``i_dmem_rvalid``        in   1                     read data, DMEM_RD_LATENCY after the grant
 ``i_dmem_rdata``         in   256                   DMEM line read
 ``o_vmem_req``           out  ``vmem_req_t``        VMEM line request
@@ -206,11 +208,17 @@ from the two memories never meet on the buffer.
 The local writer takes full slots from either buffer. It joins two beats into
 one 64-byte VMEM write when they fill the same line, and writes a single beat
 with the byte enables of its half otherwise. Writes wait in a three-entry queue
-for their grant. The reader and the writer share each memory port, taking turns
-when both have a request. A request that was not granted is offered again
-unchanged until its grant.
+for their grant. A request that was not granted is offered again unchanged
+until its grant.
 
-The DMA port of each memory is granted only in cycles that the core and its
+The reader and the writer share the VMEM port, taking turns when both have a
+request. The DMEM gives the engine a read port, used by the reader, and a write
+port, used by the writer. A read and a write in different DMEM halves are
+granted in the same cycle, and a read and a write in one half take turns on its
+RAM port. The turn passes to the other port each time one of them is served
+while both wait on that half.
+
+The DMA ports of each memory are granted only in cycles that the core and its
 delayed-store buffers leave idle, ahead of the AXI subordinate. The engine
 never changes the core's timing.
 
@@ -218,13 +226,14 @@ never changes the core's timing.
 --------------
 
 With free banks and an AXI memory that answers at once, the engine moves one
-256-bit beat a cycle from AXI to the VMEM and at the same time one beat a cycle
-from the VMEM to AXI, because line-aligned VMEM traffic needs one access per two
-beats in each direction. The DMEM takes one line a cycle in total, so AXI to DMEM
-and DMEM to AXI share one beat a cycle. The measured rates are given in section
-9. Transfers from AXI to AXI and from a local memory to a local memory pass
-through one buffer, whose read port the two sinks share, and rows shorter than
-two beats give one burst per row.
+256-bit beat a cycle from AXI to a local memory and at the same time one beat a
+cycle from a local memory to AXI. Line-aligned VMEM traffic needs one access per
+two beats in each direction. In the DMEM the two directions use their own ports
+when their lines lie in different halves. When both lie in one half, they share
+its port and move one beat a cycle together. The measured rates are given in
+section 9. Transfers from AXI to AXI and from a local memory to a local memory
+pass through one buffer, whose read port the two sinks share, and rows shorter
+than two beats give one burst per row.
 
 6 Completion and Errors
 =======================
@@ -284,8 +293,11 @@ response of them arrives afterwards.
 The unit testbench ``tb_dma`` drives the engine through the CSR and APB ports
 against a 256-bit AXI memory with random ready and valid delays on all five
 channels, read and write responses picked at random across IDs, and SLVERR and
-DECERR regions. The VMEM and DMEM ports are models with random grants, their
-fixed read latencies and per-byte parity errors. Expected data come from a
+DECERR regions. The VMEM port is a model with random grants, its fixed read
+latency and per-byte parity errors. The DMEM model has a read port and a write
+port, frees each half in a cycle at random, and makes a read and a write on one
+half take turns. Both models check that a request is held until its grant.
+Expected data come from a
 reference of the 3-D address sequence written with multiplications, which the
 engine does not use. The cases are listed in the following table.
 
@@ -305,6 +317,8 @@ random                             ten rounds of eight channels at once, random 
                                    strides, two timing settings
 in flight                          long AXI latency, the limit of 16 reached
 full rate                          AXI to VMEM and VMEM to AXI at once, beats per cycle
+DMEM rate                          AXI to DMEM and DMEM to AXI at once, in different halves and
+                                   in one half, beats per cycle
 limits                             ACNT 0xFFE0 both ways, BCNT 65,535, CCNT 65,535
 reset                              reset under traffic on eight channels, APB access in the first
                                    cycle after it, a transfer after it
@@ -312,19 +326,51 @@ reset                              reset under traffic on eight channels, APB ac
 
 The concurrent assertions of the RTL check the AXI handshakes (valid held until
 ready with a stable payload), the 4 KiB rule, the count of AXI bursts in flight,
-requests held until their grant, buffer slot use and the queues. The testbench
-checks the AXI protocol again on the memory side, and checks that every rising
-DONE or ERROR comes with its event and every event with a rising flag.
+requests on the VMEM port and on each DMEM port held until their grant, grants
+only to valid requests, no request while in reset, buffer slot use and the
+queues. The testbench checks the AXI protocol again on the memory side, and
+checks that every rising DONE or ERROR comes with its event and every event
+with a rising flag.
 
 The results of ``make test-unit_dma_s1``, ``test-unit_dma_s2`` and
-``test-unit_dma_vl`` are listed in the following table.
+``test-unit_dma_vl`` are listed in the following table. A rate is the number of
+beats of one direction on the manager port divided by the cycles from its first
+to its last beat. The least value of the three runs is given.
 
 ==========================================  ===============================================
 Figure                                      Result
 ==========================================  ===============================================
 AXI to VMEM with VMEM to AXI at once        1.000 beats a cycle each way, 2,048 beats
+AXI to DMEM with DMEM to AXI at once,       1.000 beats a cycle each way, 512 beats
+different halves
+AXI to DMEM with DMEM to AXI at once,       0.996 beats a cycle in total, DMEM to AXI at
+one half                                    0.510
 AXI bursts in flight, long latency          16
 ==========================================  ===============================================
+
+In the one-half case AXI reads run ahead into the read buffer, so the rate of
+that direction alone does not show the DMEM's share.
+
+The program tests of the following table run the engine inside ``mvd_top``
+beside an AXI memory that answers at once. The testbench memory counts the
+longest run of cycles with a read beat and a write beat in every cycle (both)
+and the longest run of cycles with any beat (any). A run of both longer than
+the 256 beats that the read buffer holds is reached only if the DMEM serves a
+line in each direction in every cycle. With the single DMA port that the DMEM
+had before, ``dma_full_rate_dmem`` gives a run of both of 16 cycles.
+
+==============================  ==================================  ========  ============  ==========
+Test (``make sim TEST=...``)    Transfers                           Beats     Longest run   Required
+==============================  ==================================  ========  ============  ==========
+``dma_full_rate_vmem``          AXI to VMEM half 1, VMEM half 0     512 each  both 497      both 256
+                                to AXI
+``dma_full_rate_dmem``          AXI to DMEM half 1, DMEM half 0     640 each  both 617      both 512
+                                to AXI
+``dma_full_rate_dmem_swap``     AXI to DMEM half 0, DMEM half 1     640 each  both 617      both 512
+                                to AXI
+``dma_full_rate_dmem_shared``   AXI to DMEM and DMEM to AXI, both   320 each  any 321       any 256
+                                in half 0
+==============================  ==================================  ========  ============  ==========
 
 The engine alone was synthesized at 425 MHz (2,353 ps) at the slow corner by
 ``make synth-unit UNIT=mvd_dma``, with 30 % of the period taken outside each
@@ -333,13 +379,14 @@ port. The result is listed in the following table.
 ==========================================  ===============================================
 Figure                                      Result
 ==========================================  ===============================================
-cells, registers                            45,525, 9,687
-area, of which 16 RAM macros                10,442.7 um2, 4,036.1 um2
-slack, with the estimate of the layout      +11 ps, met
-slack, ideal clocks, before any repair      -30 ps
-worst paths                                 CSR read data from the CSR number (a port to
-                                            port path), and the head of the local write
-                                            queue to the VMEM request
+cells, registers                            45,585, 9,696
+area, of which 16 RAM macros                10,439.5 um2, 4,036.1 um2
+slack, with the estimate of the layout      +18 ps, met
+slack, ideal clocks, before any repair      -56 ps
+worst paths, with the estimate              CSR read data from the CSR number and APB read
+                                            data from the APB request (port to port paths)
+worst paths, ideal clocks                   burst length of a channel to its next source
+                                            and destination address
 ==========================================  ===============================================
 
 Synthesis trades spare time for area, so the reported slack stays small on

@@ -478,6 +478,8 @@ core and AXI subordinate on one memory port      the core is served, the AXI req
                                                  for a grant with no time limit
 delayed-store buffer and AXI subordinate         the buffer is served first
 DMA and AXI subordinate on one memory port       the DMA is served first
+DMA read and DMA write on one DMEM half          the two alternate, while in different halves
+                                                 both are served in one cycle
 AXI read and AXI write on one memory port        the two alternate
 AXI write, then core read of the same bytes      the core reads the new bytes once the write
                                                  response has been sent

@@ -62,8 +62,9 @@ Port                      Dir    Type or width       Function
 ``o_trap``                out    ``trap_report_t``   DMEM_ALIGN or DMEM_RANGE (age 3)
 ``o_bpush_valid``         out    1                   broadcast push (age 4)
 ``o_bpush_data``          out    32                  pushed word
-``i_dmem_dma_req``        in     ``dmem_req_t``      DMA line request
-``o_dmem_dma_grant``      out    1                   DMA request taken
+``i_dmem_dma_req[2]``     in     ``dmem_req_t``      DMA line requests, element 0 reads and
+                                                     element 1 writes
+``o_dmem_dma_grant``      out    2                   DMA request taken, one bit per element
 ``i_dmem_axi_req``        in     ``dmem_req_t``      AXI subordinate line request
 ``o_dmem_axi_grant``      out    1                   AXI request taken
 ``o_dmem_rvalid_dma``     out    1                   DMA read data valid
@@ -180,14 +181,25 @@ Priority  User             Condition
 ========  ===============  ========================================================
 1         core load        load of age 2 to this half
 2         store buffer     buffer of this half not empty
-3         DMA              request to this half, buffer of this half empty
-4         AXI              request to this half, buffer empty, port not taken by
-                           DMA, and no DMA read in the same cycle
+3         DMA              read or write request to this half, buffer of this half
+                           empty
+4         AXI              request to this half, buffer empty, no DMA request to
+                           this half, and no DMA read granted in the same cycle
 ========  ===============  ========================================================
 
 A store does not use the port at age 2, so its slot is free for the store buffer.
-The DMA and AXI ports can both be granted in one cycle on different halves,
-provided at most one of them reads, because read data shares one bus.
+
+The DMA has a read port and a write port. A DMA read and a DMA write in
+different halves are both granted in a cycle in which neither half is taken by
+the core or a store buffer. When both request one half, they take turns: the
+half goes to the port whose turn it is, and the turn passes to the other port
+each time one of them is granted while both request that half. The turn starts
+with the read port after reset.
+
+The DMA and AXI ports can be granted in one cycle on different halves, provided
+at most one of them reads, because read data shares one bus. A DMA read is
+served ahead of an AXI read in that case. No external request is granted while
+``i_rst_n`` is low.
 
 7.3 Delayed-store buffer
 ------------------------
@@ -213,6 +225,33 @@ RAM and never overtake them. Under a steady stream of core loads to one half the
 external ports of that half wait. Read data returns on ``o_dmem_rdata`` with
 ``o_dmem_rvalid_dma`` or ``o_dmem_rvalid_axi`` three cycles after the grant.
 
+7.5 Timing
+----------
+
+The grant of each external port is formed from the core load of age 2, the
+store buffer levels, the requests and the DMA turn register in one stage, and
+the RAM address of a half is selected from it in the same cycle. The DMA choice
+of a half depends on the requests and the turn only, so it is settled beside
+the core and store buffer terms. The results at 425 MHz (2,353 ps) in the slow
+corner are listed in the following table, with 30 % of the period taken outside
+each port.
+
+===========================================  ======  ===========  ============  ====================
+Target                                       Cells   Slack with   Slack, ideal  Worst path
+                                                     estimate     clocks
+===========================================  ======  ===========  ============  ====================
+``make synth-unit UNIT=mvd_dmem``            5,780   +44 ps       +37 ps        core load address to
+                                                                                AXI grant (port to
+                                                                                port)
+``make synth-unit UNIT=mvd_scalar``          48,746  +37 ps       -239 ps       read index to read
+                                                                                data (port to port),
+                                                                                and MAC partial
+                                                                                products with ideal
+                                                                                clocks
+===========================================  ======  ===========  ============  ====================
+
+No DMEM path is among the 50 worst paths of ``mvd_scalar`` with ideal clocks.
+
 8 Assertions
 ============
 
@@ -227,9 +266,12 @@ Module          Checks
                 no push from S0
 ``mvd_smac``    issue fields known, function legal, commit known, result known
 ``mvd_sagu``    access and trap exclusive, store size and alignment, trap cause
-``mvd_dmem``    commit and request valids known, grant implies request, one read
-                return per cycle, one user per half, store buffer never
-                overflows, external grant only with an empty buffer
+``mvd_dmem``    commit and request valids known, DMA read port only reads and
+                write port only writes, grant implies request, one read
+                return per cycle, one user per half, AXI only after the DMA,
+                both DMA ports served on free halves, turns kept and passed,
+                no grant in reset, store buffer never overflows, external
+                grant only with an empty buffer
 ``mvd_scalar``  issue, kill and commit valids known, kill drops commits
 ==============  =============================================================
 
@@ -243,12 +285,16 @@ issue and checks every trace port, push, trap and front end read against it in
 the commit cycle. Packets obey the in-flight rule, except that two slots of one
 packet may write one register, which exercises the write priority. Traps are
 taken by the testbench, which pulses ``i_kill`` like the trap control. The DMA
-and AXI ports read and write lines that the core does not use during the run,
-and afterwards every line is read back and compared with the model.
+read, DMA write and AXI ports read and write lines that the core does not use
+during the run, and afterwards every line is read back and compared with the
+model. In every cycle the grants of the three external ports are compared with
+a reference of the port order of section 7.2, which takes the core load and the
+store buffer levels from the unit's nets and keeps its own DMA turn.
 
 A run fails unless it has taken traps, merged buffered bytes into a load, held
-at least two entries in one buffer, made an external port wait for a drain and
-granted both external ports in one cycle. The make targets of the unit are
+at least two entries in one buffer, made an external port wait for a drain,
+granted a DMA and an AXI request in one cycle, granted both DMA ports in one
+cycle and passed the DMA turn on one half. The make targets of the unit are
 listed in the following table.
 
 ==========================  ==========================================================
