@@ -325,3 +325,8 @@ zero or the register value.
 External accesses to a half wait while its store buffer holds entries, so a
 program that loads from one half in every cycle after a store holds off the DMA
 and AXI ports of that half until the loads stop.
+
+The DMA is served ahead of the AXI subordinate on both halves. A DMA transfer
+that reads one half and writes the other at full rate therefore holds off every
+AXI access to the DMEM for as long as it runs. With a single DMA port, the half
+that the DMA did not use in a cycle was left to the AXI subordinate.
