@@ -5,6 +5,7 @@
 
 import argparse
 import cmath
+import itertools
 import math
 import os
 import random
@@ -34,14 +35,22 @@ TWIDDLES = (0x08000, 0x24000)
 AXI_VMEM = 0x40000
 AXI_DMEM = 0x10000
 BEXP_WORD = 0x0000
+DMEM_SCALARS = 0x0008
 
 # Vector registers: six sets of four for the groups, eight for twiddles
 DATA_SETS = 6
 TWIDDLE_REGS = list(range(24, 32))
+BASE_REGS = [30, 31]
 SCALAR_TEMPS = list(range(1, 49))
+SCALAR_REGS = list(range(49, 63))
+PRODUCT_EVERY = 2
 SWAP_TEMPLATE = 0
 
-LATENCY = {"v": 4, "vld": 6, "mmrf": 6, "store": 3, "scale": 4, "bexp": 5, "scalar": 1}
+IMM_LOW = -512
+IMM_HIGH = 511
+BASE_AHEAD = 448
+
+LATENCY = {"v": 4, "vld": 6, "mmrf": 6, "store": 3, "scale": 4, "bexp": 5, "sload": 3}
 
 
 def half_of(address):
@@ -179,25 +188,87 @@ class Builder:
     def __init__(self):
         self.program = Program()
         self.table = TwiddleTable()
+        self.scalars = {}
+        self.stage = 0
         self.set_turn = 0
         self.twiddle_turn = 0
+        self.scalar_turn = 0
         self.block_turn = 0
+        self.cache = {}
+        self.bases = {}
         self.flies = []
 
-    def data_set(self):
-        base = 4 * (self.set_turn % DATA_SETS)
-        self.set_turn += 1
-        return [base, base + 1, base + 2, base + 3]
+    def start_stage(self, stage):
+        self.stage = stage
+        self.set_turn = 0
+        self.twiddle_turn = 0
+        self.cache = {}
+        self.bases = {}
 
-    def twiddle_reg(self):
-        register = TWIDDLE_REGS[self.twiddle_turn % len(TWIDDLE_REGS)]
-        self.twiddle_turn += 1
+    def data_set(self):
+        # Stage 0 has no twiddles, so its groups take every register, and
+        # each gets a spare pair so that its second layer needs no pairing
+        size = 6 if self.stage == 0 else 4
+        sets = 32 // size if self.stage == 0 else DATA_SETS
+        base = size * (self.set_turn % sets)
+        self.set_turn += 1
+        return list(range(base, base + size))
+
+    def twiddle_reg(self, avoid):
+        pool = TWIDDLE_REGS[:-len(BASE_REGS)] if self.bases else TWIDDLE_REGS
+        while True:
+            register = pool[self.twiddle_turn % len(pool)]
+            self.twiddle_turn += 1
+            if register not in avoid:
+                break
+        for number in [n for n, r in self.cache.items() if r == register]:
+            del self.cache[number]
         return register
 
     def block(self):
         block = self.block_turn % 4
         self.block_turn += 1
         return block
+
+    # Twiddles ----------------------------------------------------------------
+
+    def weights(self, stage, layout_a, layout_b, digits, index):
+        """Registers of the two layer twiddles of a group. In the last stage
+        every other group forms its twiddles with vcmul from a per-lane base
+        and a scalar, which moves work from the load slots to the V slots."""
+        if stage == STAGES - 1 and index % PRODUCT_EVERY == PRODUCT_EVERY - 1:
+            first = self.product(stage, layout_a, digits, 2, ())
+            return first, self.product(stage, layout_b, digits, 1, (first,))
+        number_a, number_b = twiddle_vectors(self, stage, layout_a, layout_b, digits)
+        first = self.cached(number_a, ())
+        return first, self.cached(number_b, (first,))
+
+    def cached(self, number, avoid):
+        if number not in self.cache:
+            register = self.twiddle_reg(avoid)
+            self.load_twiddle(register, number)
+            self.cache[number] = register
+        return self.cache[number]
+
+    def product(self, stage, layout, digits, factor, avoid):
+        size = 4 ** (stage + 1)
+        zero = {position: 0 for position in digits}
+        lanes = [exponent_of(stage, layout.lane_digits(lane, zero)) for lane in range(LANES)]
+        vertical = exponent_of(stage, layout.lane_digits(0, digits)) - lanes[0]
+        base_words = tuple(twiddle(factor * j, size) for j in lanes)
+        if base_words not in self.bases:
+            register = BASE_REGS[len(self.bases)]
+            self.bases[base_words] = register
+            self.load_twiddle(register, self.table.add(base_words))
+        scalar_word = word_of(twiddle(factor * vertical, size))
+        if scalar_word not in self.scalars:
+            self.scalars[scalar_word] = len(self.scalars)
+        scalar = SCALAR_REGS[self.scalar_turn % len(SCALAR_REGS)]
+        self.scalar_turn += 1
+        self.scalar_load(scalar, DMEM_SCALARS + 4 * self.scalars[scalar_word])
+        register = self.twiddle_reg(avoid)
+        self.multiply(register, self.bases[base_words], scalar)
+        return register
 
     # Memory access ---------------------------------------------------------
 
@@ -238,7 +309,16 @@ class Builder:
         return self.program.add(op, reads=rows,
                                 writes=[(("mem", address), LATENCY["store"])])
 
+    def scalar_load(self, register, address):
+        op = Op("sls", "ldw r%d, [r0+%d]" % (register, address))
+        return self.program.add(op, writes=[(("r", register), LATENCY["sload"])])
+
     # Vector compute ----------------------------------------------------------
+
+    def multiply(self, vd, va, rs):
+        op = Op("v", "vcmul v%d, v%d, r%d" % (vd, va, rs))
+        return self.program.add(op, reads=[vreg(va), ("r", rs)],
+                                writes=[(vreg(vd), LATENCY["v"])])
 
     def write_row(self, block, row, register):
         op = Op("v", "mrow.wr m%d.r%d, v%d" % (4 * block, row, register))
@@ -313,73 +393,116 @@ def twiddle_vectors(builder, stage, layout_a, layout_b, digits):
     return builder.table.add(words_a), builder.table.add(words_b)
 
 
+def window_misses(addresses):
+    """Address register loads for a stream of accesses under LRU, as the
+    scheduler would need them without timing."""
+    windows = []
+    misses = 0
+    for address in addresses:
+        hit = next((w for w in windows if IMM_LOW <= address - w <= IMM_HIGH), None)
+        if hit is None:
+            misses += 1
+            hit = address + BASE_AHEAD
+        else:
+            windows.remove(hit)
+        windows.append(hit)
+        del windows[:-8]
+    return misses
+
+
+def group_order(fixed, accesses, twiddle_key):
+    """The order of the group digits, last fastest, that needs the fewest
+    address register loads and twiddle loads."""
+    best = None
+    for order in itertools.permutations(fixed):
+        groups = group_digits(order)
+        addresses = [a for digits in groups for a in accesses(digits)]
+        keys = [twiddle_key(digits) for digits in groups]
+        changes = sum(1 for before, after in zip(keys, keys[1:]) if before != after)
+        cost = window_misses(addresses) + 2 * changes
+        if best is None or cost < best[0]:
+            best = (cost, list(order))
+    return best[1]
+
+
 def plan(builder):
     """Six radix-4 stages. Stage s combines position 5 - s into q_s. Stage 0
     turns its output through the MMRF to move position 0 out of the lanes,
     stage 4 turns its input to move position 1 out, and stages 1 and 5 swap
-    the lane digits between their layers."""
-    natural = Layout(1, 0, [2, 3, 4, 5])
+    the lane digits between their layers. Each intermediate buffer puts the
+    next stage's rows at rank 0, so that a group loads four neighbours."""
     layouts = [
-        natural,
-        ascending(1, 5),
-        ascending(5, 1),
-        ascending(5, 1),
-        ascending(5, 1),
-        ascending(5, 4),
+        Layout(1, 0, [2, 3, 4, 5]),
+        Layout(1, 5, [4, 0, 2, 3]),
+        Layout(5, 1, [3, 4, 0, 2]),
+        Layout(5, 1, [2, 3, 0, 4]),
+        Layout(5, 1, [4, 2, 0, 3]),
+        Layout(5, 4, [0, 1, 2, 3]),
+        Layout(4, 5, [3, 2, 1, 0]),
     ]
-    final = Layout(4, 5, [3, 2, 1, 0])
     buffers = [INPUT, BUFFER[1], BUFFER[0], BUFFER[1], BUFFER[0], BUFFER[1], BUFFER[0]]
 
     for stage in range(STAGES):
         combine = STAGES - 1 - stage
         source = layouts[stage]
-        target = layouts[stage + 1] if stage + 1 < STAGES else final
+        target = layouts[stage + 1]
         source_base = buffers[stage]
         target_base = buffers[stage + 1]
         turn_in = stage == 4
         turn_out = stage == 0
         swap_lanes = stage in (1, 5)
+        builder.start_stage(stage)
 
         if turn_in:
             working = Layout(source.upper, 4, None)
             fixed = [p for p in source.order if p not in (combine, 4)]
+            rows = [(4, row) for row in range(4)]
         else:
             working = source
             fixed = [p for p in source.order if p != combine]
+            rows = [(combine, m) for m in (0, 2, 1, 3)]
         second = swapped(working) if swap_lanes else working
+        if turn_out:
+            columns = [(0, column) for column in range(4)]
+        else:
+            columns = [(combine, q) for q in range(4)]
 
-        # Groups follow the target order, so that each store stream moves on
-        # by one vector and keeps its address register
-        rank = {position: index for index, position in enumerate(target.order)}
-        fixed.sort(key=lambda position: -rank[position])
-        for digits in group_digits(fixed):
+        def source_address(digits, position, value):
+            return source_base + VECTOR * source.vector({**digits, position: value})
+
+        def target_address(digits, position, value):
+            return target_base + VECTOR * target.vector({**digits, position: value})
+
+        def accesses(digits):
+            return ([source_address(digits, p, v) for p, v in rows]
+                    + [target_address(digits, p, v) for p, v in columns])
+
+        def twiddle_key(digits):
+            return tuple(digits[p] for p in sorted(digits) if p > combine)
+
+        order = group_order(fixed, accesses, twiddle_key)
+        for index, digits in enumerate(group_digits(order)):
             regs = builder.data_set()
             # x0 and x2 form one pair, x1 and x3 the other
             place = {0: regs[0], 2: regs[1], 1: regs[2], 3: regs[3]}
 
             if turn_in:
                 block = builder.block()
-                for row in range(4):
-                    address = source_base + VECTOR * source.vector({**digits, 4: row})
-                    builder.load_row(block, row, address)
+                for position, row in rows:
+                    builder.load_row(block, row, source_address(digits, position, row))
                 for column in range(4):
                     builder.read_column(place[column], block, column)
             else:
-                for m in (0, 2, 1, 3):
-                    address = source_base + VECTOR * source.vector({**digits, combine: m})
-                    builder.load(place[m], address)
+                for position, m in rows:
+                    builder.load(place[m], source_address(digits, position, m))
 
             if stage == 0:
                 builder.butterfly_pair([("vbfly", regs[0], regs[0], regs[1], False, 0)])
                 builder.butterfly_pair([("vbfly", regs[2], regs[2], regs[3], False, 0)])
-                builder.butterfly_pair([("vbfly", regs[0], regs[0], regs[2], False, 1),
-                                        ("vbfly", regs[2], regs[1], regs[3], True, 1)])
+                builder.butterfly_pair([("vbfly", regs[4], regs[0], regs[2], False, 1)])
+                builder.butterfly_pair([("vbfly", regs[0], regs[1], regs[3], True, 1)])
             else:
-                number_a, number_b = twiddle_vectors(builder, stage, working, second, digits)
-                weight_a = builder.twiddle_reg()
-                weight_b = builder.twiddle_reg()
-                builder.load_twiddle(weight_a, number_a)
-                builder.load_twiddle(weight_b, number_b)
+                weight_a, weight_b = builder.weights(stage, working, second, digits, index)
                 builder.butterfly_pair([("vcbfly", regs[0], regs[0], weight_a, False, 0)])
                 builder.butterfly_pair([("vcbfly", regs[2], regs[2], weight_a, False, 0)])
                 if swap_lanes:
@@ -392,19 +515,20 @@ def plan(builder):
                 builder.butterfly_pair([("vcbfly", regs[2], regs[2], weight_b, True, 1)])
 
             # o0, o2 in the first pair and o1, o3 in the second
-            result = {0: regs[0], 2: regs[1], 1: regs[2], 3: regs[3]}
+            if stage == 0:
+                result = {0: regs[4], 2: regs[5], 1: regs[0], 3: regs[1]}
+            else:
+                result = {0: regs[0], 2: regs[1], 1: regs[2], 3: regs[3]}
             if turn_out:
                 block = builder.block()
                 for q in range(4):
                     builder.write_row(block, q, result[q])
-                for column in range(4):
-                    values = {**digits, 0: column}
-                    builder.store_column(target_base + VECTOR * target.vector(values),
-                                         block, column)
+                for position, column in columns:
+                    builder.store_column(target_address(digits, position, column), block,
+                                         column)
             else:
-                for q in range(4):
-                    values = {**digits, combine: q}
-                    builder.store(target_base + VECTOR * target.vector(values), result[q])
+                for position, q in columns:
+                    builder.store(target_address(digits, position, q), result[q])
 
         if stage < STAGES - 1:
             builder.reduce()
@@ -415,9 +539,6 @@ def plan(builder):
 # =============================================================================
 
 WINDOW = 240
-IMM_LOW = -512
-IMM_HIGH = 511
-BASE_AHEAD = 448
 
 
 class Packet:
@@ -669,6 +790,11 @@ def write_program(path, seed):
     for half in (0, 1):
         lines.append("; twiddle table, copy in half %d" % half)
         lines += data_lines(AXI_VMEM + TWIDDLES[half], twiddle_words)
+        lines.append("")
+    if builder.scalars:
+        lines.append("; scalar twiddles of the last stage")
+        words = sorted(builder.scalars, key=builder.scalars.get)
+        lines += data_lines(AXI_DMEM + DMEM_SCALARS, words)
         lines.append("")
     lines.append(".check 0x%05x 0x%x" % (AXI_VMEM + BUFFER[0], POINTS * 4))
     lines.append(".check 0x%05x 8" % (AXI_DMEM + BEXP_WORD))
