@@ -4,10 +4,16 @@
 # =============================================================================
 
 import argparse
+import importlib.util
 import os
+import subprocess
 import sys
+import tempfile
 
 import numpy as np
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+GENERATOR = os.path.join(ROOT, "dv", "gen", "fft4096.py")
 
 POINTS = 4096
 INPUT = 0x40000
@@ -15,6 +21,7 @@ OUTPUT = 0x44000
 BEXP_WORD = 0x10000
 SQNR_TARGET_DB = 60.0
 CYCLE_TARGET = 2500
+SEEDS = 30
 
 
 # =============================================================================
@@ -67,36 +74,89 @@ def fft_cycles(path):
 
 
 # =============================================================================
+# Figures
+# =============================================================================
+
+def sqnr_db(load, image):
+    x = samples(load, INPUT)
+    y = samples(image, OUTPUT)
+    reference = np.fft.fft(x)
+    error = reference - y * 2.0 ** word(image, BEXP_WORD)
+    return 10 * np.log10(np.sum(np.abs(reference) ** 2) / np.sum(np.abs(error) ** 2))
+
+
+def generator_module():
+    spec = importlib.util.spec_from_file_location("fft4096_generator", GENERATOR)
+    generator = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(generator)
+    return generator
+
+
+def seeded_run(generator, model, load_path, seed, work):
+    """Runs the same program on the model with the input of another seed."""
+    words = [generator.word_of(part) for part in generator.qpsk(seed)]
+
+    prefix = os.path.splitext(load_path)[0]
+    load = os.path.join(work, "seed%d.load" % seed)
+    with open(load_path) as source, open(load, "w") as out:
+        for line in source:
+            address = int(line.split()[0], 16)
+            offset = address - INPUT
+            if 0 <= offset < 4 * POINTS:
+                pair = words[offset // 4] | (words[offset // 4 + 1] << 32)
+                line = "%08x %016x\n" % (address, pair)
+            out.write(line)
+    image = os.path.join(work, "seed%d.img" % seed)
+    log = os.path.join(work, "seed%d.commit" % seed)
+    subprocess.run([model, "--lanes", "16", "--load", load, "--check", prefix + ".check",
+                    "--apb", prefix + ".apb", "--stim", prefix + ".stim", "--log", log,
+                    "--image", image, "--max-cycles", "200000", "--background", "1"],
+                   check=True, stdout=subprocess.DEVNULL)
+    return read_words(load), read_words(image), log
+
+
+# =============================================================================
 # Main
 # =============================================================================
 
 def main():
     parser = argparse.ArgumentParser(description="check the FFT benchmark against NumPy")
     parser.add_argument("--load", required=True, help="load image of the program")
-    parser.add_argument("--image", required=True, help="memory image read back after the run")
+    parser.add_argument("--image", required=True, help="simulator memory image")
     parser.add_argument("--log", help="simulator commit log (default: beside the image)")
+    parser.add_argument("--model", default=os.path.join(ROOT, "build", "model", "mvd_model"))
+    parser.add_argument("--seeds", type=int, default=SEEDS)
     args = parser.parse_args()
     log = args.log or os.path.splitext(args.image)[0] + ".commit"
 
+    failures = 0
     try:
-        x = samples(read_words(args.load), INPUT)
-        image = read_words(args.image)
-        y = samples(image, OUTPUT)
-        exponent = word(image, BEXP_WORD)
+        sqnr = sqnr_db(read_words(args.load), read_words(args.image))
         cycles = fft_cycles(log)
-    except (OSError, KeyError, ValueError) as problem:
+        exponent = word(read_words(args.image), BEXP_WORD)
+        print("fft4096: simulator: BEXP %d, SQNR %.2f dB, %d cycles" % (exponent, sqnr, cycles))
+
+        # Seeds 2 and up run on the model only, with the program unchanged
+        figures = [sqnr]
+        generator = generator_module()
+        with tempfile.TemporaryDirectory() as work:
+            for seed in range(2, args.seeds + 1):
+                load, image, model_log = seeded_run(generator, args.model, args.load,
+                                                     seed, work)
+                figures.append(sqnr_db(load, image))
+                if fft_cycles(model_log) != cycles:
+                    print("FAIL: seed %d takes %d cycles on the model" % (
+                        seed, fft_cycles(model_log)))
+                    failures += 1
+    except (OSError, KeyError, ValueError, subprocess.CalledProcessError) as problem:
         print("FAIL: %s" % problem)
         return 1
 
-    reference = np.fft.fft(x)
-    error = reference - y * 2.0 ** exponent
-    sqnr = 10 * np.log10(np.sum(np.abs(reference) ** 2) / np.sum(np.abs(error) ** 2))
-
-    failures = 0
-    print("fft4096: BEXP %d" % exponent)
-    print("fft4096: SQNR %.2f dB (target at least %.0f dB)" % (sqnr, SQNR_TARGET_DB))
-    print("fft4096: %d cycles (target at most %d), from %s" % (cycles, CYCLE_TARGET, log))
-    if not sqnr >= SQNR_TARGET_DB:
+    print("fft4096: SQNR over %d seeds: minimum %.2f dB, mean %.2f dB, maximum %.2f dB"
+          % (len(figures), min(figures), float(np.mean(figures)), max(figures)))
+    print("fft4096: targets: SQNR at least %.0f dB, at most %d cycles"
+          % (SQNR_TARGET_DB, CYCLE_TARGET))
+    if not min(figures) >= SQNR_TARGET_DB:
         print("FAIL: SQNR below the target")
         failures += 1
     if cycles > CYCLE_TARGET:
