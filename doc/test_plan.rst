@@ -129,7 +129,9 @@ Debug counters unit       every counter against a reference with random events, 
                           CLEAR from both ports in one cycle, reset in mid-run
                           (``unit_counters_s1``, ``unit_counters_vl``)
 Debug                     halt, step, breakpoints, watchpoints, counters                      planned
-Benchmarks                ``fft4096`` cycles and SQNR over 30 seeds, chained demap            planned
+FFT benchmark             ``fft4096`` cycles from the simulator's log and SQNR against NumPy  built
+                          over 30 seeds (seed 1 on the simulator, 2 to 30 on the model)
+Chained demap             demap beside the FFT within 5% of the longer kernel                 planned
 ========================  ==================================================================  ========
 
 3 Cover Points
