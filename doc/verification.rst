@@ -394,7 +394,9 @@ register pair, so two ``vmov`` in one packet exchange the middle results
 between the layers. Stage 0 needs no twiddles and uses ``vbfly``. After the
 last butterfly of a stage, one packet holds ``vbfp.red0`` and ``vbfp.red1``, so
 both layers of the next stage take the scale of the whole stage output and BEXP
-adds it twice.
+adds it twice. The program starts with SC0 at 0, SC1 at 1 and BEXP at 1, so
+that the second layer of stage 0 halves its results and no input part below
+2^14 saturates in stage 0.
 
 A vector holds 16 samples whose two lowest digits select the lane, so two
 digits must leave the lanes before the stages that combine them. Stage 0
@@ -445,14 +447,16 @@ The figures of the following table were measured with
 Measure                                               Result
 ====================================================  ==========================
 Cycles, first packet to last vector store commit      1,793 (target 2,500)
-SQNR, seed 1 on the simulator                         62.92 dB (target 60 dB)
-SQNR, seeds 1 to 30 (2 to 30 on the model)            62.85 dB minimum,
-                                                      62.94 dB mean
-BEXP                                                  8
+SQNR, seed 1 on the simulator                         67.20 dB (target 60 dB)
+SQNR, seeds 1 to 30 (2 to 30 on the model)            63.24 dB minimum,
+                                                      65.17 dB mean
+BEXP, seed 1                                          7
 Packets of the program                                1,789 of 2,048
 ====================================================  ==========================
 
-The margin of the SQNR is small. Stage 0 adds QPSK samples of equal magnitude,
-so its peak reaches four times the input part and stage 1 then scales by 2 in
-each layer, which costs resolution that later stages do not regain. The
-program fills most of the IMEM because it is unrolled.
+The scale rule of ``vbfp`` is coarse, so the SQNR depends on where the peak of
+each stage falls between powers of two and varies by 4 dB over the seeds. With
+parts of +8231 or -8231 (-12 dBFS if full scale is taken per part) the same
+program gives 60.56 dB on the model for seed 1 without saturating. The program
+fills most of the IMEM because it is unrolled, and it runs in tight mode, not
+as a kernel.

@@ -43,6 +43,7 @@ STAGE_SETS    = [5, 6, 6, 6, 6, 6]
 SCALAR_TEMPS  = list(range(1, 49))
 SCALAR_REGS   = list(range(49, 63))
 BEXP_REG      = 63
+FIRST_SCALE   = 1
 PRODUCT_EVERY = 2
 SWAP_TEMPLATE = 0
 
@@ -537,10 +538,16 @@ def build():
     builder = Builder()
     program = builder.program
 
-    # SC0, SC1 and BEXP start at zero, and the MMRF holds sixteen 4x4 matrices
-    for name in ("SC0", "SC1", "BEXP"):
-        program.add(Op("ctl", "csrw %s, r0" % name),
+    # The second layer of stage 0 halves its results, so that no part of an
+    # input below 2^14 saturates there, and BEXP starts at that one shift
+    program.add(Op("s", "movi r%d, %d" % (BEXP_REG, FIRST_SCALE)),
+                writes=[(("r", BEXP_REG), LATENCY["scalar"])])
+    for name, source in (("SC0", 0), ("SC1", BEXP_REG), ("BEXP", BEXP_REG)):
+        program.add(Op("ctl", "csrw %s, r%d" % (name, source)),
+                    reads=[("r", source)] if source else [],
                     writes=[(("scale",), LATENCY["csr"]), (("bexp",), LATENCY["csr"])])
+
+    # The MMRF holds sixteen 4x4 matrices
     config = program.add(Op("v", "mcfg 4x4"))
     plan(builder)
     for op in program.ops:

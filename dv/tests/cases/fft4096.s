@@ -6,15 +6,15 @@
 ; Output in natural order at VMEM 0x04000, and BEXP at DMEM 0x0000, so that
 ; the transform is the output times 2^BEXP. 1789 packets.
 
-    csrw SC0, r0 || mcfg 4x4 || movi r1, 0x01c0
+    movi r63, 1 || csrw SC0, r0 || mcfg 4x4 || movi r1, 0x01c0
     csrw VA_ADDR0, r1 || movi r1, 0x21c0
     vld.w v0, [va0-448] || csrw VA_ADDR1, r1 || movi r1, 0x11c0
     vld.w v1, [va1-448] || csrw VA_ADDR2, r1
-    csrw SC1, r0 || vld.w v2, [va2-448] || movi r1, 0x31c0
+    csrw SC1, r63 || vld.w v2, [va2-448] || movi r1, 0x31c0
     vld.w v6, [va0-384] || csrw VA_ADDR3, r1
     vld.w v3, [va3-448]
     vld.w v7, [va1-384]
-    csrw BEXP, r0 || vld.w v8, [va2-384]
+    csrw BEXP, r63 || vld.w v8, [va2-384]
     vld.w v9, [va3-384]
     vld.w v12, [va0-320]
     vld.w v13, [va1-320]
