@@ -441,7 +441,8 @@ count for each. A missing log, image or model binary fails the check.
 -----------
 
 The figures of the following table were measured with
-``make sim TEST=fft4096``. The cycle count does not depend on the data.
+``make sim TEST=fft4096``, and ``make sim TEST=fft4096_vl`` gives the same in
+Verilator. The cycle count does not depend on the data.
 
 ====================================================  ==========================
 Measure                                               Result
