@@ -15,13 +15,13 @@ import numpy as np
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 GENERATOR = os.path.join(ROOT, "dv", "gen", "fft4096.py")
 
-POINTS = 4096
-INPUT = 0x40000
-OUTPUT = 0x44000
-BEXP_WORD = 0x10000
+POINTS         = 4096
+INPUT          = 0x40000
+OUTPUT         = 0x44000
+BEXP_WORD      = 0x10000
 SQNR_TARGET_DB = 60.0
-CYCLE_TARGET = 2500
-SEEDS = 30
+CYCLE_TARGET   = 2500
+SEEDS          = 30
 
 
 # =============================================================================

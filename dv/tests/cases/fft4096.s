@@ -2,9 +2,6 @@
 ; -----------------------------------------------------------------------------
 ; fft4096.s : 4096-point radix-4 FFT, block floating point
 ; -----------------------------------------------------------------------------
-; QPSK input at -12 dBFS from seed 1, natural order at VMEM 0x00000.
-; Output in natural order at VMEM 0x04000, and BEXP at DMEM 0x0000, so that
-; the transform is the output times 2^BEXP. 1789 packets.
 
     movi r63, 1 || csrw SC0, r0 || mcfg 4x4 || movi r1, 0x01c0
     csrw VA_ADDR0, r1 || movi r1, 0x21c0
