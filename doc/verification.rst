@@ -375,7 +375,7 @@ Input             VMEM 0x00000, 16 KiB   samples in natural order
 Output            VMEM 0x04000, 16 KiB   transform in natural order, scaled
 Stage buffer      VMEM 0x20000, 16 KiB   results of stages 0, 2 and 4
 Twiddles          VMEM 0x08000, 0x24000  one copy of the vector table in each half
-Scalar twiddles   DMEM 0x0008            words for ``vcmul`` in stage 5
+Scalar twiddles   DMEM 0x0008            words for ``vcmul`` in stages 3 and 5
 Block exponent    DMEM 0x0000            BEXP at the end, read with ``csrr``
 ================  =====================  ==========================================
 
@@ -405,7 +405,10 @@ writes its results through the MMRF in the 4x4 order (``mrow.wr``, then
 reads its inputs the same way (``vld.m``, then ``mcol.rd``) for the second
 digit. Stages 1 and 5 exchange the two lane digits with ``vshuf`` between their
 layers, which also takes the place of the register exchange and leaves the
-output in natural order. The stages are listed in the following table.
+output in natural order. A twiddle is loaded from the table as data, or formed
+by ``vcmul`` from a per-lane base vector and a scalar loaded from the DMEM,
+which moves work from the load slots to the V slots in the stages with free V
+slots. The stages are listed in the following table.
 
 =====  =========  ====================  ======================================
 Stage  Digit      MMRF or lanes         Twiddles
@@ -413,11 +416,11 @@ Stage  Digit      MMRF or lanes         Twiddles
 0      d5         4x4 turn on store     none
 1      d4         lane swap             two vectors for the whole stage
 2      d3                               four pairs, each kept for 16 groups
-3      d2                               sixteen pairs, each kept for 4 groups
+3      d2                               sixteen pairs, each formed by ``vcmul``
+                                        and kept for 4 groups
 4      d1         4x4 turn on load      sixteen pairs, each kept for 4 groups
-5      d0         lane swap             one pair per group, every other group
-                                        formed by ``vcmul`` from a base vector
-                                        and a scalar
+5      d0         lane swap             one pair per group, every other pair
+                                        formed by ``vcmul``
 =====  =========  ====================  ======================================
 
 Each packet holds at most one access to each VMEM half. Every stage reads one
@@ -447,17 +450,17 @@ Verilator. The cycle count does not depend on the data.
 ====================================================  ==========================
 Measure                                               Result
 ====================================================  ==========================
-Cycles, first packet to last vector store commit      1,793 (target 2,500)
-SQNR, seed 1 on the simulator                         67.20 dB (target 60 dB)
-SQNR, seeds 1 to 30 (2 to 30 on the model)            63.24 dB minimum,
+Cycles, first packet to last vector store commit      1,783 (target 2,500)
+SQNR, seed 1 on the simulator                         67.13 dB (target 60 dB)
+SQNR, seeds 1 to 30 (2 to 30 on the model)            63.28 dB minimum,
                                                       65.17 dB mean
 BEXP, seed 1                                          7
-Packets of the program                                1,789 of 2,048
+Packets of the program                                1,779 of 2,048
 ====================================================  ==========================
 
 The scale rule of ``vbfp`` is coarse, so the SQNR depends on where the peak of
 each stage falls between powers of two and varies by 4 dB over the seeds. With
 parts of +8231 or -8231 (-12 dBFS if full scale is taken per part) the same
-program gives 60.56 dB on the model for seed 1 without saturating. The program
+program gives 60.54 dB on the model for seed 1 without saturating. The program
 fills most of the IMEM because it is unrolled, and it runs in tight mode, not
 as a kernel.

@@ -44,7 +44,7 @@ SCALAR_TEMPS  = list(range(1, 49))
 SCALAR_REGS   = list(range(49, 63))
 BEXP_REG      = 63
 FIRST_SCALE   = 1
-PRODUCT_EVERY = 2
+PRODUCT_EVERY = {3: 1, 5: 2}
 SWAP_TEMPLATE = 0
 
 IMM_LOW       = -512
@@ -220,7 +220,7 @@ class Builder:
         self.sets = STAGE_SETS[stage]
         self.pool = list(range(self.size * self.sets, VECTOR_REGS))
         self.base_regs = []
-        if stage == STAGES - 1:
+        if stage in PRODUCT_EVERY:
             self.base_regs = self.pool[-2:]
             self.pool = self.pool[:-2]
         self.set_turn = 0
@@ -257,7 +257,8 @@ class Builder:
         from a per-lane base and a scalar, which moves work from the load
         slots to the V slots."""
         stage = self.stage
-        if stage == STAGES - 1 and index % PRODUCT_EVERY == PRODUCT_EVERY - 1:
+        every = PRODUCT_EVERY.get(stage)
+        if every and index % every == every - 1:
             first = self.product(layout_a, digits, 2, ())
             return first, self.product(layout_b, digits, 1, (first,))
         size = 4 ** (stage + 1)

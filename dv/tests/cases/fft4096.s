@@ -766,36 +766,36 @@
     vst.w [va7+192], v1 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va2+0]
     vst.w [va7+448], v3 || vcbfly.sc0 v18, v18, v30 || vld.w v2, [va2-64]
     vst.w [va7-256], v4 || vcbfly.sc1 v8, v8, v31 || vcbfly.sc1.j v10, v10, v31 || vld.w v3, [va2+64] || movi r1, 0x2d80
-    vst.w [va7+0], v6 || vcbfly.sc0 v20, v20, v30 || vld.w v4, [va3-320] || movhi r1, 0x0002 || movi r2, 0x39c0
-    vst.w [va7+256], v5 || vcbfly.sc1 v12, v12, v31 || vcbfly.sc1.j v14, v14, v31 || vld.w v5, [va3-192] || csrw VA_ADDR6, r1 || movhi r2, 0x0002
+    vst.w [va7+0], v6 || vcbfly.sc0 v20, v20, v30 || vld.w v4, [va3-320] || ldw r49, [r0+8] || movhi r1, 0x0002 || movi r2, 0x39c0
+    vst.w [va7+256], v5 || vcbfly.sc1 v12, v12, v31 || vcbfly.sc1.j v14, v14, v31 || vld.w v5, [va3-192] || ldw r50, [r0+8] || csrw VA_ADDR6, r1 || movhi r2, 0x0002
     vst.w [va6-448], v7 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va3-256] || csrw VA_ADDR4, r2
     vst.w [va4-448], v8 || vcbfly.sc0 v22, v22, v30 || vcbfly.sc0 v0, v0, v24 || vld.w v7, [va3-128]
     vst.w [va4-192], v10 || vld.w v8, [va5-128]
-    vst.w [va4+64], v9 || vcbfly.sc0 v2, v2, v24 || vld.w v9, [va5+0]
-    vst.w [va4+320], v11 || vcbfly.sc1 v16, v16, v31 || vcbfly.sc1.j v18, v18, v31 || vld.w v10, [va5-64]
+    vst.w [va4+64], v9 || vcbfly.sc0 v2, v2, v24 || vld.w v9, [va5+0] || ldw r51, [r0+8]
+    vst.w [va4+320], v11 || vcbfly.sc1 v16, v16, v31 || vcbfly.sc1.j v18, v18, v31 || vld.w v10, [va5-64] || ldw r52, [r0+8]
     vst.w [va4-384], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va5+64]
     vst.w [va4-128], v14 || vcbfly.sc0 v4, v4, v24 || vld.w v12, [va0+64]
     vst.w [va4+128], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va0+192]
-    vst.w [va4+384], v15 || vcbfly.sc0 v6, v6, v24 || vld.w v14, [va0+128]
-    vst.w [va4-320], v16 || vcbfly.sc1 v20, v20, v31 || vcbfly.sc1.j v22, v22, v31 || vld.w v15, [va0+256]
+    vst.w [va4+384], v15 || vcbfly.sc0 v6, v6, v24 || vld.w v14, [va0+128] || ldw r53, [r0+8]
+    vst.w [va4-320], v16 || vcbfly.sc1 v20, v20, v31 || vcbfly.sc1.j v22, v22, v31 || vld.w v15, [va0+256] || ldw r54, [r0+8]
     vst.w [va4-64], v18 || vcbfly.sc0 v8, v8, v24 || vld.w v16, [va2+128]
     vst.w [va4+192], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.w v17, [va2+256]
-    vst.w [va4+448], v19 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v18, [va2+192]
-    vst.w [va4-256], v20 || vcbfly.sc0 v10, v10, v24 || vcbfly.sc0 v12, v12, v24 || vld.w v19, [va2+320] || movi r1, 0x3d80
+    vst.w [va4+448], v19 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v18, [va2+192] || ldw r55, [r0+8]
+    vst.w [va4-256], v20 || vcbfly.sc0 v10, v10, v24 || vcbfly.sc0 v12, v12, v24 || vld.w v19, [va2+320] || ldw r56, [r0+8] || movi r1, 0x3d80
     vst.w [va4+0], v22 || vld.w v20, [va3-64] || movhi r1, 0x0002 || movi r2, 0x0dc0
     vst.w [va4+256], v21 || vcbfly.sc0 v14, v14, v24 || vld.w v21, [va3+64] || csrw VA_ADDR1, r1 || movhi r2, 0x0002
     vst.w [va1-448], v23 || vcbfly.sc1 v4, v4, v25 || vcbfly.sc1.j v6, v6, v25 || vld.w v22, [va3+0] || csrw VA_ADDR7, r2
-    vst.w [va7-448], v0 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v23, [va3+128]
-    vst.w [va7-192], v2 || vcbfly.sc0 v16, v16, v26 || vld.w v0, [va5+128]
+    vst.w [va7-448], v0 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v23, [va3+128] || ldw r57, [r0+12]
+    vst.w [va7-192], v2 || vcbfly.sc0 v16, v16, v26 || vld.w v0, [va5+128] || ldw r58, [r0+16]
     vst.w [va7+64], v1 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va5+256]
     vst.w [va7+320], v3 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va5+192]
     vst.w [va7-384], v4 || vcbfly.sc1 v8, v8, v25 || vcbfly.sc1.j v10, v10, v25 || vld.w v3, [va5+320]
-    vst.w [va7-128], v6 || vcbfly.sc0 v20, v20, v26 || vld.w v4, [va0+320]
-    vst.w [va7+128], v5 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v5, [va0+448] || movi r1, 0x7f80
+    vst.w [va7-128], v6 || vcbfly.sc0 v20, v20, v26 || vld.w v4, [va0+320] || ldw r59, [r0+12]
+    vst.w [va7+128], v5 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v5, [va0+448] || ldw r60, [r0+16] || movi r1, 0x7f80
     vst.w [va7+384], v7 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va0+384] || csrw VA_ADDR6, r1
     vst.w [va7-320], v8 || vcbfly.sc0 v22, v22, v26 || vcbfly.sc0 v0, v0, v26 || vld.w v7, [va6-448] || movi r1, 0x5040
-    vst.w [va7-64], v10 || vld.w v8, [va2+384] || csrw VA_ADDR4, r1
-    vst.w [va7+192], v9 || vcbfly.sc0 v2, v2, v26 || vld.w v9, [va4-448]
+    vst.w [va7-64], v10 || vld.w v8, [va2+384] || ldw r61, [r0+12] || csrw VA_ADDR4, r1
+    vst.w [va7+192], v9 || vcbfly.sc0 v2, v2, v26 || vld.w v9, [va4-448] || ldw r62, [r0+16]
     vst.w [va7+448], v11 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.w v10, [va2+448]
     vst.w [va7-256], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va4-384] || movi r1, 0x1180
     vst.w [va7+0], v14 || vcbfly.sc0 v4, v4, v26 || vld.w v12, [va3+192] || movhi r1, 0x0002 || movi r2, 0x1dc0
@@ -823,31 +823,31 @@
     vst.w [va1+320], v11 || vcbfly.sc1 v16, v16, v29 || vcbfly.sc1.j v18, v18, v29 || vld.w v10, [va0-128]
     vst.w [va1-384], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va0+0]
     vst.w [va1-128], v14 || vcbfly.sc0 v4, v4, v30 || vld.w v12, [va6-128]
-    vst.w [va1+128], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va6+0] || movi r1, 0x8440
-    vst.w [va1+384], v15 || vcbfly.sc0 v6, v6, v30 || vld.w v14, [va6-64] || movhi r1, 0x0000
-    vst.w [va1-320], v16 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v15, [va6+64] || csrw VA_ADDR4, r1
-    vst.w [va1-64], v18 || vcbfly.sc0 v8, v8, v30 || vld.w v24, [va4-448]
-    vst.w [va1+192], v17 || vcbfly.sc1 v0, v0, v31 || vcbfly.sc1.j v2, v2, v31 || vld.w v25, [va4-384]
-    vst.w [va1+448], v19 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v26, [va4-320]
-    vst.w [va1-256], v20 || vcbfly.sc0 v10, v10, v30 || vcbfly.sc0 v12, v12, v30 || vld.w v27, [va4-256] || movi r1, 0x3180
-    vst.w [va1+0], v22 || vld.w v28, [va4-192] || movhi r1, 0x0002 || movi r2, 0x3dc0
-    vst.w [va1+256], v21 || vcbfly.sc0 v14, v14, v30 || vld.w v29, [va4-128] || csrw VA_ADDR3, r1 || movhi r2, 0x0002
-    vst.w [va3-448], v23 || vcbfly.sc1 v4, v4, v31 || vcbfly.sc1.j v6, v6, v31 || vld.w v30, [va4-64] || csrw VA_ADDR5, r2
+    vst.w [va1+128], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va6+0]
+    vst.w [va1+384], v15 || vcbfly.sc0 v6, v6, v30 || vld.w v14, [va6-64]
+    vst.w [va1-320], v16 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v15, [va6+64]
+    vst.w [va1-64], v18 || vcbfly.sc0 v8, v8, v30
+    vst.w [va1+192], v17 || vcbfly.sc1 v0, v0, v31 || vcbfly.sc1.j v2, v2, v31
+    vst.w [va1+448], v19 || vmov.w v5, v6 || vmov.w v6, v5 || movi r1, 0x8440
+    vst.w [va1-256], v20 || vcbfly.sc0 v10, v10, v30 || vcbfly.sc0 v12, v12, v30 || movhi r1, 0x0000 || movi r2, 0x3180
+    vst.w [va1+0], v22 || csrw VA_ADDR4, r1 || movhi r2, 0x0002 || movi r1, 0x3dc0
+    vst.w [va1+256], v21 || vcbfly.sc0 v14, v14, v30 || vld.w v30, [va4-448] || csrw VA_ADDR3, r2 || movhi r1, 0x0002
+    vst.w [va3-448], v23 || vcbfly.sc1 v4, v4, v31 || vcbfly.sc1.j v6, v6, v31 || csrw VA_ADDR5, r1
     vst.w [va5-448], v0 || vmov.w v9, v10 || vmov.w v10, v9
     vst.w [va5-192], v2
     vst.w [va5+64], v1 || vmov.w v13, v14 || vmov.w v14, v13
     vst.w [va5+320], v3
     vst.w [va5-384], v4 || vcbfly.sc1 v8, v8, v31 || vcbfly.sc1.j v10, v10, v31
-    vst.w [va5-128], v6
-    vst.w [va5+128], v5 || vcbfly.sc1 v12, v12, v31 || vcbfly.sc1.j v14, v14, v31 || vld.w v31, [va4+0]
-    vst.w [va5+384], v7
+    vst.w [va5-128], v6 || vcmul v24, v30, r49 || vcmul v26, v30, r51 || ldw r49, [r0+12]
+    vst.w [va5+128], v5 || vcbfly.sc1 v12, v12, v31 || vcbfly.sc1.j v14, v14, v31 || vld.w v31, [va4-384] || ldw r51, [r0+20]
+    vst.w [va5+384], v7 || vcmul v28, v30, r53 || ldw r53, [r0+20]
     vst.w [va5-320], v8
     vst.w [va5-64], v10
     vst.w [va5+192], v9 || vbfp.red0 || vbfp.red1
     vst.w [va5+448], v11
-    vst.w [va5-256], v12 || movi r1, 0x4180
-    vst.w [va5+0], v14 || movhi r1, 0x0002 || movi r2, 0x01c0
-    vst.w [va5+256], v13 || csrw VA_ADDR7, r1 || movhi r2, 0x0002
+    vst.w [va5-256], v12 || vcmul v25, v31, r50 || vcmul v27, v31, r52 || ldw r50, [r0+16] || movi r1, 0x4180
+    vst.w [va5+0], v14 || vcmul v29, v31, r54 || ldw r52, [r0+12] || movhi r1, 0x0002 || movi r2, 0x01c0
+    vst.w [va5+256], v13 || ldw r54, [r0+12] || csrw VA_ADDR7, r1 || movhi r2, 0x0002
     vst.w [va7-448], v15 || csrw VA_ADDR2, r2
     vld.w v0, [va2-448]
     vld.w v1, [va2-320] || movi r1, 0x05c0
@@ -858,939 +858,929 @@
     vld.w v6, [va0-384] || movhi r1, 0x0002
     vcbfly.sc0 v0, v0, v24 || vld.w v7, [va0-256] || csrw VA_ADDR6, r1
     vld.w v8, [va6-448]
-    vcbfly.sc0 v2, v2, v24 || vld.w v9, [va6-320] || movi r1, 0x0dc0
+    vcbfly.sc0 v2, v2, v24 || vld.w v9, [va6-320] || vcmul v24, v30, r55 || ldw r55, [r0+20] || movi r1, 0x0dc0
     vld.w v10, [va6-384] || movhi r1, 0x0002
-    vcbfly.sc0 v4, v4, v24 || vld.w v11, [va6-256] || csrw VA_ADDR1, r1
+    vcbfly.sc0 v4, v4, v26 || vld.w v11, [va6-256] || csrw VA_ADDR1, r1
     vld.w v12, [va1-448]
     vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va1-320]
-    vcbfly.sc0 v6, v6, v24 || vld.w v14, [va1-384]
-    vcbfly.sc0 v8, v8, v24 || vld.w v15, [va1-256]
+    vcbfly.sc0 v6, v6, v26 || vld.w v14, [va1-384] || vcmul v26, v30, r57 || ldw r57, [r0+20]
+    vcbfly.sc0 v8, v8, v28 || vld.w v15, [va1-256]
     vld.w v16, [va2-192]
     vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.w v17, [va2-64]
     vmov.w v5, v6 || vmov.w v6, v5 || vld.w v18, [va2-128]
-    vcbfly.sc0 v10, v10, v24 || vcbfly.sc0 v12, v12, v24 || vld.w v19, [va2+0] || movi r1, 0x41c0
-    vld.w v20, [va0-192] || csrw VA_ADDR3, r1
-    vst.w [va3-448], v0 || vcbfly.sc0 v14, v14, v24 || vld.w v21, [va0-64]
-    vst.w [va3-192], v2 || vcbfly.sc1 v4, v4, v25 || vcbfly.sc1.j v6, v6, v25 || vld.w v22, [va0-128]
+    vcbfly.sc0 v10, v10, v28 || vcmul v25, v31, r56 || vld.w v19, [va2+0] || ldw r56, [r0+12] || movi r1, 0x41c0
+    vcbfly.sc0 v12, v12, v24 || vld.w v20, [va0-192] || vcmul v28, v30, r59 || ldw r59, [r0+24] || csrw VA_ADDR3, r1
+    vst.w [va3-448], v0 || vcbfly.sc0 v14, v14, v24 || vld.w v21, [va0-64] || vcmul v24, v30, r61 || ldw r61, [r0+24]
+    vst.w [va3-192], v2 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v22, [va0-128]
     vst.w [va3+64], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v23, [va0+0]
-    vst.w [va3+320], v3 || vcbfly.sc0 v16, v16, v26 || vld.w v0, [va6-192] || movi r1, 0x45c0
-    vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va6-64] || vld.w v24, [va4+64] || csrw VA_ADDR5, r1
-    vst.w [va5-448], v4 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va6-128]
-    vst.w [va5-192], v6 || vcbfly.sc1 v8, v8, v25 || vcbfly.sc1.j v10, v10, v25 || vld.w v3, [va6+0]
-    vst.w [va5+64], v5 || vcbfly.sc0 v20, v20, v26 || vld.w v4, [va1-192]
-    vst.w [va5+320], v7 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v5, [va1-64] || movi r1, 0x49c0
-    vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va1-128] || vld.w v25, [va4+128] || csrw VA_ADDR7, r1
-    vst.w [va7-448], v8 || vcbfly.sc0 v22, v22, v26 || vcbfly.sc0 v0, v0, v26 || vld.w v7, [va1+0]
-    vst.w [va7-192], v10 || vld.w v8, [va2+64]
-    vst.w [va7+64], v9 || vcbfly.sc0 v2, v2, v26 || vld.w v9, [va2+192] || movi r1, 0x4dc0 || movi r2, 0x07c0
-    vst.w [va7+320], v11 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.w v10, [va2+128] || csrw VA_ADDR0, r1 || movhi r2, 0x0002
-    vst.w [va0-448], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va2+256] || csrw VA_ADDR3, r2
-    vst.w [va0-192], v14 || vcbfly.sc0 v4, v4, v26 || vld.w v12, [va3-448]
-    vst.w [va0+64], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va3-320] || movi r1, 0x51c0 || movi r2, 0x0bc0
-    vst.w [va0+320], v15 || vcbfly.sc0 v6, v6, v26 || vld.w v14, [va3-384] || csrw VA_ADDR6, r1 || movhi r2, 0x0002
-    vst.w [va6-448], v16 || vcbfly.sc1 v20, v20, v27 || vcbfly.sc1.j v22, v22, v27 || vld.w v15, [va3-256] || csrw VA_ADDR5, r2
-    vst.w [va6-192], v18 || vcbfly.sc0 v8, v8, v28 || vld.w v16, [va5-448]
-    vst.w [va6+64], v17 || vcbfly.sc1 v0, v0, v27 || vcbfly.sc1.j v2, v2, v27 || vld.w v17, [va5-320] || movi r1, 0x55c0
-    vst.w [va6+320], v19 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v18, [va5-384] || csrw VA_ADDR4, r1
-    vst.w [va4-448], v20 || vcbfly.sc0 v10, v10, v28 || vcbfly.sc0 v12, v12, v28 || vld.w v19, [va5-256]
-    vst.w [va4-192], v22 || vld.w v20, [va1+64]
-    vst.w [va4+64], v21 || vcbfly.sc0 v14, v14, v28 || vld.w v21, [va1+192] || movi r1, 0x59c0
-    vst.w [va4+320], v23 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v22, [va1+128] || csrw VA_ADDR7, r1
-    vst.w [va7-448], v0 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v23, [va1+256] || movi r1, 0x0580
-    vst.w [va7-192], v2 || vcbfly.sc0 v16, v16, v28 || vld.w v0, [va2+320] || movhi r1, 0x0002
-    vst.w [va7+64], v1 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va2+448] || movi r1, 0x5dc0 || csrw VA_ADDR3, r1
-    vst.w [va7+320], v3 || vcbfly.sc0 v18, v18, v28 || vld.w v2, [va2+384] || csrw VA_ADDR0, r1 || movi r1, 0x0940
-    vst.w [va0-448], v4 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.w v3, [va3-448] || movhi r1, 0x0002
-    vst.w [va0-192], v6 || vcbfly.sc0 v20, v20, v28 || vld.w v4, [va3+384] || csrw VA_ADDR6, r1
-    vst.w [va0+64], v5 || vcbfly.sc1 v12, v12, v29 || vcbfly.sc1.j v14, v14, v29 || vld.w v5, [va6-448] || movi r1, 0x61c0
-    vst.w [va0+320], v7 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va3+448] || csrw VA_ADDR5, r1 || movi r1, 0x0d40
-    vst.w [va5-448], v8 || vcbfly.sc0 v22, v22, v28 || vcbfly.sc0 v0, v0, v30 || vld.w v7, [va6-384] || movhi r1, 0x0002
-    vst.w [va5-192], v10 || vld.w v8, [va6+448] || csrw VA_ADDR4, r1
-    vst.w [va5+64], v9 || vcbfly.sc0 v2, v2, v30 || vld.w v9, [va4-448] || movi r1, 0x65c0
-    vst.w [va5+320], v11 || vcbfly.sc1 v16, v16, v29 || vcbfly.sc1.j v18, v18, v29 || vld.w v10, [va4-512] || csrw VA_ADDR1, r1 || movi r1, 0x1140
-    vst.w [va1-448], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va4-384] || movhi r1, 0x0002
-    vst.w [va1-192], v14 || vcbfly.sc0 v4, v4, v30 || vld.w v12, [va4+448] || csrw VA_ADDR2, r1
-    vst.w [va1+64], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va2-448] || movi r1, 0x69c0
-    vst.w [va1+320], v15 || vcbfly.sc0 v6, v6, v30 || vld.w v14, [va2-512] || csrw VA_ADDR7, r1
-    vst.w [va7-448], v16 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v15, [va2-384]
-    vst.w [va7-192], v18 || vcbfly.sc0 v8, v8, v30 || vld.w v16, [va2-320]
-    vst.w [va7+64], v17 || vcbfly.sc1 v0, v0, v31 || vcbfly.sc1.j v2, v2, v31 || vld.w v17, [va2-192] || movi r1, 0x6dc0 || movi r2, 0x15c0
-    vst.w [va7+320], v19 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v18, [va2-256] || csrw VA_ADDR0, r1 || movhi r2, 0x0002
-    vst.w [va0-448], v20 || vcbfly.sc0 v10, v10, v30 || vcbfly.sc0 v12, v12, v30 || vld.w v19, [va2-128] || csrw VA_ADDR3, r2
-    vst.w [va0-192], v22 || vld.w v20, [va3-448]
-    vst.w [va0+64], v21 || vcbfly.sc0 v14, v14, v30 || vld.w v21, [va3-320] || movi r1, 0x71c0 || movi r2, 0x19c0
-    vst.w [va0+320], v23 || vcbfly.sc1 v4, v4, v31 || vcbfly.sc1.j v6, v6, v31 || vld.w v22, [va3-384] || csrw VA_ADDR6, r1 || movhi r2, 0x0002
-    vst.w [va6-448], v0 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v23, [va3-256] || csrw VA_ADDR5, r2
-    vst.w [va6-192], v2 || vcbfly.sc0 v16, v16, v24 || vld.w v0, [va5-448]
-    vst.w [va6+64], v1 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va5-320] || movi r1, 0x75c0 || movi r2, 0x1dc0
-    vst.w [va6+320], v3 || vcbfly.sc0 v18, v18, v24 || vld.w v2, [va5-384] || csrw VA_ADDR4, r1 || movhi r2, 0x0002
-    vst.w [va4-448], v4 || vcbfly.sc1 v8, v8, v31 || vcbfly.sc1.j v10, v10, v31 || vld.w v3, [va5-256] || csrw VA_ADDR1, r2
-    vst.w [va4-192], v6 || vcbfly.sc0 v20, v20, v24 || vld.w v4, [va1-448]
-    vst.w [va4+64], v5 || vcbfly.sc1 v12, v12, v31 || vcbfly.sc1.j v14, v14, v31 || vld.w v5, [va1-320] || movi r1, 0x79c0
-    vst.w [va4+320], v7 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va1-384] || csrw VA_ADDR7, r1
-    vst.w [va7-448], v8 || vcbfly.sc0 v22, v22, v24 || vcbfly.sc0 v0, v0, v24 || vld.w v7, [va1-256]
-    vst.w [va7-192], v10 || vld.w v8, [va2-64]
-    vst.w [va7+64], v9 || vcbfly.sc0 v2, v2, v24 || vld.w v9, [va2+64] || movi r1, 0x7dc0 || movi r2, 0x46c0
-    vst.w [va7+320], v11 || vcbfly.sc1 v16, v16, v25 || vcbfly.sc1.j v18, v18, v25 || vld.w v10, [va2+0] || csrw VA_ADDR0, r1 || movhi r2, 0x0002
-    vst.w [va0-448], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va2+128] || csrw VA_ADDR3, r2 || movi r1, 0x16c0
-    vst.w [va0-192], v14 || vcbfly.sc0 v4, v4, v24 || vld.w v26, [va3-448] || movhi r1, 0x0002
-    vst.w [va0+64], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v27, [va3-384] || csrw VA_ADDR6, r1 || movi r1, 0x4200
-    vst.w [va0+320], v15 || vcbfly.sc0 v6, v6, v24 || vld.w v12, [va6-448] || csrw VA_ADDR5, r1
-    vst.w [va5-448], v16 || vcbfly.sc1 v20, v20, v25 || vcbfly.sc1.j v22, v22, v25 || vld.w v13, [va6-320] || movi r1, 0x1ac0
-    vst.w [va5-192], v18 || vld.w v14, [va6-384] || movhi r1, 0x0002
-    vst.w [va5+64], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.w v15, [va6-256] || csrw VA_ADDR4, r1 || movi r1, 0x4600
-    vst.w [va5+320], v19 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v16, [va4-448] || csrw VA_ADDR1, r1
-    vst.w [va1-448], v20 || vcbfly.sc0 v8, v8, v26 || vcbfly.sc0 v10, v10, v26 || vld.w v17, [va4-320] || movi r1, 0x1ec0
-    vst.w [va1-192], v22 || vld.w v18, [va4-384] || movhi r1, 0x0002
-    vst.w [va1+64], v21 || vcbfly.sc0 v12, v12, v26 || vld.w v19, [va4-256] || csrw VA_ADDR7, r1 || movi r1, 0x4a00
-    vst.w [va1+320], v23 || vcbfly.sc1 v4, v4, v25 || vcbfly.sc1.j v6, v6, v25 || vld.w v20, [va7-448] || csrw VA_ADDR2, r1
-    vst.w [va2-448], v0 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v21, [va7-320] || movi r1, 0x13c0
-    vst.w [va2-192], v2 || vcbfly.sc0 v14, v14, v26 || vld.w v22, [va7-384] || movhi r1, 0x0002
-    vst.w [va2+64], v1 || vcbfly.sc0 v16, v16, v26 || vld.w v23, [va7-256] || csrw VA_ADDR3, r1 || movi r1, 0x4e00
-    vst.w [va2+320], v3 || vld.w v0, [va3-448] || csrw VA_ADDR0, r1
-    vst.w [va0-448], v4 || vcbfly.sc1 v8, v8, v27 || vcbfly.sc1.j v10, v10, v27 || vld.w v1, [va3-320] || movi r1, 0x4740
-    vst.w [va0-192], v6 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v2, [va3-384] || movhi r1, 0x0002
-    vst.w [va0+64], v5 || vcbfly.sc0 v18, v18, v26 || vcbfly.sc0 v20, v20, v26 || vld.w v3, [va3-256] || csrw VA_ADDR6, r1 || movi r1, 0x5200 || movi r2, 0x17c0
-    vst.w [va0+320], v7 || vld.w v28, [va6-448] || csrw VA_ADDR5, r1 || movhi r2, 0x0002
-    vst.w [va5-448], v8 || vcbfly.sc0 v22, v22, v26 || vld.w v29, [va6-384] || csrw VA_ADDR4, r2 || movi r2, 0x1bc0
-    vst.w [va5-192], v10 || vcbfly.sc1 v12, v12, v27 || vcbfly.sc1.j v14, v14, v27 || vld.w v4, [va4-448] || movi r1, 0x87c0 || movhi r2, 0x0002
-    vst.w [va5+64], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v5, [va4-320] || movhi r1, 0x0000 || csrw VA_ADDR2, r2
-    vst.w [va5+320], v11 || vld.w v6, [va4-384] || csrw VA_ADDR1, r1 || movi r1, 0x5600
-    vmov.w v21, v22 || vmov.w v22, v21 || vld.w v7, [va4-256] || vld.w v30, [va1-448] || csrw VA_ADDR7, r1
-    vst.w [va7-448], v12 || vcbfly.sc0 v0, v0, v28 || vcbfly.sc0 v2, v2, v28 || vld.w v8, [va2-448]
-    vst.w [va7-192], v14 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.w v9, [va2-320] || movi r1, 0x1fc0
-    vst.w [va7+64], v13 || vld.w v10, [va2-384] || movhi r1, 0x0002
-    vst.w [va7+320], v15 || vcbfly.sc1 v20, v20, v27 || vcbfly.sc1.j v22, v22, v27 || vld.w v11, [va2-256] || csrw VA_ADDR3, r1 || movi r1, 0x5a00
-    vmov.w v1, v2 || vmov.w v2, v1 || vld.w v12, [va3-448] || vld.w v31, [va1-384] || csrw VA_ADDR0, r1
-    vst.w [va0-448], v16 || vcbfly.sc0 v4, v4, v28 || vcbfly.sc0 v6, v6, v28 || vld.w v13, [va3-320] || movi r1, 0x14c0
-    vst.w [va0-192], v18 || vld.w v14, [va3-384] || movhi r1, 0x0002
-    vst.w [va0+64], v17 || vcbfly.sc0 v8, v8, v28 || vld.w v15, [va3-256] || csrw VA_ADDR6, r1 || movi r1, 0x5e00
-    vst.w [va0+320], v19 || vcbfly.sc1 v0, v0, v29 || vcbfly.sc1.j v2, v2, v29 || vld.w v16, [va6-448] || csrw VA_ADDR5, r1
-    vst.w [va5-448], v20 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v17, [va6-320]
-    vst.w [va5-192], v22 || vcbfly.sc0 v10, v10, v28 || vld.w v18, [va6-384]
-    vst.w [va5+64], v21 || vcbfly.sc0 v12, v12, v28 || vld.w v19, [va6-256] || movi r1, 0x6200
-    vst.w [va5+320], v23 || vld.w v20, [va4-192] || csrw VA_ADDR2, r1
-    vst.w [va2-448], v0 || vcbfly.sc1 v4, v4, v29 || vcbfly.sc1.j v6, v6, v29 || vld.w v21, [va4-64] || movi r1, 0x1cc0
-    vst.w [va2-192], v2 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v22, [va4-128] || movhi r1, 0x0002
-    vst.w [va2+64], v1 || vcbfly.sc0 v14, v14, v28 || vcbfly.sc0 v16, v16, v30 || vld.w v23, [va4+0] || csrw VA_ADDR7, r1 || movi r1, 0x6600
-    vst.w [va2+320], v3 || vld.w v0, [va7-448] || csrw VA_ADDR1, r1
-    vst.w [va1-448], v4 || vcbfly.sc0 v18, v18, v30 || vld.w v1, [va7-320]
-    vst.w [va1-192], v6 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.w v2, [va7-384] || movi r1, 0x8840
-    vst.w [va1+64], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v3, [va7-256] || movhi r1, 0x0000
-    vst.w [va1+320], v7 || vcbfly.sc0 v20, v20, v30 || vld.w v4, [va3-192] || csrw VA_ADDR0, r1 || movi r1, 0x6a00
-    vmov.w v17, v18 || vmov.w v18, v17 || vld.w v5, [va3-64] || vld.w v24, [va0-448] || csrw VA_ADDR6, r1
-    vst.w [va6-448], v8 || vcbfly.sc0 v22, v22, v30 || vld.w v6, [va3-128]
-    vst.w [va6-192], v10 || vcbfly.sc1 v12, v12, v29 || vcbfly.sc1.j v14, v14, v29 || vld.w v7, [va3+0]
-    vst.w [va6+64], v9 || vcbfly.sc0 v0, v0, v30 || vld.w v8, [va3+64]
-    vst.w [va6+320], v11 || vcbfly.sc1 v16, v16, v31 || vcbfly.sc1.j v18, v18, v31 || vld.w v9, [va3+192] || movi r1, 0x6e00 || movi r2, 0x25c0
-    vmov.w v21, v22 || vmov.w v22, v21 || vld.w v10, [va3+128] || vld.w v25, [va0-384] || csrw VA_ADDR5, r1 || movhi r2, 0x0002
-    vst.w [va5-448], v12 || vcbfly.sc0 v2, v2, v30 || vcbfly.sc0 v4, v4, v30 || vld.w v11, [va3+256] || csrw VA_ADDR4, r2
-    vst.w [va5-192], v14 || vld.w v12, [va4-448]
-    vst.w [va5+64], v13 || vcbfly.sc0 v6, v6, v30 || vld.w v13, [va4-320] || movi r1, 0x7200 || movi r2, 0x29c0
-    vst.w [va5+320], v15 || vcbfly.sc1 v20, v20, v31 || vcbfly.sc1.j v22, v22, v31 || vld.w v14, [va4-384] || csrw VA_ADDR2, r1 || movhi r2, 0x0002
-    vst.w [va2-448], v16 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v15, [va4-256] || csrw VA_ADDR7, r2
-    vst.w [va2-192], v18 || vcbfly.sc0 v8, v8, v24 || vld.w v16, [va7-448]
-    vst.w [va2+64], v17 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v17, [va7-320] || movi r1, 0x7600 || movi r2, 0x2dc0
-    vst.w [va2+320], v19 || vcbfly.sc0 v10, v10, v24 || vld.w v18, [va7-384] || csrw VA_ADDR1, r1 || movhi r2, 0x0002
-    vst.w [va1-448], v20 || vcbfly.sc1 v0, v0, v31 || vcbfly.sc1.j v2, v2, v31 || vld.w v19, [va7-256] || csrw VA_ADDR6, r2
-    vst.w [va1-192], v22 || vcbfly.sc0 v12, v12, v24 || vld.w v20, [va6-448]
-    vst.w [va1+64], v21 || vcbfly.sc1 v4, v4, v31 || vcbfly.sc1.j v6, v6, v31 || vld.w v21, [va6-320] || movi r1, 0x7a00
-    vst.w [va1+320], v23 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v22, [va6-384] || csrw VA_ADDR0, r1
-    vst.w [va0-448], v0 || vcbfly.sc0 v14, v14, v24 || vcbfly.sc0 v16, v16, v24 || vld.w v23, [va6-256] || movi r1, 0x2380
-    vst.w [va0-192], v2 || vld.w v0, [va3+320] || movhi r1, 0x0002
-    vst.w [va0+64], v1 || vcbfly.sc0 v18, v18, v24 || vld.w v1, [va3+448] || movi r1, 0x7e00 || csrw VA_ADDR4, r1 || movi r2, 0x48c0
-    vst.w [va0+320], v3 || vcbfly.sc1 v8, v8, v25 || vcbfly.sc1.j v10, v10, v25 || vld.w v2, [va3+384] || csrw VA_ADDR5, r1 || movhi r2, 0x0002
-    vst.w [va5-448], v4 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v3, [va4-448] || csrw VA_ADDR2, r2 || movi r1, 0x2740
-    vst.w [va5-192], v6 || vcbfly.sc0 v20, v20, v24 || vld.w v26, [va2-448] || movhi r1, 0x0002
-    vst.w [va5+64], v5 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v27, [va2-384] || movi r1, 0x4240 || csrw VA_ADDR1, r1
-    vst.w [va5+320], v7 || vcbfly.sc0 v22, v22, v24 || vld.w v4, [va4+384] || csrw VA_ADDR7, r1
-    vst.w [va7-448], v8 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v5, [va1-448] || movi r1, 0x2b40
-    vst.w [va7-192], v10 || vld.w v6, [va1-512] || movhi r1, 0x0002
-    vst.w [va7+64], v9 || vcbfly.sc1 v16, v16, v25 || vcbfly.sc1.j v18, v18, v25 || vld.w v7, [va1-384] || movi r1, 0x4640 || csrw VA_ADDR0, r1
-    vst.w [va7+320], v11 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v8, [va1+448] || csrw VA_ADDR6, r1
-    vst.w [va6-448], v12 || vcbfly.sc0 v0, v0, v26 || vcbfly.sc0 v2, v2, v26 || vld.w v9, [va0-448] || movi r1, 0x2f40
-    vst.w [va6-192], v14 || vld.w v10, [va0-512] || movhi r1, 0x0002
-    vst.w [va6+64], v13 || vcbfly.sc0 v4, v4, v26 || vld.w v11, [va0-384] || movi r1, 0x4a40 || csrw VA_ADDR2, r1
-    vst.w [va6+320], v15 || vcbfly.sc1 v20, v20, v25 || vcbfly.sc1.j v22, v22, v25 || vld.w v12, [va0+448] || csrw VA_ADDR3, r1
-    vst.w [va3-448], v16 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va2-448]
-    vst.w [va3-192], v18 || vcbfly.sc0 v6, v6, v26 || vld.w v14, [va2-512]
-    vst.w [va3+64], v17 || vcbfly.sc0 v8, v8, v26 || vld.w v15, [va2-384] || movi r1, 0x4e40
-    vst.w [va3+320], v19 || vld.w v16, [va4-384] || csrw VA_ADDR5, r1
-    vst.w [va5-448], v20 || vcbfly.sc1 v0, v0, v27 || vcbfly.sc1.j v2, v2, v27 || vld.w v17, [va4-256] || movi r1, 0x4940
-    vst.w [va5-192], v22 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v18, [va4-320] || movhi r1, 0x0002
-    vst.w [va5+64], v21 || vcbfly.sc0 v10, v10, v26 || vcbfly.sc0 v12, v12, v26 || vld.w v19, [va4-192] || csrw VA_ADDR1, r1 || movi r1, 0x5240 || movi r2, 0x27c0
-    vst.w [va5+320], v23 || vld.w v28, [va1-448] || csrw VA_ADDR7, r1 || movhi r2, 0x0002
-    vst.w [va7-448], v0 || vcbfly.sc0 v14, v14, v26 || vld.w v29, [va1-384] || csrw VA_ADDR0, r2 || movi r2, 0x2bc0
-    vst.w [va7-192], v2 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v20, [va0-448] || movi r1, 0x89c0 || movhi r2, 0x0002
-    vst.w [va7+64], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v21, [va0-320] || movhi r1, 0x0000 || csrw VA_ADDR3, r2
-    vst.w [va7+320], v3 || vld.w v22, [va0-384] || csrw VA_ADDR6, r1 || movi r1, 0x5640
-    vmov.w v13, v14 || vmov.w v14, v13 || vld.w v23, [va0-256] || vld.w v30, [va6-448] || csrw VA_ADDR2, r1
-    vst.w [va2-448], v4 || vcbfly.sc0 v16, v16, v28 || vcbfly.sc0 v18, v18, v28 || vld.w v0, [va3-448]
-    vst.w [va2-192], v6 || vcbfly.sc1 v8, v8, v27 || vcbfly.sc1.j v10, v10, v27 || vld.w v1, [va3-320] || movi r1, 0x2fc0
-    vst.w [va2+64], v5 || vld.w v2, [va3-384] || movhi r1, 0x0002
-    vst.w [va2+320], v7 || vcbfly.sc1 v12, v12, v27 || vcbfly.sc1.j v14, v14, v27 || vld.w v3, [va3-256] || csrw VA_ADDR4, r1 || movi r1, 0x5a40
-    vmov.w v17, v18 || vmov.w v18, v17 || vld.w v4, [va4-448] || vld.w v31, [va6-384] || csrw VA_ADDR5, r1
-    vst.w [va5-448], v8 || vcbfly.sc0 v20, v20, v28 || vcbfly.sc0 v22, v22, v28 || vld.w v5, [va4-320] || movi r1, 0x24c0
-    vst.w [va5-192], v10 || vld.w v6, [va4-384] || movhi r1, 0x0002
-    vst.w [va5+64], v9 || vcbfly.sc0 v0, v0, v28 || vld.w v7, [va4-256] || csrw VA_ADDR1, r1 || movi r1, 0x5e40
-    vst.w [va5+320], v11 || vcbfly.sc1 v16, v16, v29 || vcbfly.sc1.j v18, v18, v29 || vld.w v8, [va1-448] || csrw VA_ADDR7, r1
-    vst.w [va7-448], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v9, [va1-320]
-    vst.w [va7-192], v14 || vcbfly.sc0 v2, v2, v28 || vld.w v10, [va1-384]
-    vst.w [va7+64], v13 || vcbfly.sc0 v4, v4, v28 || vld.w v11, [va1-256] || movi r1, 0x6240
-    vst.w [va7+320], v15 || vld.w v12, [va0-192] || csrw VA_ADDR2, r1
-    vst.w [va2-448], v16 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v13, [va0-64]
-    vst.w [va2-192], v18 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v14, [va0-128]
-    vst.w [va2+64], v17 || vcbfly.sc0 v6, v6, v28 || vcbfly.sc0 v8, v8, v30 || vld.w v15, [va0+0] || movi r1, 0x6640
-    vst.w [va2+320], v19 || vld.w v16, [va3-192] || csrw VA_ADDR6, r1
-    vst.w [va6-448], v20 || vcbfly.sc0 v10, v10, v30 || vld.w v17, [va3-64]
-    vst.w [va6-192], v22 || vcbfly.sc1 v0, v0, v29 || vcbfly.sc1.j v2, v2, v29 || vld.w v18, [va3-128] || movi r1, 0x8a40
-    vst.w [va6+64], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v19, [va3+0] || movhi r1, 0x0000
-    vst.w [va6+320], v23 || vcbfly.sc0 v12, v12, v30 || vld.w v20, [va4-192] || csrw VA_ADDR5, r1 || movi r1, 0x6a40
-    vmov.w v9, v10 || vmov.w v10, v9 || vld.w v21, [va4-64] || vld.w v24, [va5-448] || csrw VA_ADDR1, r1
-    vst.w [va1-448], v0 || vcbfly.sc0 v14, v14, v30 || vld.w v22, [va4-128]
-    vst.w [va1-192], v2 || vcbfly.sc1 v4, v4, v29 || vcbfly.sc1.j v6, v6, v29 || vld.w v23, [va4+0]
-    vst.w [va1+64], v1 || vcbfly.sc0 v16, v16, v30 || vld.w v0, [va4+64]
-    vst.w [va1+320], v3 || vcbfly.sc1 v8, v8, v31 || vcbfly.sc1.j v10, v10, v31 || vld.w v1, [va4+192] || movi r1, 0x6e40 || movi r2, 0x35c0
-    vmov.w v13, v14 || vmov.w v14, v13 || vld.w v2, [va4+128] || vld.w v25, [va5-384] || csrw VA_ADDR7, r1 || movhi r2, 0x0002
-    vst.w [va7-448], v4 || vcbfly.sc0 v18, v18, v30 || vcbfly.sc0 v20, v20, v30 || vld.w v3, [va4+256] || csrw VA_ADDR0, r2
-    vst.w [va7-192], v6 || vld.w v4, [va0-448]
-    vst.w [va7+64], v5 || vcbfly.sc0 v22, v22, v30 || vld.w v5, [va0-320] || movi r1, 0x7240 || movi r2, 0x39c0
-    vst.w [va7+320], v7 || vcbfly.sc1 v12, v12, v31 || vcbfly.sc1.j v14, v14, v31 || vld.w v6, [va0-384] || csrw VA_ADDR2, r1 || movhi r2, 0x0002
-    vst.w [va2-448], v8 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v7, [va0-256] || csrw VA_ADDR3, r2
-    vst.w [va2-192], v10 || vcbfly.sc0 v0, v0, v24 || vld.w v8, [va3-448]
-    vst.w [va2+64], v9 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v9, [va3-320] || movi r1, 0x7640 || movi r2, 0x3dc0
-    vst.w [va2+320], v11 || vcbfly.sc0 v2, v2, v24 || vld.w v10, [va3-384] || csrw VA_ADDR6, r1 || movhi r2, 0x0002
-    vst.w [va6-448], v12 || vcbfly.sc1 v16, v16, v31 || vcbfly.sc1.j v18, v18, v31 || vld.w v11, [va3-256] || csrw VA_ADDR1, r2
-    vst.w [va6-192], v14 || vcbfly.sc0 v4, v4, v24 || vld.w v12, [va1-448]
-    vst.w [va6+64], v13 || vcbfly.sc1 v20, v20, v31 || vcbfly.sc1.j v22, v22, v31 || vld.w v13, [va1-320] || movi r1, 0x7a40
-    vst.w [va6+320], v15 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v14, [va1-384] || csrw VA_ADDR5, r1
-    vst.w [va5-448], v16 || vcbfly.sc0 v6, v6, v24 || vcbfly.sc0 v8, v8, v24 || vld.w v15, [va1-256] || movi r1, 0x3380
-    vst.w [va5-192], v18 || vld.w v16, [va4+320] || movhi r1, 0x0002
-    vst.w [va5+64], v17 || vcbfly.sc0 v10, v10, v24 || vld.w v17, [va4+448] || movi r1, 0x7e40 || csrw VA_ADDR0, r1 || movi r2, 0x4ac0
-    vst.w [va5+320], v19 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.w v18, [va4+384] || csrw VA_ADDR7, r1 || movhi r2, 0x0002
-    vst.w [va7-448], v20 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v19, [va0-448] || csrw VA_ADDR2, r2 || movi r1, 0x3740
-    vst.w [va7-192], v22 || vcbfly.sc0 v12, v12, v24 || vld.w v26, [va2-448] || movhi r1, 0x0002
-    vst.w [va7+64], v21 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v27, [va2-384] || movi r1, 0x4280 || csrw VA_ADDR6, r1
-    vst.w [va7+320], v23 || vcbfly.sc0 v14, v14, v24 || vld.w v20, [va0+384] || csrw VA_ADDR3, r1
-    vst.w [va3-448], v0 || vcbfly.sc1 v4, v4, v25 || vcbfly.sc1.j v6, v6, v25 || vld.w v21, [va6-448] || movi r1, 0x3b40
-    vst.w [va3-192], v2 || vld.w v22, [va0+448] || movhi r1, 0x0002
-    vst.w [va3+64], v1 || vcbfly.sc1 v8, v8, v25 || vcbfly.sc1.j v10, v10, v25 || vld.w v23, [va6-384] || movi r1, 0x4680 || csrw VA_ADDR4, r1
-    vst.w [va3+320], v3 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v0, [va6+448] || csrw VA_ADDR1, r1
-    vst.w [va1-448], v4 || vcbfly.sc0 v16, v16, v26 || vcbfly.sc0 v18, v18, v26 || vld.w v1, [va4-448] || movi r1, 0x3f40
-    vst.w [va1-192], v6 || vld.w v2, [va4-512] || movhi r1, 0x0002
-    vst.w [va1+64], v5 || vcbfly.sc0 v20, v20, v26 || vld.w v3, [va4-384] || movi r1, 0x4a80 || csrw VA_ADDR2, r1
-    vst.w [va1+320], v7 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v4, [va4+448] || csrw VA_ADDR5, r1
-    vst.w [va5-448], v8 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v5, [va2-448]
-    vst.w [va5-192], v10 || vcbfly.sc0 v22, v22, v26 || vld.w v6, [va2-512]
-    vst.w [va5+64], v9 || vcbfly.sc0 v0, v0, v26 || vld.w v7, [va2-384] || movi r1, 0x4e80
-    vst.w [va5+320], v11 || vld.w v8, [va0-384] || csrw VA_ADDR7, r1
-    vst.w [va7-448], v12 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.w v9, [va0-256] || movi r1, 0x4b40
-    vst.w [va7-192], v14 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v10, [va0-320] || movhi r1, 0x0002
-    vst.w [va7+64], v13 || vcbfly.sc0 v2, v2, v26 || vcbfly.sc0 v4, v4, v26 || vld.w v11, [va0-192] || csrw VA_ADDR3, r1 || movi r1, 0x5280 || movi r2, 0x37c0
-    vst.w [va7+320], v15 || vld.w v28, [va3-448] || csrw VA_ADDR6, r1 || movhi r2, 0x0002
-    vst.w [va6-448], v16 || vcbfly.sc0 v6, v6, v26 || vld.w v29, [va3-384] || csrw VA_ADDR1, r2 || movi r2, 0x3bc0
-    vst.w [va6-192], v18 || vcbfly.sc1 v20, v20, v27 || vcbfly.sc1.j v22, v22, v27 || vld.w v12, [va1-448] || movi r1, 0x8bc0 || movhi r2, 0x0002
-    vst.w [va6+64], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va1-320] || movhi r1, 0x0000 || csrw VA_ADDR5, r2
-    vst.w [va6+320], v19 || vld.w v14, [va1-384] || csrw VA_ADDR4, r1 || movi r1, 0x5680
-    vmov.w v5, v6 || vmov.w v6, v5 || vld.w v15, [va1-256] || vld.w v30, [va4-448] || csrw VA_ADDR2, r1
-    vst.w [va2-448], v20 || vcbfly.sc0 v8, v8, v28 || vcbfly.sc0 v10, v10, v28 || vld.w v16, [va5-448]
-    vst.w [va2-192], v22 || vcbfly.sc1 v0, v0, v27 || vcbfly.sc1.j v2, v2, v27 || vld.w v17, [va5-320] || movi r1, 0x3fc0
-    vst.w [va2+64], v21 || vld.w v18, [va5-384] || movhi r1, 0x0002
-    vst.w [va2+320], v23 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v19, [va5-256] || csrw VA_ADDR0, r1 || movi r1, 0x5a80
-    vmov.w v9, v10 || vmov.w v10, v9 || vld.w v20, [va0-448] || vld.w v31, [va4-384] || csrw VA_ADDR7, r1
-    vst.w [va7-448], v0 || vcbfly.sc0 v12, v12, v28 || vcbfly.sc0 v14, v14, v28 || vld.w v21, [va0-320] || movi r1, 0x34c0
-    vst.w [va7-192], v2 || vld.w v22, [va0-384] || movhi r1, 0x0002
-    vst.w [va7+64], v1 || vcbfly.sc0 v16, v16, v28 || vld.w v23, [va0-256] || csrw VA_ADDR3, r1 || movi r1, 0x5e80
-    vst.w [va7+320], v3 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.w v0, [va3-448] || csrw VA_ADDR6, r1
-    vst.w [va6-448], v4 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va3-320]
-    vst.w [va6-192], v6 || vcbfly.sc0 v18, v18, v28 || vld.w v2, [va3-384]
-    vst.w [va6+64], v5 || vcbfly.sc0 v20, v20, v28 || vld.w v3, [va3-256] || movi r1, 0x6280
-    vst.w [va6+320], v7 || vld.w v4, [va1-192] || csrw VA_ADDR2, r1
-    vst.w [va2-448], v8 || vcbfly.sc1 v12, v12, v29 || vcbfly.sc1.j v14, v14, v29 || vld.w v5, [va1-64]
-    vst.w [va2-192], v10 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va1-128]
-    vst.w [va2+64], v9 || vcbfly.sc0 v22, v22, v28 || vcbfly.sc0 v0, v0, v30 || vld.w v7, [va1+0] || movi r1, 0x6680
-    vst.w [va2+320], v11 || vld.w v8, [va5-192] || csrw VA_ADDR4, r1
-    vst.w [va4-448], v12 || vcbfly.sc0 v2, v2, v30 || vld.w v9, [va5-64]
-    vst.w [va4-192], v14 || vcbfly.sc1 v16, v16, v29 || vcbfly.sc1.j v18, v18, v29 || vld.w v10, [va5-128]
-    vst.w [va4+64], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va5+0] || movi r1, 0x41c0
-    vst.w [va4+320], v15 || vcbfly.sc0 v4, v4, v30 || vld.w v12, [va0-192] || csrw VA_ADDR7, r1 || movi r1, 0x6a80
-    vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va0-64] || vld.m m0.r0, [va7-448] || csrw VA_ADDR3, r1 || movi r1, 0x4c40
-    vst.w [va3-448], v16 || vcbfly.sc0 v6, v6, v30 || vld.w v14, [va0-128] || movhi r1, 0x0002
-    vst.w [va3-192], v18 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v15, [va0+0] || csrw VA_ADDR6, r1
-    vst.w [va3+64], v17 || vcbfly.sc0 v8, v8, v30 || vld.w v24, [va6-448]
-    vst.w [va3+320], v19 || vcbfly.sc1 v0, v0, v31 || vcbfly.sc1.j v2, v2, v31 || vld.w v25, [va6-384] || movi r1, 0x6e80
-    vmov.w v5, v6 || vmov.w v6, v5 || vld.m m0.r1, [va7-384] || vld.w v26, [va6-320] || csrw VA_ADDR1, r1
-    vst.w [va1-448], v20 || vcbfly.sc0 v10, v10, v30 || vcbfly.sc0 v12, v12, v30 || vld.w v27, [va6-256]
-    vst.w [va1-192], v22 || vld.w v28, [va6-192]
-    vst.w [va1+64], v21 || vcbfly.sc0 v14, v14, v30 || vld.w v29, [va6-128] || movi r1, 0x7280
-    vst.w [va1+320], v23 || vcbfly.sc1 v4, v4, v31 || vcbfly.sc1.j v6, v6, v31 || vld.w v30, [va6-64] || csrw VA_ADDR2, r1
-    vst.w [va2-448], v0 || vmov.w v9, v10 || vmov.w v10, v9
-    vst.w [va2-192], v2
-    vst.w [va2+64], v1 || vmov.w v13, v14 || vmov.w v14, v13 || movi r1, 0x7680
-    vst.w [va2+320], v3 || csrw VA_ADDR5, r1
-    vst.w [va5-448], v4 || vcbfly.sc1 v8, v8, v31 || vcbfly.sc1.j v10, v10, v31
-    vst.w [va5-192], v6
-    vst.w [va5+64], v5 || vcbfly.sc1 v12, v12, v31 || vcbfly.sc1.j v14, v14, v31 || vld.w v31, [va6+0] || movi r1, 0x7a80
-    vst.w [va5+320], v7 || csrw VA_ADDR4, r1
-    vst.w [va4-448], v8
-    vst.w [va4-192], v10
-    vst.w [va4+64], v9 || vbfp.red0 || vbfp.red1 || movi r1, 0x7e80
-    vst.w [va4+320], v11 || csrw VA_ADDR0, r1
-    vst.w [va0-448], v12
-    vst.w [va0-192], v14
-    vst.w [va0+64], v13
-    vst.w [va0+320], v15
-    vld.m m0.r2, [va7-320] || movi r1, 0x45c0
-    vld.m m0.r3, [va7-256] || csrw VA_ADDR3, r1
-    vld.m m4.r0, [va3-448]
-    vld.m m4.r1, [va3-384]
-    vld.m m4.r2, [va3-320] || movi r1, 0x49c0
-    vld.m m4.r3, [va3-256] || csrw VA_ADDR1, r1
-    vld.m m8.r0, [va1-448]
-    mcol.rd v0, m0.c0 || mcol.rd v2, m0.c1 || vld.m m8.r1, [va1-384]
-    mcol.rd v1, m0.c2 || mcol.rd v3, m0.c3 || vld.m m8.r2, [va1-320] || movi r1, 0x4dc0
-    vld.m m8.r3, [va1-256] || csrw VA_ADDR2, r1
-    vld.m m12.r0, [va2-448]
-    mcol.rd v4, m4.c0 || mcol.rd v6, m4.c1 || vld.m m12.r1, [va2-384]
-    vcbfly.sc0 v0, v0, v24 || vcbfly.sc0 v2, v2, v24 || vld.m m12.r2, [va2-320]
-    mcol.rd v5, m4.c2 || mcol.rd v7, m4.c3 || vld.m m12.r3, [va2-256]
-    vld.m m0.r0, [va7-192]
-    mcol.rd v8, m8.c0 || mcol.rd v10, m8.c1 || vld.m m0.r1, [va7-128]
-    vmov.w v1, v2 || vmov.w v2, v1 || vld.m m0.r2, [va7-64]
-    vcbfly.sc0 v4, v4, v24 || vcbfly.sc0 v6, v6, v24 || vld.m m0.r3, [va7+0]
-    mcol.rd v9, m8.c2 || mcol.rd v11, m8.c3 || vld.m m4.r0, [va3-192]
-    mcol.rd v12, m12.c0 || mcol.rd v14, m12.c1 || vld.m m4.r1, [va3-128]
-    vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.m m4.r2, [va3-64]
-    vmov.w v5, v6 || vmov.w v6, v5 || vld.m m4.r3, [va3+0] || movi r1, 0x01c0
-    vcbfly.sc0 v8, v8, v24 || vcbfly.sc0 v10, v10, v24 || vld.m m8.r0, [va1-192] || movhi r1, 0x0002
-    mcol.rd v13, m12.c2 || mcol.rd v15, m12.c3 || vld.m m8.r1, [va1-128] || csrw VA_ADDR6, r1
-    vst.w [va6-448], v0 || mcol.rd v16, m0.c0 || mcol.rd v18, m0.c1 || vld.m m8.r2, [va1-64]
-    vst.w [va6-192], v2 || vcbfly.sc1 v4, v4, v25 || vcbfly.sc1.j v6, v6, v25 || vld.m m8.r3, [va1+0] || movi r1, 0x4e40
-    vst.w [va6+64], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m12.r0, [va2-192] || movhi r1, 0x0002
-    vst.w [va6+320], v3 || vcbfly.sc0 v12, v12, v24 || vcbfly.sc0 v14, v14, v24 || vld.m m12.r1, [va2-128] || csrw VA_ADDR5, r1
-    mcol.rd v17, m0.c2 || mcol.rd v19, m0.c3 || vld.m m12.r2, [va2-64] || vld.w v24, [va5-448]
-    vst.w [va6-384], v4 || mcol.rd v20, m4.c0 || mcol.rd v22, m4.c1 || vld.m m12.r3, [va2+0]
-    vst.w [va6-128], v6 || vcbfly.sc1 v8, v8, v25 || vcbfly.sc1.j v10, v10, v25 || vld.m m0.r0, [va7+64]
-    vst.w [va6+128], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m0.r1, [va7+128]
-    vst.w [va6+384], v7 || vcbfly.sc0 v16, v16, v26 || vcbfly.sc0 v18, v18, v26 || vld.m m0.r2, [va7+192]
-    mcol.rd v21, m4.c2 || mcol.rd v23, m4.c3 || vld.m m0.r3, [va7+256]
-    vst.w [va6-320], v8 || mcol.rd v0, m8.c0 || mcol.rd v2, m8.c1 || vld.m m4.r0, [va3+64]
-    vst.w [va6-64], v10 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.m m4.r1, [va3+128]
-    vst.w [va6+192], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m4.r2, [va3+192]
-    vst.w [va6+448], v11 || vcbfly.sc0 v20, v20, v26 || vcbfly.sc0 v22, v22, v26 || vld.m m4.r3, [va3+256]
-    mcol.rd v1, m8.c2 || mcol.rd v3, m8.c3 || vld.m m8.r0, [va1+64] || vld.w v25, [va5-384]
-    vst.w [va6-256], v12 || mcol.rd v4, m12.c0 || mcol.rd v6, m12.c1 || vld.m m8.r1, [va1+128] || movi r1, 0x0580
-    vst.w [va6+0], v14 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.m m8.r2, [va1+192] || movhi r1, 0x0002
-    vst.w [va6+256], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m8.r3, [va1+256] || csrw VA_ADDR4, r1
-    vst.w [va4-448], v15 || vcbfly.sc0 v0, v0, v26 || vcbfly.sc0 v2, v2, v26
-    mcol.rd v5, m12.c2 || mcol.rd v7, m12.c3 || vld.m m12.r0, [va2+64]
-    vst.w [va4-384], v16 || mcol.rd v8, m0.c0 || mcol.rd v10, m0.c1 || vld.m m12.r1, [va2+128] || movi r1, 0x8ec0
-    vst.w [va4-128], v18 || vcbfly.sc1 v20, v20, v27 || vcbfly.sc1.j v22, v22, v27 || vld.m m12.r2, [va2+192] || movhi r1, 0x0000
-    vst.w [va4+128], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m12.r3, [va2+256] || csrw VA_ADDR0, r1
-    vst.w [va4+384], v19 || vcbfly.sc0 v4, v4, v26 || vcbfly.sc0 v6, v6, v26 || vld.w v26, [va0-448]
-    mcol.rd v9, m0.c2 || mcol.rd v11, m0.c3 || vld.m m0.r0, [va7+320]
-    vst.w [va4-320], v20 || mcol.rd v12, m4.c0 || mcol.rd v14, m4.c1 || vld.m m0.r1, [va7+384]
-    vst.w [va4-64], v22 || vcbfly.sc1 v0, v0, v27 || vcbfly.sc1.j v2, v2, v27 || vld.m m0.r2, [va7+448]
-    vst.w [va4+192], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m0.r3, [va3-512]
-    vst.w [va4+448], v23 || vcbfly.sc0 v8, v8, v28 || vcbfly.sc0 v10, v10, v28
-    mcol.rd v13, m4.c2 || mcol.rd v15, m4.c3 || vld.m m4.r0, [va3+320]
-    vst.w [va4-256], v0 || mcol.rd v16, m8.c0 || mcol.rd v18, m8.c1 || vld.m m4.r1, [va3+384] || movi r1, 0x0940
-    vst.w [va4+0], v2 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.m m4.r2, [va3+448] || movhi r1, 0x0002
-    vst.w [va4+256], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m4.r3, [va1-512] || csrw VA_ADDR5, r1
-    vst.w [va5-448], v3 || vcbfly.sc0 v12, v12, v28 || vcbfly.sc0 v14, v14, v28 || vld.w v27, [va0-384]
-    mcol.rd v17, m8.c2 || mcol.rd v19, m8.c3 || vld.m m8.r0, [va1+320]
-    vst.w [va4-192], v4 || mcol.rd v20, m12.c0 || mcol.rd v22, m12.c1 || vld.m m8.r1, [va1+384]
-    vst.w [va4+64], v6 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.m m8.r2, [va1+448]
-    vst.w [va4+320], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m8.r3, [va2-512]
-    vst.w [va5-384], v7 || vcbfly.sc0 v16, v16, v28 || vcbfly.sc0 v18, v18, v28
-    mcol.rd v21, m12.c2 || mcol.rd v23, m12.c3 || vld.m m12.r0, [va2+320]
-    vst.w [va5-320], v8 || mcol.rd v0, m0.c0 || mcol.rd v2, m0.c1 || vld.m m12.r1, [va2+384] || movi r1, 0x5180
-    vst.w [va5-64], v10 || vcbfly.sc1 v12, v12, v29 || vcbfly.sc1.j v14, v14, v29 || vld.m m12.r2, [va2+448] || csrw VA_ADDR6, r1
-    vst.w [va5+192], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m12.r3, [va6-448]
-    vst.w [va5+448], v11 || vcbfly.sc0 v20, v20, v28 || vcbfly.sc0 v22, v22, v28 || vld.w v28, [va0-320]
-    mcol.rd v1, m0.c2 || mcol.rd v3, m0.c3 || vld.m m0.r0, [va6-384]
-    vst.w [va5-256], v12 || mcol.rd v4, m4.c0 || mcol.rd v6, m4.c1 || vld.m m0.r1, [va6-320] || movi r1, 0x0d00
-    vst.w [va5+0], v14 || vcbfly.sc1 v16, v16, v29 || vcbfly.sc1.j v18, v18, v29 || vld.m m0.r2, [va6-256] || movhi r1, 0x0002
-    vst.w [va5+256], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m0.r3, [va6-192] || csrw VA_ADDR7, r1 || movi r1, 0x55c0
-    vst.w [va7-448], v15 || vcbfly.sc0 v0, v0, v30 || vcbfly.sc0 v2, v2, v30 || csrw VA_ADDR3, r1
-    mcol.rd v5, m4.c2 || mcol.rd v7, m4.c3 || vld.m m4.r0, [va3-448]
-    vst.w [va5-192], v16 || mcol.rd v8, m8.c0 || mcol.rd v10, m8.c1 || vld.m m4.r1, [va3-384]
-    vst.w [va5+64], v18 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.m m4.r2, [va3-320]
-    vst.w [va5+320], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m4.r3, [va3-256] || movi r1, 0x59c0
-    vst.w [va7-384], v19 || vcbfly.sc0 v4, v4, v30 || vcbfly.sc0 v6, v6, v30 || vld.w v29, [va0-256] || csrw VA_ADDR1, r1
-    mcol.rd v9, m8.c2 || mcol.rd v11, m8.c3 || vld.m m8.r0, [va1-448]
-    vst.w [va5-128], v20 || mcol.rd v12, m12.c0 || mcol.rd v14, m12.c1 || vld.m m8.r1, [va1-384]
-    vst.w [va5+128], v22 || vcbfly.sc1 v0, v0, v31 || vcbfly.sc1.j v2, v2, v31 || vld.m m8.r2, [va1-320]
-    vst.w [va5+384], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m8.r3, [va1-256] || movi r1, 0x5dc0
-    vst.w [va7-320], v23 || vcbfly.sc0 v8, v8, v30 || vcbfly.sc0 v10, v10, v30 || csrw VA_ADDR4, r1
-    mcol.rd v13, m12.c2 || mcol.rd v15, m12.c3 || vld.m m12.r0, [va4-448]
-    vst.w [va7-256], v0 || mcol.rd v16, m0.c0 || mcol.rd v18, m0.c1 || vld.m m12.r1, [va4-384] || movi r1, 0x10c0
-    vst.w [va7+0], v2 || vcbfly.sc1 v4, v4, v31 || vcbfly.sc1.j v6, v6, v31 || vld.m m12.r2, [va4-320] || movhi r1, 0x0002
-    vst.w [va7+256], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m12.r3, [va4-256] || csrw VA_ADDR2, r1
-    vst.w [va2-448], v3 || vcbfly.sc0 v12, v12, v30 || vcbfly.sc0 v14, v14, v30 || vld.w v30, [va0-192]
-    mcol.rd v17, m0.c2 || mcol.rd v19, m0.c3 || vld.m m0.r0, [va6-128]
-    vst.w [va7-192], v4 || mcol.rd v20, m4.c0 || mcol.rd v22, m4.c1 || vld.m m0.r1, [va6-64]
-    vst.w [va7+64], v6 || vcbfly.sc1 v8, v8, v31 || vcbfly.sc1.j v10, v10, v31 || vld.m m0.r2, [va6+0]
-    vst.w [va7+320], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m0.r3, [va6+64]
-    vst.w [va2-384], v7 || vcbfly.sc0 v16, v16, v24 || vcbfly.sc0 v18, v18, v24
-    mcol.rd v21, m4.c2 || mcol.rd v23, m4.c3 || vld.m m4.r0, [va3-192]
-    vst.w [va7-128], v8 || mcol.rd v0, m8.c0 || mcol.rd v2, m8.c1 || vld.m m4.r1, [va3-128]
-    vst.w [va7+128], v10 || vcbfly.sc1 v12, v12, v31 || vcbfly.sc1.j v14, v14, v31 || vld.m m4.r2, [va3-64]
-    vst.w [va7+384], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m4.r3, [va3+0]
-    vst.w [va2-320], v11 || vcbfly.sc0 v20, v20, v24 || vcbfly.sc0 v22, v22, v24 || vld.w v31, [va0-128]
-    mcol.rd v1, m8.c2 || mcol.rd v3, m8.c3 || vld.m m8.r0, [va1-192]
-    vst.w [va7-64], v12 || mcol.rd v4, m12.c0 || mcol.rd v6, m12.c1 || vld.m m8.r1, [va1-128]
-    vst.w [va7+192], v14 || vcbfly.sc1 v16, v16, v25 || vcbfly.sc1.j v18, v18, v25 || vld.m m8.r2, [va1-64]
-    vst.w [va2-512], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m8.r3, [va1+0]
-    vst.w [va2-256], v15 || vcbfly.sc0 v0, v0, v24 || vcbfly.sc0 v2, v2, v24
-    mcol.rd v5, m12.c2 || mcol.rd v7, m12.c3 || vld.m m12.r0, [va4-192]
-    vst.w [va2-192], v16 || mcol.rd v8, m0.c0 || mcol.rd v10, m0.c1 || vld.m m12.r1, [va4-128] || movi r1, 0x14c0
-    vst.w [va2+64], v18 || vcbfly.sc1 v20, v20, v25 || vcbfly.sc1.j v22, v22, v25 || vld.m m12.r2, [va4-64] || movhi r1, 0x0002
-    vst.w [va2+320], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m12.r3, [va4+0] || csrw VA_ADDR5, r1
-    vst.w [va5-448], v19 || vcbfly.sc0 v4, v4, v24 || vcbfly.sc0 v6, v6, v24 || vld.w v24, [va0-64]
-    mcol.rd v9, m0.c2 || mcol.rd v11, m0.c3 || vld.m m0.r0, [va6+128]
-    vst.w [va2-128], v20 || mcol.rd v12, m4.c0 || mcol.rd v14, m4.c1 || vld.m m0.r1, [va6+192]
-    vst.w [va2+128], v22 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.m m0.r2, [va6+256]
-    vst.w [va2+384], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m0.r3, [va6+320]
-    vst.w [va5-384], v23 || vcbfly.sc0 v8, v8, v26 || vcbfly.sc0 v10, v10, v26
-    mcol.rd v13, m4.c2 || mcol.rd v15, m4.c3 || vld.m m4.r0, [va3+64]
-    vst.w [va2-64], v0 || mcol.rd v16, m8.c0 || mcol.rd v18, m8.c1 || vld.m m4.r1, [va3+128]
-    vst.w [va2+192], v2 || vcbfly.sc1 v4, v4, v25 || vcbfly.sc1.j v6, v6, v25 || vld.m m4.r2, [va3+192]
-    vst.w [va2+448], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m4.r3, [va3+256]
-    vst.w [va5-320], v3 || vcbfly.sc0 v12, v12, v26 || vcbfly.sc0 v14, v14, v26 || vld.w v25, [va0+0]
-    mcol.rd v17, m8.c2 || mcol.rd v19, m8.c3 || vld.m m8.r0, [va1+64]
-    vst.w [va2+0], v4 || mcol.rd v20, m12.c0 || mcol.rd v22, m12.c1 || vld.m m8.r1, [va1+128]
-    vst.w [va2+256], v6 || vcbfly.sc1 v8, v8, v27 || vcbfly.sc1.j v10, v10, v27 || vld.m m8.r2, [va1+192]
-    vst.w [va5-512], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m8.r3, [va1+256]
-    vst.w [va5-256], v7 || vcbfly.sc0 v16, v16, v26 || vcbfly.sc0 v18, v18, v26
-    mcol.rd v21, m12.c2 || mcol.rd v23, m12.c3 || vld.m m12.r0, [va4+64]
-    vst.w [va5-192], v8 || mcol.rd v0, m0.c0 || mcol.rd v2, m0.c1 || vld.m m12.r1, [va4+128] || movi r1, 0x18c0
-    vst.w [va5+64], v10 || vcbfly.sc1 v12, v12, v27 || vcbfly.sc1.j v14, v14, v27 || vld.m m12.r2, [va4+192] || movhi r1, 0x0002
-    vst.w [va5+320], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m12.r3, [va4+256] || csrw VA_ADDR7, r1
-    vst.w [va7-448], v11 || vcbfly.sc0 v20, v20, v26 || vcbfly.sc0 v22, v22, v26 || vld.w v26, [va0+64]
-    mcol.rd v1, m0.c2 || mcol.rd v3, m0.c3 || vld.m m0.r0, [va6+384] || movi r1, 0x5540
-    vst.w [va5-128], v12 || mcol.rd v4, m4.c0 || mcol.rd v6, m4.c1 || vld.m m0.r1, [va6+448] || csrw VA_ADDR3, r1
-    vst.w [va5+128], v14 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.m m0.r2, [va3-448]
-    vst.w [va5+384], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m0.r3, [va3-384]
-    vst.w [va7-384], v15 || vcbfly.sc0 v0, v0, v28 || vcbfly.sc0 v2, v2, v28 || movi r1, 0x5900
-    mcol.rd v5, m4.c2 || mcol.rd v7, m4.c3 || vld.m m4.r0, [va3+448] || csrw VA_ADDR2, r1
-    vst.w [va5-64], v16 || mcol.rd v8, m8.c0 || mcol.rd v10, m8.c1 || vld.m m4.r1, [va2-448]
-    vst.w [va5+192], v18 || vcbfly.sc1 v20, v20, v27 || vcbfly.sc1.j v22, v22, v27 || vld.m m4.r2, [va2-384]
-    vst.w [va5+448], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m4.r3, [va1-512]
-    vst.w [va7-320], v19 || vcbfly.sc0 v4, v4, v28 || vcbfly.sc0 v6, v6, v28 || vld.w v27, [va0+128]
-    mcol.rd v9, m8.c2 || mcol.rd v11, m8.c3 || vld.m m8.r0, [va1+320]
-    vst.w [va5+0], v20 || mcol.rd v12, m12.c0 || mcol.rd v14, m12.c1 || vld.m m8.r1, [va1+384]
-    vst.w [va5+256], v22 || vcbfly.sc1 v0, v0, v29 || vcbfly.sc1.j v2, v2, v29 || vld.m m8.r2, [va1+448]
-    vst.w [va7-512], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m8.r3, [va4-512]
-    vst.w [va7-256], v23 || vcbfly.sc0 v8, v8, v28 || vcbfly.sc0 v10, v10, v28
-    mcol.rd v13, m12.c2 || mcol.rd v15, m12.c3 || vld.m m12.r0, [va4+320]
-    vst.w [va7-192], v0 || mcol.rd v16, m0.c0 || mcol.rd v18, m0.c1 || vld.m m12.r1, [va4+384] || movi r1, 0x6180 || movi r2, 0x1cc0
-    vst.w [va7+64], v2 || vcbfly.sc1 v4, v4, v29 || vcbfly.sc1.j v6, v6, v29 || vld.m m12.r2, [va4+448] || csrw VA_ADDR6, r1 || movhi r2, 0x0002
-    vst.w [va7+320], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m12.r3, [va6-448] || csrw VA_ADDR3, r2
-    vst.w [va3-448], v3 || vcbfly.sc0 v12, v12, v28 || vcbfly.sc0 v14, v14, v28 || vld.w v28, [va0+192]
-    mcol.rd v17, m0.c2 || mcol.rd v19, m0.c3 || vld.m m0.r0, [va6-384]
-    vst.w [va7-128], v4 || mcol.rd v20, m4.c0 || mcol.rd v22, m4.c1 || vld.m m0.r1, [va6-320]
-    vst.w [va7+128], v6 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.m m0.r2, [va6-256]
-    vst.w [va7+384], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m0.r3, [va6-192] || movi r1, 0x65c0
-    vst.w [va3-384], v7 || vcbfly.sc0 v16, v16, v30 || vcbfly.sc0 v18, v18, v30 || csrw VA_ADDR2, r1
-    mcol.rd v21, m4.c2 || mcol.rd v23, m4.c3 || vld.m m4.r0, [va2-448]
-    vst.w [va7-64], v8 || mcol.rd v0, m8.c0 || mcol.rd v2, m8.c1 || vld.m m4.r1, [va2-384]
-    vst.w [va7+192], v10 || vcbfly.sc1 v12, v12, v29 || vcbfly.sc1.j v14, v14, v29 || vld.m m4.r2, [va2-320]
-    vst.w [va7+448], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m4.r3, [va2-256] || movi r1, 0x69c0
-    vst.w [va3-320], v11 || vcbfly.sc0 v20, v20, v30 || vcbfly.sc0 v22, v22, v30 || vld.w v29, [va0+256] || csrw VA_ADDR1, r1
-    mcol.rd v1, m8.c2 || mcol.rd v3, m8.c3 || vld.m m8.r0, [va1-448]
-    vst.w [va7+0], v12 || mcol.rd v4, m12.c0 || mcol.rd v6, m12.c1 || vld.m m8.r1, [va1-384]
-    vst.w [va7+256], v14 || vcbfly.sc1 v16, v16, v31 || vcbfly.sc1.j v18, v18, v31 || vld.m m8.r2, [va1-320]
-    vst.w [va3-512], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m8.r3, [va1-256] || movi r1, 0x6dc0
-    vst.w [va3-256], v15 || vcbfly.sc0 v0, v0, v30 || vcbfly.sc0 v2, v2, v30 || csrw VA_ADDR5, r1
-    mcol.rd v5, m12.c2 || mcol.rd v7, m12.c3 || vld.m m12.r0, [va5-448]
-    vst.w [va3-192], v16 || mcol.rd v8, m0.c0 || mcol.rd v10, m0.c1 || vld.m m12.r1, [va5-384] || movi r1, 0x20c0
-    vst.w [va3+64], v18 || vcbfly.sc1 v20, v20, v31 || vcbfly.sc1.j v22, v22, v31 || vld.m m12.r2, [va5-320] || movhi r1, 0x0002
-    vst.w [va3+320], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m12.r3, [va5-256] || csrw VA_ADDR4, r1
-    vst.w [va4-448], v19 || vcbfly.sc0 v4, v4, v30 || vcbfly.sc0 v6, v6, v30 || vld.w v30, [va0+320]
-    mcol.rd v9, m0.c2 || mcol.rd v11, m0.c3 || vld.m m0.r0, [va6-128]
-    vst.w [va3-128], v20 || mcol.rd v12, m4.c0 || mcol.rd v14, m4.c1 || vld.m m0.r1, [va6-64]
-    vst.w [va3+128], v22 || vcbfly.sc1 v0, v0, v31 || vcbfly.sc1.j v2, v2, v31 || vld.m m0.r2, [va6+0]
-    vst.w [va3+384], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m0.r3, [va6+64]
-    vst.w [va4-384], v23 || vcbfly.sc0 v8, v8, v24 || vcbfly.sc0 v10, v10, v24
-    mcol.rd v13, m4.c2 || mcol.rd v15, m4.c3 || vld.m m4.r0, [va2-192]
-    vst.w [va3-64], v0 || mcol.rd v16, m8.c0 || mcol.rd v18, m8.c1 || vld.m m4.r1, [va2-128]
-    vst.w [va3+192], v2 || vcbfly.sc1 v4, v4, v31 || vcbfly.sc1.j v6, v6, v31 || vld.m m4.r2, [va2-64]
-    vst.w [va3+448], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m4.r3, [va2+0]
-    vst.w [va4-320], v3 || vcbfly.sc0 v12, v12, v24 || vcbfly.sc0 v14, v14, v24 || vld.w v31, [va0+384]
-    mcol.rd v17, m8.c2 || mcol.rd v19, m8.c3 || vld.m m8.r0, [va1-192]
-    vst.w [va3+0], v4 || mcol.rd v20, m12.c0 || mcol.rd v22, m12.c1 || vld.m m8.r1, [va1-128]
-    vst.w [va3+256], v6 || vcbfly.sc1 v8, v8, v25 || vcbfly.sc1.j v10, v10, v25 || vld.m m8.r2, [va1-64]
-    vst.w [va4-512], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m8.r3, [va1+0]
-    vst.w [va4-256], v7 || vcbfly.sc0 v16, v16, v24 || vcbfly.sc0 v18, v18, v24
-    mcol.rd v21, m12.c2 || mcol.rd v23, m12.c3 || vld.m m12.r0, [va5-192]
-    vst.w [va4-192], v8 || mcol.rd v0, m0.c0 || mcol.rd v2, m0.c1 || vld.m m12.r1, [va5-128] || movi r1, 0x24c0
-    vst.w [va4+64], v10 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.m m12.r2, [va5-64] || movhi r1, 0x0002
-    vst.w [va4+320], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m12.r3, [va5+0] || csrw VA_ADDR7, r1
-    vst.w [va7-448], v11 || vcbfly.sc0 v20, v20, v24 || vcbfly.sc0 v22, v22, v24 || vld.w v24, [va0+448]
-    mcol.rd v1, m0.c2 || mcol.rd v3, m0.c3 || vld.m m0.r0, [va6+128]
-    vst.w [va4-128], v12 || mcol.rd v4, m4.c0 || mcol.rd v6, m4.c1 || vld.m m0.r1, [va6+192]
-    vst.w [va4+128], v14 || vcbfly.sc1 v16, v16, v25 || vcbfly.sc1.j v18, v18, v25 || vld.m m0.r2, [va6+256]
-    vst.w [va4+384], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m0.r3, [va6+320]
-    vst.w [va7-384], v15 || vcbfly.sc0 v0, v0, v26 || vcbfly.sc0 v2, v2, v26
-    mcol.rd v5, m4.c2 || mcol.rd v7, m4.c3 || vld.m m4.r0, [va2+64]
-    vst.w [va4-64], v16 || mcol.rd v8, m8.c0 || mcol.rd v10, m8.c1 || vld.m m4.r1, [va2+128] || movi r1, 0x9280
-    vst.w [va4+192], v18 || vcbfly.sc1 v20, v20, v25 || vcbfly.sc1.j v22, v22, v25 || vld.m m4.r2, [va2+192] || movhi r1, 0x0000
-    vst.w [va4+448], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m4.r3, [va2+256] || csrw VA_ADDR3, r1
-    vst.w [va7-320], v19 || vcbfly.sc0 v4, v4, v26 || vcbfly.sc0 v6, v6, v26 || vld.w v25, [va3-448]
-    mcol.rd v9, m8.c2 || mcol.rd v11, m8.c3 || vld.m m8.r0, [va1+64]
-    vst.w [va4+0], v20 || mcol.rd v12, m12.c0 || mcol.rd v14, m12.c1 || vld.m m8.r1, [va1+128]
-    vst.w [va4+256], v22 || vcbfly.sc1 v0, v0, v27 || vcbfly.sc1.j v2, v2, v27 || vld.m m8.r2, [va1+192]
-    vst.w [va7-512], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m8.r3, [va1+256]
-    vst.w [va7-256], v23 || vcbfly.sc0 v8, v8, v26 || vcbfly.sc0 v10, v10, v26
-    mcol.rd v13, m12.c2 || mcol.rd v15, m12.c3 || vld.m m12.r0, [va5+64]
-    vst.w [va7-192], v0 || mcol.rd v16, m0.c0 || mcol.rd v18, m0.c1 || vld.m m12.r1, [va5+128] || movi r1, 0x28c0
-    vst.w [va7+64], v2 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.m m12.r2, [va5+192] || movhi r1, 0x0002
-    vst.w [va7+320], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m12.r3, [va5+256] || csrw VA_ADDR0, r1
-    vst.w [va0-448], v3 || vcbfly.sc0 v12, v12, v26 || vcbfly.sc0 v14, v14, v26 || vld.w v26, [va3-384]
-    mcol.rd v17, m0.c2 || mcol.rd v19, m0.c3 || vld.m m0.r0, [va6+384] || movi r1, 0x6540
-    vst.w [va7-128], v4 || mcol.rd v20, m4.c0 || mcol.rd v22, m4.c1 || vld.m m0.r1, [va6+448] || csrw VA_ADDR2, r1
-    vst.w [va7+128], v6 || vcbfly.sc1 v8, v8, v27 || vcbfly.sc1.j v10, v10, v27 || vld.m m0.r2, [va2-448]
-    vst.w [va7+384], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m0.r3, [va2-384]
-    vst.w [va0-384], v7 || vcbfly.sc0 v16, v16, v28 || vcbfly.sc0 v18, v18, v28 || movi r1, 0x6900
-    mcol.rd v21, m4.c2 || mcol.rd v23, m4.c3 || vld.m m4.r0, [va2+448] || csrw VA_ADDR4, r1
-    vst.w [va7-64], v8 || mcol.rd v0, m8.c0 || mcol.rd v2, m8.c1 || vld.m m4.r1, [va4-448]
-    vst.w [va7+192], v10 || vcbfly.sc1 v12, v12, v27 || vcbfly.sc1.j v14, v14, v27 || vld.m m4.r2, [va4-384]
-    vst.w [va7+448], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m4.r3, [va1-512]
-    vst.w [va0-320], v11 || vcbfly.sc0 v20, v20, v28 || vcbfly.sc0 v22, v22, v28 || vld.w v27, [va3-320]
-    mcol.rd v1, m8.c2 || mcol.rd v3, m8.c3 || vld.m m8.r0, [va1+320]
-    vst.w [va7+0], v12 || mcol.rd v4, m12.c0 || mcol.rd v6, m12.c1 || vld.m m8.r1, [va1+384]
-    vst.w [va7+256], v14 || vcbfly.sc1 v16, v16, v29 || vcbfly.sc1.j v18, v18, v29 || vld.m m8.r2, [va1+448]
-    vst.w [va0-512], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m8.r3, [va5-512]
-    vst.w [va0-256], v15 || vcbfly.sc0 v0, v0, v28 || vcbfly.sc0 v2, v2, v28
-    mcol.rd v5, m12.c2 || mcol.rd v7, m12.c3 || vld.m m12.r0, [va5+320]
-    vst.w [va0-192], v16 || mcol.rd v8, m0.c0 || mcol.rd v10, m0.c1 || vld.m m12.r1, [va5+384] || movi r1, 0x7180 || movi r2, 0x2cc0
-    vst.w [va0+64], v18 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.m m12.r2, [va5+448] || csrw VA_ADDR6, r1 || movhi r2, 0x0002
-    vst.w [va0+320], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m12.r3, [va6-448] || csrw VA_ADDR2, r2
-    vst.w [va2-448], v19 || vcbfly.sc0 v4, v4, v28 || vcbfly.sc0 v6, v6, v28 || vld.w v28, [va3-256]
-    mcol.rd v9, m0.c2 || mcol.rd v11, m0.c3 || vld.m m0.r0, [va6-384]
-    vst.w [va0-128], v20 || mcol.rd v12, m4.c0 || mcol.rd v14, m4.c1 || vld.m m0.r1, [va6-320]
-    vst.w [va0+128], v22 || vcbfly.sc1 v0, v0, v29 || vcbfly.sc1.j v2, v2, v29 || vld.m m0.r2, [va6-256]
-    vst.w [va0+384], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m0.r3, [va6-192] || movi r1, 0x75c0
-    vst.w [va2-384], v23 || vcbfly.sc0 v8, v8, v30 || vcbfly.sc0 v10, v10, v30 || csrw VA_ADDR4, r1
-    mcol.rd v13, m4.c2 || mcol.rd v15, m4.c3 || vld.m m4.r0, [va4-448]
-    vst.w [va0-64], v0 || mcol.rd v16, m8.c0 || mcol.rd v18, m8.c1 || vld.m m4.r1, [va4-384]
-    vst.w [va0+192], v2 || vcbfly.sc1 v4, v4, v29 || vcbfly.sc1.j v6, v6, v29 || vld.m m4.r2, [va4-320]
-    vst.w [va0+448], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m4.r3, [va4-256] || movi r1, 0x79c0
-    vst.w [va2-320], v3 || vcbfly.sc0 v12, v12, v30 || vcbfly.sc0 v14, v14, v30 || vld.w v29, [va3-192] || csrw VA_ADDR1, r1
-    mcol.rd v17, m8.c2 || mcol.rd v19, m8.c3 || vld.m m8.r0, [va1-448]
-    vst.w [va0+0], v4 || mcol.rd v20, m12.c0 || mcol.rd v22, m12.c1 || vld.m m8.r1, [va1-384]
-    vst.w [va0+256], v6 || vcbfly.sc1 v8, v8, v31 || vcbfly.sc1.j v10, v10, v31 || vld.m m8.r2, [va1-320]
-    vst.w [va2-512], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m8.r3, [va1-256] || movi r1, 0x7dc0
-    vst.w [va2-256], v7 || vcbfly.sc0 v16, v16, v30 || vcbfly.sc0 v18, v18, v30 || csrw VA_ADDR7, r1
-    mcol.rd v21, m12.c2 || mcol.rd v23, m12.c3 || vld.m m12.r0, [va7-448]
-    vst.w [va2-192], v8 || mcol.rd v0, m0.c0 || mcol.rd v2, m0.c1 || vld.m m12.r1, [va7-384] || movi r1, 0x30c0
-    vst.w [va2+64], v10 || vcbfly.sc1 v12, v12, v31 || vcbfly.sc1.j v14, v14, v31 || vld.m m12.r2, [va7-320] || movhi r1, 0x0002
-    vst.w [va2+320], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m12.r3, [va7-256] || csrw VA_ADDR5, r1
-    vst.w [va5-448], v11 || vcbfly.sc0 v20, v20, v30 || vcbfly.sc0 v22, v22, v30 || vld.w v30, [va3-128]
-    mcol.rd v1, m0.c2 || mcol.rd v3, m0.c3 || vld.m m0.r0, [va6-128]
-    vst.w [va2-128], v12 || mcol.rd v4, m4.c0 || mcol.rd v6, m4.c1 || vld.m m0.r1, [va6-64]
-    vst.w [va2+128], v14 || vcbfly.sc1 v16, v16, v31 || vcbfly.sc1.j v18, v18, v31 || vld.m m0.r2, [va6+0]
-    vst.w [va2+384], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m0.r3, [va6+64]
-    vst.w [va5-384], v15 || vcbfly.sc0 v0, v0, v24 || vcbfly.sc0 v2, v2, v24
-    mcol.rd v5, m4.c2 || mcol.rd v7, m4.c3 || vld.m m4.r0, [va4-192]
-    vst.w [va2-64], v16 || mcol.rd v8, m8.c0 || mcol.rd v10, m8.c1 || vld.m m4.r1, [va4-128]
-    vst.w [va2+192], v18 || vcbfly.sc1 v20, v20, v31 || vcbfly.sc1.j v22, v22, v31 || vld.m m4.r2, [va4-64]
-    vst.w [va2+448], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m4.r3, [va4+0]
-    vst.w [va5-320], v19 || vcbfly.sc0 v4, v4, v24 || vcbfly.sc0 v6, v6, v24 || vld.w v31, [va3-64]
-    mcol.rd v9, m8.c2 || mcol.rd v11, m8.c3 || vld.m m8.r0, [va1-192]
-    vst.w [va2+0], v20 || mcol.rd v12, m12.c0 || mcol.rd v14, m12.c1 || vld.m m8.r1, [va1-128]
-    vst.w [va2+256], v22 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.m m8.r2, [va1-64]
-    vst.w [va5-512], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m8.r3, [va1+0]
-    vst.w [va5-256], v23 || vcbfly.sc0 v8, v8, v24 || vcbfly.sc0 v10, v10, v24
-    mcol.rd v13, m12.c2 || mcol.rd v15, m12.c3 || vld.m m12.r0, [va7-192]
-    vst.w [va5-192], v0 || mcol.rd v16, m0.c0 || mcol.rd v18, m0.c1 || vld.m m12.r1, [va7-128] || movi r1, 0x34c0
-    vst.w [va5+64], v2 || vcbfly.sc1 v4, v4, v25 || vcbfly.sc1.j v6, v6, v25 || vld.m m12.r2, [va7-64] || ldw r49, [r0+8] || movhi r1, 0x0002
-    vst.w [va5+320], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m12.r3, [va7+0] || ldw r50, [r0+12] || csrw VA_ADDR0, r1
-    vst.w [va0-448], v3 || vcbfly.sc0 v12, v12, v24 || vcbfly.sc0 v14, v14, v24 || vld.w v24, [va3+0]
-    mcol.rd v17, m0.c2 || mcol.rd v19, m0.c3 || vld.m m0.r0, [va6+128]
-    vst.w [va5-128], v4 || mcol.rd v20, m4.c0 || mcol.rd v22, m4.c1 || vld.m m0.r1, [va6+192]
-    vst.w [va5+128], v6 || vcbfly.sc1 v8, v8, v25 || vcbfly.sc1.j v10, v10, v25 || vld.m m0.r2, [va6+256]
-    vst.w [va5+384], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m0.r3, [va6+320]
-    vst.w [va0-384], v7 || vcbfly.sc0 v16, v16, v26 || vcbfly.sc0 v18, v18, v26
-    mcol.rd v21, m4.c2 || mcol.rd v23, m4.c3 || vld.m m4.r0, [va4+64]
-    vst.w [va5-64], v8 || mcol.rd v0, m8.c0 || mcol.rd v2, m8.c1 || vld.m m4.r1, [va4+128]
-    vst.w [va5+192], v10 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.m m4.r2, [va4+192] || ldw r51, [r0+16]
-    vst.w [va5+448], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m4.r3, [va4+256] || ldw r52, [r0+20]
-    vst.w [va0-320], v11 || vcbfly.sc0 v20, v20, v26 || vcbfly.sc0 v22, v22, v26 || vld.w v25, [va3+64]
-    mcol.rd v1, m8.c2 || mcol.rd v3, m8.c3 || vld.m m8.r0, [va1+64]
-    vst.w [va5+0], v12 || mcol.rd v4, m12.c0 || mcol.rd v6, m12.c1 || vld.m m8.r1, [va1+128]
-    vst.w [va5+256], v14 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.m m8.r2, [va1+192]
-    vst.w [va0-512], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m8.r3, [va1+256]
-    vst.w [va0-256], v15 || vcbfly.sc0 v0, v0, v26 || vcbfly.sc0 v2, v2, v26
-    mcol.rd v5, m12.c2 || mcol.rd v7, m12.c3 || vld.m m12.r0, [va7+64]
-    vst.w [va0-192], v16 || mcol.rd v8, m0.c0 || mcol.rd v10, m0.c1 || vld.m m12.r1, [va7+128] || ldw r53, [r0+24] || movi r1, 0x38c0
-    vst.w [va0+64], v18 || vcbfly.sc1 v20, v20, v27 || vcbfly.sc1.j v22, v22, v27 || vld.m m12.r2, [va7+192] || ldw r54, [r0+28] || movhi r1, 0x0002
-    vst.w [va0+320], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m12.r3, [va7+256] || csrw VA_ADDR2, r1
-    vst.w [va2-448], v19 || vcbfly.sc0 v4, v4, v26 || vcbfly.sc0 v6, v6, v26
-    mcol.rd v9, m0.c2 || mcol.rd v11, m0.c3 || vld.m m0.r0, [va6+384] || movi r1, 0x7540
-    vst.w [va0-128], v20 || mcol.rd v12, m4.c0 || mcol.rd v14, m4.c1 || vld.m m0.r1, [va6+448] || csrw VA_ADDR4, r1
-    vst.w [va0+128], v22 || vcbfly.sc1 v0, v0, v27 || vcbfly.sc1.j v2, v2, v27 || vld.m m0.r2, [va4-448]
-    vst.w [va0+384], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m0.r3, [va4-384]
-    vst.w [va2-384], v23 || vcbfly.sc0 v8, v8, v28 || vcbfly.sc0 v10, v10, v28 || movi r1, 0x7900
-    mcol.rd v13, m4.c2 || mcol.rd v15, m4.c3 || vld.m m4.r0, [va4+448] || csrw VA_ADDR3, r1
-    vst.w [va0-64], v0 || mcol.rd v16, m8.c0 || mcol.rd v18, m8.c1 || vld.m m4.r1, [va3-448] || ldw r55, [r0+32]
-    vst.w [va0+192], v2 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.m m4.r2, [va3-384] || ldw r56, [r0+36]
-    vst.w [va0+448], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m4.r3, [va1-512]
-    vst.w [va2-320], v3 || vcbfly.sc0 v12, v12, v28 || vcbfly.sc0 v14, v14, v28
-    mcol.rd v17, m8.c2 || mcol.rd v19, m8.c3 || vld.m m8.r0, [va1+320]
-    vst.w [va0+0], v4 || mcol.rd v20, m12.c0 || mcol.rd v22, m12.c1 || vld.m m8.r1, [va1+384]
-    vst.w [va0+256], v6 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.m m8.r2, [va1+448]
-    vst.w [va2-512], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m8.r3, [va7-512]
-    vst.w [va2-256], v7 || vcbfly.sc0 v16, v16, v28 || vcbfly.sc0 v18, v18, v28 || movi r2, 0x94c0
-    mcol.rd v21, m12.c2 || mcol.rd v23, m12.c3 || vld.m m12.r0, [va7+320] || movi r1, 0x8180 || movhi r2, 0x0000
-    vst.w [va2-192], v8 || mcol.rd v0, m0.c0 || mcol.rd v2, m0.c1 || vld.m m12.r1, [va7+384] || ldw r57, [r0+40] || movhi r1, 0x0000 || movi r2, 0x3cc0 || csrw VA_ADDR4, r2
-    vst.w [va2+64], v10 || vcbfly.sc1 v12, v12, v29 || vcbfly.sc1.j v14, v14, v29 || vld.m m12.r2, [va7+448] || ldw r58, [r0+44] || csrw VA_ADDR5, r1 || movhi r2, 0x0002
-    vst.w [va2+320], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m12.r3, [va5-448] || csrw VA_ADDR6, r2
-    vst.w [va6-448], v11 || vcbfly.sc0 v20, v20, v28 || vcbfly.sc0 v22, v22, v28 || vld.w v28, [va4-448]
+    vst.w [va3+320], v3 || vcmul v27, v31, r58 || vcbfly.sc0 v16, v16, v26 || vld.w v0, [va6-192] || ldw r58, [r0+12] || movi r1, 0x45c0
+    vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va6-64] || csrw VA_ADDR4, r1
+    vst.w [va4-448], v4 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va6-128] || vcmul v26, v30, r49 || ldw r49, [r0+24]
+    vst.w [va4-192], v6 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.w v3, [va6+0]
+    vst.w [va4+64], v5 || vcmul v29, v31, r60 || vcbfly.sc0 v20, v20, v28 || vld.w v4, [va1-192] || ldw r60, [r0+28]
+    vst.w [va4+320], v7 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v5, [va1-64] || movi r1, 0x49c0
+    vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va1-128] || csrw VA_ADDR5, r1
+    vst.w [va5-448], v8 || vcbfly.sc0 v22, v22, v28 || vcmul v25, v31, r62 || vld.w v7, [va1+0] || ldw r62, [r0+28]
+    vst.w [va5-192], v10 || vcbfly.sc0 v0, v0, v24 || vld.w v8, [va2+64] || vcmul v28, v30, r51 || ldw r51, [r0+24]
+    vst.w [va5+64], v9 || vcbfly.sc0 v2, v2, v24 || vld.w v9, [va2+192] || vcmul v24, v30, r53 || ldw r53, [r0+32] || movi r1, 0x4dc0
+    vst.w [va5+320], v11 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.w v10, [va2+128] || csrw VA_ADDR7, r1
+    vst.w [va7-448], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va2+256]
+    vst.w [va7-192], v14 || vcmul v27, v31, r50 || vcbfly.sc0 v4, v4, v26 || vld.w v12, [va0+64] || ldw r50, [r0+28]
+    vst.w [va7+64], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va0+192] || movi r1, 0x51c0
+    vst.w [va7+320], v15 || vcbfly.sc0 v6, v6, v26 || vld.w v14, [va0+128] || vcmul v26, v30, r55 || ldw r55, [r0+32] || csrw VA_ADDR3, r1
+    vst.w [va3-448], v16 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v15, [va0+256]
+    vst.w [va3-192], v18 || vcmul v29, v31, r52 || vcbfly.sc0 v8, v8, v28 || vld.w v16, [va6+64] || ldw r52, [r0+28]
+    vst.w [va3+64], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.w v17, [va6+192] || movi r1, 0x55c0
+    vst.w [va3+320], v19 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v18, [va6+128] || csrw VA_ADDR4, r1
+    vst.w [va4-448], v20 || vcbfly.sc0 v10, v10, v28 || vcmul v25, v31, r54 || vld.w v19, [va6+256] || ldw r54, [r0+36]
+    vst.w [va4-192], v22 || vcbfly.sc0 v12, v12, v24 || vld.w v20, [va1+64] || vcmul v28, v30, r57 || ldw r57, [r0+32]
+    vst.w [va4+64], v21 || vcbfly.sc0 v14, v14, v24 || vld.w v21, [va1+192] || vcmul v24, v30, r59 || ldw r59, [r0+32] || movi r1, 0x59c0
+    vst.w [va4+320], v23 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v22, [va1+128] || csrw VA_ADDR5, r1
+    vst.w [va5-448], v0 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v23, [va1+256]
+    vst.w [va5-192], v2 || vcmul v27, v31, r56 || vcbfly.sc0 v16, v16, v26 || vld.w v0, [va2+320] || ldw r56, [r0+36]
+    vst.w [va5+64], v1 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va2+448] || movi r1, 0x5dc0
+    vst.w [va5+320], v3 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va2+384] || vcmul v26, v30, r61 || ldw r61, [r0+40] || csrw VA_ADDR7, r1
+    vst.w [va7-448], v4 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.w v3, [va0-512]
+    vst.w [va7-192], v6 || vcmul v29, v31, r58 || vcbfly.sc0 v20, v20, v28 || vld.w v4, [va0+320] || ldw r58, [r0+36]
+    vst.w [va7+64], v5 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v5, [va0+448] || movi r1, 0x61c0
+    vst.w [va7+320], v7 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va0+384] || csrw VA_ADDR3, r1
+    vst.w [va3-448], v8 || vcbfly.sc0 v22, v22, v28 || vcmul v25, v31, r60 || vld.w v7, [va6-512] || ldw r60, [r0+36]
+    vst.w [va3-192], v10 || vcbfly.sc0 v0, v0, v24 || vld.w v8, [va6+320] || vcmul v28, v30, r49 || ldw r49, [r0+40]
+    vst.w [va3+64], v9 || vcbfly.sc0 v2, v2, v24 || vld.w v9, [va6+448] || vcmul v24, v30, r51 || ldw r51, [r0+40] || movi r1, 0x65c0
+    vst.w [va3+320], v11 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.w v10, [va6+384] || csrw VA_ADDR4, r1
+    vst.w [va4-448], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va1-512] || movi r1, 0x1180
+    vst.w [va4-192], v14 || vcmul v27, v31, r62 || vcbfly.sc0 v4, v4, v26 || vld.w v12, [va1+320] || ldw r62, [r0+44] || movhi r1, 0x0002
+    vst.w [va4+64], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va1+448] || movi r1, 0x69c0 || csrw VA_ADDR5, r1
+    vst.w [va4+320], v15 || vcbfly.sc0 v6, v6, v26 || vld.w v14, [va1+384] || vcmul v26, v30, r53 || ldw r53, [r0+40] || csrw VA_ADDR2, r1
+    vst.w [va2-448], v16 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v15, [va5-448]
+    vst.w [va2-192], v18 || vcmul v29, v31, r50 || vcbfly.sc0 v8, v8, v28 || vld.w v16, [va5-384] || ldw r50, [r0+44]
+    vst.w [va2+64], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.w v17, [va5-256] || movi r1, 0x6dc0 || movi r2, 0x15c0
+    vst.w [va2+320], v19 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v18, [va5-320] || csrw VA_ADDR0, r1 || movhi r2, 0x0002
+    vst.w [va0-448], v20 || vcbfly.sc0 v10, v10, v28 || vcmul v25, v31, r52 || vld.w v19, [va5-192] || ldw r52, [r0+44] || csrw VA_ADDR7, r2
+    vst.w [va0-192], v22 || vcbfly.sc0 v12, v12, v24 || vld.w v20, [va7-448] || vcmul v28, v30, r55 || ldw r55, [r0+48]
+    vst.w [va0+64], v21 || vcbfly.sc0 v14, v14, v24 || vld.w v21, [va7-320] || vcmul v24, v30, r57 || ldw r57, [r0+48] || movi r1, 0x71c0 || movi r2, 0x19c0
+    vst.w [va0+320], v23 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v22, [va7-384] || csrw VA_ADDR3, r1 || movhi r2, 0x0002
+    vst.w [va3-448], v0 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v23, [va7-256] || csrw VA_ADDR6, r2
+    vst.w [va3-192], v2 || vcmul v27, v31, r54 || vcbfly.sc0 v16, v16, v26 || vld.w v0, [va6-448] || ldw r54, [r0+44]
+    vst.w [va3+64], v1 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va6-320] || movi r1, 0x75c0 || movi r2, 0x1dc0
+    vst.w [va3+320], v3 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va6-384] || vcmul v26, v30, r59 || ldw r59, [r0+48] || csrw VA_ADDR1, r1 || movhi r2, 0x0002
+    vst.w [va1-448], v4 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.w v3, [va6-256] || csrw VA_ADDR4, r2
+    vst.w [va1-192], v6 || vcmul v29, v31, r56 || vcbfly.sc0 v20, v20, v28 || vld.w v4, [va4-448] || ldw r56, [r0+52]
+    vst.w [va1+64], v5 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v5, [va4-320] || movi r1, 0x79c0
+    vst.w [va1+320], v7 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va4-384] || csrw VA_ADDR2, r1
+    vst.w [va2-448], v8 || vcbfly.sc0 v22, v22, v28 || vcmul v25, v31, r58 || vld.w v7, [va4-256] || ldw r58, [r0+52]
+    vst.w [va2-192], v10 || vcbfly.sc0 v0, v0, v24 || vld.w v8, [va5-128] || vcmul v28, v30, r61 || ldw r61, [r0+48]
+    vst.w [va2+64], v9 || vcbfly.sc0 v2, v2, v24 || vld.w v9, [va5+0] || vcmul v24, v30, r49 || ldw r49, [r0+56] || movi r1, 0x7dc0
+    vst.w [va2+320], v11 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.w v10, [va5-64] || csrw VA_ADDR0, r1
+    vst.w [va0-448], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va5+64]
+    vst.w [va0-192], v14 || vcmul v27, v31, r60 || vcbfly.sc0 v4, v4, v26 || vld.w v12, [va7-192] || ldw r60, [r0+52]
+    vst.w [va0+64], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va7-64] || movi r1, 0x4200
+    vst.w [va0+320], v15 || vcbfly.sc0 v6, v6, v26 || vld.w v14, [va7-128] || vcmul v26, v30, r51 || ldw r51, [r0+56] || csrw VA_ADDR3, r1
+    vst.w [va3-448], v16 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v15, [va7+0]
+    vst.w [va3-192], v18 || vcmul v29, v31, r62 || vcbfly.sc0 v8, v8, v28 || vld.w v16, [va6-192] || ldw r62, [r0+52]
+    vst.w [va3+64], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.w v17, [va6-64] || movi r1, 0x4600
+    vst.w [va3+320], v19 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v18, [va6-128] || csrw VA_ADDR1, r1
+    vst.w [va1-448], v20 || vcbfly.sc0 v10, v10, v28 || vcmul v25, v31, r50 || vld.w v19, [va6+0] || ldw r50, [r0+60]
+    vst.w [va1-192], v22 || vcbfly.sc0 v12, v12, v24 || vld.w v20, [va4-192] || vcmul v28, v30, r53 || ldw r53, [r0+56]
+    vst.w [va1+64], v21 || vcbfly.sc0 v14, v14, v24 || vld.w v21, [va4-64] || vcmul v24, v30, r55 || ldw r55, [r0+56] || movi r1, 0x4a00
+    vst.w [va1+320], v23 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v22, [va4-128] || csrw VA_ADDR2, r1
+    vst.w [va2-448], v0 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v23, [va4+0]
+    vst.w [va2-192], v2 || vcmul v27, v31, r52 || vcbfly.sc0 v16, v16, v26 || vld.w v0, [va5+128] || ldw r52, [r0+60]
+    vst.w [va2+64], v1 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va5+256] || movi r1, 0x4e00
+    vst.w [va2+320], v3 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va5+192] || vcmul v26, v30, r57 || ldw r57, [r0+16] || csrw VA_ADDR0, r1
+    vst.w [va0-448], v4 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.w v3, [va5+320]
+    vst.w [va0-192], v6 || vcmul v29, v31, r54 || vcbfly.sc0 v20, v20, v28 || vld.w v4, [va7+64] || ldw r54, [r0+60]
+    vst.w [va0+64], v5 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v5, [va7+192] || movi r1, 0x5200
+    vst.w [va0+320], v7 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va7+128] || csrw VA_ADDR3, r1
+    vst.w [va3-448], v8 || vcbfly.sc0 v22, v22, v28 || vcmul v25, v31, r56 || vld.w v7, [va7+256] || ldw r56, [r0+60]
+    vst.w [va3-192], v10 || vcbfly.sc0 v0, v0, v24 || vld.w v8, [va6+64] || vcmul v28, v30, r59 || ldw r59, [r0+16]
+    vst.w [va3+64], v9 || vcbfly.sc0 v2, v2, v24 || vld.w v9, [va6+192] || vcmul v24, v30, r61 || ldw r61, [r0+16] || movi r1, 0x5600
+    vst.w [va3+320], v11 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.w v10, [va6+128] || csrw VA_ADDR1, r1
+    vst.w [va1-448], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va6+256]
+    vst.w [va1-192], v14 || vcmul v27, v31, r58 || vcbfly.sc0 v4, v4, v26 || vld.w v12, [va4+64] || ldw r58, [r0+32]
+    vst.w [va1+64], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va4+192] || movi r1, 0x5a00
+    vst.w [va1+320], v15 || vcbfly.sc0 v6, v6, v26 || vld.w v14, [va4+128] || vcmul v26, v30, r49 || ldw r49, [r0+16] || csrw VA_ADDR2, r1 || movi r1, 0x1540
+    vst.w [va2-448], v16 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v15, [va4+256] || movhi r1, 0x0002
+    vst.w [va2-192], v18 || vcmul v29, v31, r60 || vcbfly.sc0 v8, v8, v28 || vld.w v16, [va5+384] || ldw r60, [r0+32] || csrw VA_ADDR0, r1
+    vst.w [va2+64], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.w v17, [va0-448] || movi r1, 0x5e00
+    vst.w [va2+320], v19 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v18, [va0-512] || csrw VA_ADDR7, r1 || movi r1, 0x1940
+    vst.w [va7-448], v20 || vcbfly.sc0 v10, v10, v28 || vcmul v25, v31, r62 || vld.w v19, [va0-384] || ldw r62, [r0+32] || movhi r1, 0x0002
+    vst.w [va7-192], v22 || vcbfly.sc0 v12, v12, v24 || vld.w v20, [va0+448] || vcmul v28, v30, r51 || ldw r51, [r0+28] || csrw VA_ADDR3, r1
+    vst.w [va7+64], v21 || vcbfly.sc0 v14, v14, v24 || vld.w v21, [va3-448] || vcmul v24, v30, r53 || ldw r53, [r0+28] || movi r1, 0x6200
+    vst.w [va7+320], v23 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v22, [va3-512] || csrw VA_ADDR6, r1 || movi r1, 0x1d40
+    vst.w [va6-448], v0 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v23, [va3-384] || movhi r1, 0x0002
+    vst.w [va6-192], v2 || vcmul v27, v31, r50 || vcbfly.sc0 v16, v16, v26 || vld.w v0, [va3+448] || ldw r50, [r0+32] || csrw VA_ADDR1, r1
+    vst.w [va6+64], v1 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va1-448] || movi r1, 0x6600
+    vst.w [va6+320], v3 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va1-512] || vcmul v26, v30, r55 || ldw r55, [r0+28] || csrw VA_ADDR4, r1 || movi r1, 0x2140
+    vst.w [va4-448], v4 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.w v3, [va1-384] || movhi r1, 0x0002
+    vst.w [va4-192], v6 || vcmul v29, v31, r52 || vcbfly.sc0 v20, v20, v28 || vld.w v4, [va1+448] || ldw r52, [r0+64] || csrw VA_ADDR5, r1
+    vst.w [va4+64], v5 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v5, [va5-448] || movi r1, 0x6a00
+    vst.w [va4+320], v7 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va5-512] || csrw VA_ADDR2, r1
+    vst.w [va2-448], v8 || vcbfly.sc0 v22, v22, v28 || vcmul v25, v31, r54 || vld.w v7, [va5-384] || ldw r54, [r0+64]
+    vst.w [va2-192], v10 || vcbfly.sc0 v0, v0, v24 || vld.w v8, [va5-320] || vcmul v28, v30, r57 || ldw r57, [r0+28]
+    vst.w [va2+64], v9 || vcbfly.sc0 v2, v2, v24 || vld.w v9, [va5-192] || vcmul v24, v30, r59 || ldw r59, [r0+68] || movi r1, 0x6e00 || movi r2, 0x25c0
+    vst.w [va2+320], v11 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.w v10, [va5-256] || csrw VA_ADDR0, r1 || movhi r2, 0x0002
+    vst.w [va0-448], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va5-128] || csrw VA_ADDR7, r2
+    vst.w [va0-192], v14 || vcmul v27, v31, r56 || vcbfly.sc0 v4, v4, v26 || vld.w v12, [va7-448] || ldw r56, [r0+64]
+    vst.w [va0+64], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va7-320] || movi r1, 0x7200 || movi r2, 0x29c0
+    vst.w [va0+320], v15 || vcbfly.sc0 v6, v6, v26 || vld.w v14, [va7-384] || vcmul v26, v30, r61 || ldw r61, [r0+68] || csrw VA_ADDR3, r1 || movhi r2, 0x0002
+    vst.w [va3-448], v16 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v15, [va7-256] || csrw VA_ADDR6, r2
+    vst.w [va3-192], v18 || vcmul v29, v31, r58 || vcbfly.sc0 v8, v8, v28 || vld.w v16, [va6-448] || ldw r58, [r0+64]
+    vst.w [va3+64], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.w v17, [va6-320] || movi r1, 0x7600 || movi r2, 0x2dc0
+    vst.w [va3+320], v19 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v18, [va6-384] || csrw VA_ADDR1, r1 || movhi r2, 0x0002
+    vst.w [va1-448], v20 || vcbfly.sc0 v10, v10, v28 || vcmul v25, v31, r60 || vld.w v19, [va6-256] || ldw r60, [r0+40] || csrw VA_ADDR4, r2
+    vst.w [va1-192], v22 || vcbfly.sc0 v12, v12, v24 || vld.w v20, [va4-448] || vcmul v28, v30, r49 || ldw r49, [r0+68]
+    vst.w [va1+64], v21 || vcbfly.sc0 v14, v14, v24 || vld.w v21, [va4-320] || vcmul v24, v30, r51 || ldw r51, [r0+68] || movi r1, 0x7a00
+    vst.w [va1+320], v23 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v22, [va4-384] || csrw VA_ADDR2, r1
+    vst.w [va2-448], v0 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v23, [va4-256]
+    vst.w [va2-192], v2 || vcmul v27, v31, r62 || vcbfly.sc0 v16, v16, v26 || vld.w v0, [va5-64] || ldw r62, [r0+40]
+    vst.w [va2+64], v1 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va5+64] || movi r1, 0x7e00
+    vst.w [va2+320], v3 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va5+0] || vcmul v26, v30, r53 || ldw r53, [r0+72] || csrw VA_ADDR0, r1
+    vst.w [va0-448], v4 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.w v3, [va5+128]
+    vst.w [va0-192], v6 || vcmul v29, v31, r50 || vcbfly.sc0 v20, v20, v28 || vld.w v4, [va7-192] || ldw r50, [r0+40]
+    vst.w [va0+64], v5 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v5, [va7-64] || movi r1, 0x4240
+    vst.w [va0+320], v7 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va7-128] || csrw VA_ADDR3, r1
+    vst.w [va3-448], v8 || vcbfly.sc0 v22, v22, v28 || vcmul v25, v31, r52 || vld.w v7, [va7+0] || ldw r52, [r0+40]
+    vst.w [va3-192], v10 || vcbfly.sc0 v0, v0, v24 || vld.w v8, [va6-192] || vcmul v28, v30, r55 || ldw r55, [r0+72]
+    vst.w [va3+64], v9 || vcbfly.sc0 v2, v2, v24 || vld.w v9, [va6-64] || vcmul v24, v30, r57 || ldw r57, [r0+72] || movi r1, 0x4640
+    vst.w [va3+320], v11 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.w v10, [va6-128] || csrw VA_ADDR1, r1
+    vst.w [va1-448], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va6+0]
+    vst.w [va1-192], v14 || vcmul v27, v31, r54 || vcbfly.sc0 v4, v4, v26 || vld.w v12, [va4-192] || ldw r54, [r0+76]
+    vst.w [va1+64], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va4-64] || movi r1, 0x4a40
+    vst.w [va1+320], v15 || vcbfly.sc0 v6, v6, v26 || vld.w v14, [va4-128] || vcmul v26, v30, r59 || ldw r59, [r0+72] || csrw VA_ADDR2, r1
+    vst.w [va2-448], v16 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v15, [va4+0]
+    vst.w [va2-192], v18 || vcmul v29, v31, r56 || vcbfly.sc0 v8, v8, v28 || vld.w v16, [va5+192] || ldw r56, [r0+76]
+    vst.w [va2+64], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.w v17, [va5+320] || movi r1, 0x4e40
+    vst.w [va2+320], v19 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v18, [va5+256] || csrw VA_ADDR0, r1
+    vst.w [va0-448], v20 || vcbfly.sc0 v10, v10, v28 || vcmul v25, v31, r58 || vld.w v19, [va5+384] || ldw r58, [r0+76]
+    vst.w [va0-192], v22 || vcbfly.sc0 v12, v12, v24 || vld.w v20, [va7+64] || vcmul v28, v30, r61 || ldw r61, [r0+64]
+    vst.w [va0+64], v21 || vcbfly.sc0 v14, v14, v24 || vld.w v21, [va7+192] || vcmul v24, v30, r49 || ldw r49, [r0+64] || movi r1, 0x5240
+    vst.w [va0+320], v23 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v22, [va7+128] || csrw VA_ADDR3, r1
+    vst.w [va3-448], v0 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v23, [va7+256]
+    vst.w [va3-192], v2 || vcmul v27, v31, r60 || vcbfly.sc0 v16, v16, v26 || vld.w v0, [va6+64] || ldw r60, [r0+76]
+    vst.w [va3+64], v1 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va6+192] || movi r1, 0x5640
+    vst.w [va3+320], v3 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va6+128] || vcmul v26, v30, r51 || ldw r51, [r0+64] || csrw VA_ADDR1, r1
+    vst.w [va1-448], v4 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.w v3, [va6+256]
+    vst.w [va1-192], v6 || vcmul v29, v31, r62 || vcbfly.sc0 v20, v20, v28 || vld.w v4, [va4+64] || ldw r62, [r0+80]
+    vst.w [va1+64], v5 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v5, [va4+192] || movi r1, 0x5a40
+    vst.w [va1+320], v7 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va4+128] || csrw VA_ADDR2, r1 || movi r1, 0x2540
+    vst.w [va2-448], v8 || vcbfly.sc0 v22, v22, v28 || vcmul v25, v31, r50 || vld.w v7, [va4+256] || ldw r50, [r0+80] || movhi r1, 0x0002
+    vst.w [va2-192], v10 || vcbfly.sc0 v0, v0, v24 || vld.w v8, [va5+448] || vcmul v28, v30, r53 || ldw r53, [r0+64] || csrw VA_ADDR0, r1
+    vst.w [va2+64], v9 || vcbfly.sc0 v2, v2, v24 || vld.w v9, [va0-448] || vcmul v24, v30, r55 || ldw r55, [r0+76] || movi r1, 0x5e40
+    vst.w [va2+320], v11 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.w v10, [va0-512] || csrw VA_ADDR7, r1 || movi r1, 0x2940
+    vst.w [va7-448], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va0-384] || movhi r1, 0x0002
+    vst.w [va7-192], v14 || vcmul v27, v31, r52 || vcbfly.sc0 v4, v4, v26 || vld.w v12, [va0+448] || ldw r52, [r0+80] || csrw VA_ADDR3, r1
+    vst.w [va7+64], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va3-448] || movi r1, 0x6240
+    vst.w [va7+320], v15 || vcbfly.sc0 v6, v6, v26 || vld.w v14, [va3-512] || vcmul v26, v30, r57 || ldw r57, [r0+76] || csrw VA_ADDR6, r1 || movi r1, 0x2d40
+    vst.w [va6-448], v16 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v15, [va3-384] || movhi r1, 0x0002
+    vst.w [va6-192], v18 || vcmul v29, v31, r54 || vcbfly.sc0 v8, v8, v28 || vld.w v16, [va3+448] || ldw r54, [r0+80] || csrw VA_ADDR1, r1
+    vst.w [va6+64], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.w v17, [va1-448] || movi r1, 0x6640
+    vst.w [va6+320], v19 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v18, [va1-512] || csrw VA_ADDR4, r1 || movi r1, 0x3140
+    vst.w [va4-448], v20 || vcbfly.sc0 v10, v10, v28 || vcmul v25, v31, r56 || vld.w v19, [va1-384] || ldw r56, [r0+84] || movhi r1, 0x0002
+    vst.w [va4-192], v22 || vcbfly.sc0 v12, v12, v24 || vld.w v20, [va1+448] || vcmul v28, v30, r59 || ldw r59, [r0+76] || csrw VA_ADDR5, r1
+    vst.w [va4+64], v21 || vcbfly.sc0 v14, v14, v24 || vld.w v21, [va5-448] || vcmul v24, v30, r61 || ldw r61, [r0+76] || movi r1, 0x6a40
+    vst.w [va4+320], v23 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v22, [va5-512] || csrw VA_ADDR2, r1
+    vst.w [va2-448], v0 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v23, [va5-384]
+    vst.w [va2-192], v2 || vcmul v27, v31, r58 || vcbfly.sc0 v16, v16, v26 || vld.w v0, [va5-320] || ldw r58, [r0+84]
+    vst.w [va2+64], v1 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va5-192] || movi r1, 0x6e40 || movi r2, 0x35c0
+    vst.w [va2+320], v3 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va5-256] || vcmul v26, v30, r49 || ldw r49, [r0+88] || csrw VA_ADDR0, r1 || movhi r2, 0x0002
+    vst.w [va0-448], v4 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.w v3, [va5-128] || csrw VA_ADDR7, r2
+    vst.w [va0-192], v6 || vcmul v29, v31, r60 || vcbfly.sc0 v20, v20, v28 || vld.w v4, [va7-448] || ldw r60, [r0+84]
+    vst.w [va0+64], v5 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v5, [va7-320] || movi r1, 0x7240 || movi r2, 0x39c0
+    vst.w [va0+320], v7 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va7-384] || csrw VA_ADDR3, r1 || movhi r2, 0x0002
+    vst.w [va3-448], v8 || vcbfly.sc0 v22, v22, v28 || vcmul v25, v31, r62 || vld.w v7, [va7-256] || ldw r62, [r0+84] || csrw VA_ADDR6, r2
+    vst.w [va3-192], v10 || vcbfly.sc0 v0, v0, v24 || vld.w v8, [va6-448] || vcmul v28, v30, r51 || ldw r51, [r0+88]
+    vst.w [va3+64], v9 || vcbfly.sc0 v2, v2, v24 || vld.w v9, [va6-320] || vcmul v24, v30, r53 || ldw r53, [r0+88] || movi r1, 0x7640 || movi r2, 0x3dc0
+    vst.w [va3+320], v11 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.w v10, [va6-384] || csrw VA_ADDR1, r1 || movhi r2, 0x0002
+    vst.w [va1-448], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va6-256] || csrw VA_ADDR4, r2
+    vst.w [va1-192], v14 || vcmul v27, v31, r50 || vcbfly.sc0 v4, v4, v26 || vld.w v12, [va4-448] || ldw r50, [r0+92]
+    vst.w [va1+64], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va4-320] || movi r1, 0x7a40
+    vst.w [va1+320], v15 || vcbfly.sc0 v6, v6, v26 || vld.w v14, [va4-384] || vcmul v26, v30, r55 || ldw r55, [r0+88] || csrw VA_ADDR2, r1
+    vst.w [va2-448], v16 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v15, [va4-256]
+    vst.w [va2-192], v18 || vcmul v29, v31, r52 || vcbfly.sc0 v8, v8, v28 || vld.w v16, [va5-64] || ldw r52, [r0+92]
+    vst.w [va2+64], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.w v17, [va5+64] || movi r1, 0x7e40
+    vst.w [va2+320], v19 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v18, [va5+0] || csrw VA_ADDR0, r1
+    vst.w [va0-448], v20 || vcbfly.sc0 v10, v10, v28 || vcmul v25, v31, r54 || vld.w v19, [va5+128] || ldw r54, [r0+92]
+    vst.w [va0-192], v22 || vcbfly.sc0 v12, v12, v24 || vld.w v20, [va7-192] || vcmul v28, v30, r57 || ldw r57, [r0+96]
+    vst.w [va0+64], v21 || vcbfly.sc0 v14, v14, v24 || vld.w v21, [va7-64] || vcmul v24, v30, r59 || ldw r59, [r0+96] || movi r1, 0x4280
+    vst.w [va0+320], v23 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v22, [va7-128] || csrw VA_ADDR3, r1
+    vst.w [va3-448], v0 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v23, [va7+0]
+    vst.w [va3-192], v2 || vcmul v27, v31, r56 || vcbfly.sc0 v16, v16, v26 || vld.w v0, [va6-192] || ldw r56, [r0+92]
+    vst.w [va3+64], v1 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va6-64] || movi r1, 0x4680
+    vst.w [va3+320], v3 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va6-128] || vcmul v26, v30, r61 || ldw r61, [r0+96] || csrw VA_ADDR1, r1
+    vst.w [va1-448], v4 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.w v3, [va6+0]
+    vst.w [va1-192], v6 || vcmul v29, v31, r58 || vcbfly.sc0 v20, v20, v28 || vld.w v4, [va4-192] || ldw r58, [r0+100]
+    vst.w [va1+64], v5 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v5, [va4-64] || movi r1, 0x4a80
+    vst.w [va1+320], v7 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va4-128] || csrw VA_ADDR2, r1
+    vst.w [va2-448], v8 || vcbfly.sc0 v22, v22, v28 || vcmul v25, v31, r60 || vld.w v7, [va4+0] || ldw r60, [r0+100]
+    vst.w [va2-192], v10 || vcbfly.sc0 v0, v0, v24 || vld.w v8, [va5+192] || vcmul v28, v30, r49 || ldw r49, [r0+96]
+    vst.w [va2+64], v9 || vcbfly.sc0 v2, v2, v24 || vld.w v9, [va5+320] || vcmul v24, v30, r51 || movi r1, 0x4e80
+    vst.w [va2+320], v11 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.w v10, [va5+256] || csrw VA_ADDR0, r1
+    vst.w [va0-448], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va5+384]
+    vst.w [va0-192], v14 || vcmul v27, v31, r62 || vcbfly.sc0 v4, v4, v26 || vld.w v12, [va7+64] || ldw r62, [r0+100]
+    vst.w [va0+64], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va7+192] || movi r1, 0x5280
+    vst.w [va0+320], v15 || vcbfly.sc0 v6, v6, v26 || vld.w v14, [va7+128] || vcmul v26, v30, r53 || csrw VA_ADDR3, r1
+    vst.w [va3-448], v16 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v15, [va7+256]
+    vst.w [va3-192], v18 || vcmul v29, v31, r50 || vcbfly.sc0 v8, v8, v28 || vld.w v16, [va6+64] || ldw r50, [r0+100]
+    vst.w [va3+64], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.w v17, [va6+192] || movi r1, 0x5680
+    vst.w [va3+320], v19 || vmov.w v5, v6 || vmov.w v6, v5 || vld.w v18, [va6+128] || csrw VA_ADDR1, r1
+    vst.w [va1-448], v20 || vcbfly.sc0 v10, v10, v28 || vcmul v25, v31, r52 || vld.w v19, [va6+256]
+    vst.w [va1-192], v22 || vcbfly.sc0 v12, v12, v24 || vld.w v20, [va4+64] || vcmul v28, v30, r55
+    vst.w [va1+64], v21 || vcbfly.sc0 v14, v14, v24 || vld.w v21, [va4+192] || vcmul v24, v30, r57 || movi r1, 0x5a80
+    vst.w [va1+320], v23 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v22, [va4+128] || csrw VA_ADDR2, r1 || movi r1, 0x3540
+    vst.w [va2-448], v0 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v23, [va4+256] || movhi r1, 0x0002
+    vst.w [va2-192], v2 || vcmul v27, v31, r54 || vcbfly.sc0 v16, v16, v26 || vld.w v0, [va5+448] || csrw VA_ADDR0, r1
+    vst.w [va2+64], v1 || vmov.w v13, v14 || vmov.w v14, v13 || vld.w v1, [va0-448] || movi r1, 0x5e80
+    vst.w [va2+320], v3 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va0-512] || vcmul v26, v30, r59 || csrw VA_ADDR7, r1 || movi r1, 0x3940
+    vst.w [va7-448], v4 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.w v3, [va0-384] || movhi r1, 0x0002
+    vst.w [va7-192], v6 || vcmul v29, v31, r56 || vcbfly.sc0 v20, v20, v28 || vld.w v4, [va0+448] || csrw VA_ADDR3, r1
+    vst.w [va7+64], v5 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v5, [va3-448] || movi r1, 0x6280
+    vst.w [va7+320], v7 || vmov.w v17, v18 || vmov.w v18, v17 || vld.w v6, [va3-512] || csrw VA_ADDR6, r1 || movi r1, 0x3d40
+    vst.w [va6-448], v8 || vcbfly.sc0 v22, v22, v28 || vcmul v25, v31, r58 || vld.w v7, [va3-384] || movhi r1, 0x0002
+    vst.w [va6-192], v10 || vcbfly.sc0 v0, v0, v24 || vld.w v8, [va3+448] || vcmul v28, v30, r61 || csrw VA_ADDR1, r1
+    vst.w [va6+64], v9 || vcbfly.sc0 v2, v2, v24 || vld.w v9, [va1-448] || vcmul v24, v30, r49 || movi r1, 0x6680
+    vst.w [va6+320], v11 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.w v10, [va1-512] || csrw VA_ADDR4, r1 || movi r1, 0x4140
+    vst.w [va4-448], v12 || vmov.w v21, v22 || vmov.w v22, v21 || vld.w v11, [va1-384] || movhi r1, 0x0002
+    vst.w [va4-192], v14 || vcmul v27, v31, r60 || vcbfly.sc0 v4, v4, v26 || vld.w v12, [va1+448] || csrw VA_ADDR5, r1
+    vst.w [va4+64], v13 || vmov.w v1, v2 || vmov.w v2, v1 || vld.w v13, [va5-448] || movi r1, 0x6a80 || movi r2, 0x4540
+    vst.w [va4+320], v15 || vcbfly.sc0 v6, v6, v26 || vld.w v14, [va5-512] || csrw VA_ADDR2, r1 || movhi r2, 0x0002
+    vst.w [va2-448], v16 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v15, [va5-384] || csrw VA_ADDR0, r2
+    vst.w [va2-192], v18 || vcmul v29, v31, r62 || vcbfly.sc0 v8, v8, v28 || vld.w v26, [va0-448]
+    vst.w [va2+64], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || movi r1, 0x6e80
+    vst.w [va2+320], v19 || vmov.w v5, v6 || vmov.w v6, v5 || csrw VA_ADDR7, r1
+    vst.w [va7-448], v20 || vcbfly.sc0 v10, v10, v28 || vcmul v25, v31, r50 || vld.w v28, [va0-320]
+    vst.w [va7-192], v22 || vcbfly.sc0 v12, v12, v24
+    vst.w [va7+64], v21 || vcbfly.sc0 v14, v14, v24 || vld.w v24, [va5+448] || movi r1, 0x7280
+    vst.w [va7+320], v23 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v27, [va0-384] || csrw VA_ADDR3, r1
+    vst.w [va3-448], v0 || vmov.w v9, v10 || vmov.w v10, v9 || vld.w v30, [va0-192]
+    vst.w [va3-192], v2 || vld.w v31, [va0-128]
+    vst.w [va3+64], v1 || vmov.w v13, v14 || vmov.w v14, v13 || movi r1, 0x7680
+    vst.w [va3+320], v3 || csrw VA_ADDR6, r1
+    vst.w [va6-448], v4 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.w v29, [va0-256]
+    vst.w [va6-192], v6
+    vst.w [va6+64], v5 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.w v25, [va0-512] || movi r1, 0x7a80
+    vst.w [va6+320], v7 || csrw VA_ADDR1, r1
+    vst.w [va1-448], v8
+    vst.w [va1-192], v10
+    vst.w [va1+64], v9 || vbfp.red0 || vbfp.red1 || movi r1, 0x7e80
+    vst.w [va1+320], v11 || csrw VA_ADDR4, r1
+    vst.w [va4-448], v12
+    vst.w [va4-192], v14
+    vst.w [va4+64], v13 || movi r1, 0x41c0
+    vst.w [va4+320], v15 || csrw VA_ADDR2, r1
+    vld.m m0.r0, [va2-448]
+    vld.m m0.r1, [va2-384]
+    vld.m m0.r2, [va2-320] || movi r1, 0x45c0
+    vld.m m0.r3, [va2-256] || csrw VA_ADDR5, r1
+    vld.m m4.r0, [va5-448]
+    vld.m m4.r1, [va5-384]
+    vld.m m4.r2, [va5-320] || movi r1, 0x49c0
+    vld.m m4.r3, [va5-256] || csrw VA_ADDR7, r1
+    vld.m m8.r0, [va7-448]
+    mcol.rd v0, m0.c0 || mcol.rd v2, m0.c1 || vld.m m8.r1, [va7-384]
+    mcol.rd v1, m0.c2 || mcol.rd v3, m0.c3 || vld.m m8.r2, [va7-320] || movi r1, 0x4dc0
+    vld.m m8.r3, [va7-256] || csrw VA_ADDR3, r1
+    vld.m m12.r0, [va3-448]
+    mcol.rd v4, m4.c0 || mcol.rd v6, m4.c1 || vld.m m12.r1, [va3-384]
+    vcbfly.sc0 v0, v0, v24 || vcbfly.sc0 v2, v2, v24 || vld.m m12.r2, [va3-320]
+    mcol.rd v5, m4.c2 || mcol.rd v7, m4.c3 || vld.m m12.r3, [va3-256]
+    vld.m m0.r0, [va2-192]
+    mcol.rd v8, m8.c0 || mcol.rd v10, m8.c1 || vld.m m0.r1, [va2-128]
+    vmov.w v1, v2 || vmov.w v2, v1 || vld.m m0.r2, [va2-64]
+    vcbfly.sc0 v4, v4, v24 || vcbfly.sc0 v6, v6, v24 || vld.m m0.r3, [va2+0]
+    mcol.rd v9, m8.c2 || mcol.rd v11, m8.c3 || vld.m m4.r0, [va5-192]
+    mcol.rd v12, m12.c0 || mcol.rd v14, m12.c1 || vld.m m4.r1, [va5-128]
+    vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.m m4.r2, [va5-64]
+    vmov.w v5, v6 || vmov.w v6, v5 || vld.m m4.r3, [va5+0] || movi r1, 0x01c0
+    vcbfly.sc0 v8, v8, v24 || vcbfly.sc0 v10, v10, v24 || vld.m m8.r0, [va7-192] || movhi r1, 0x0002
+    mcol.rd v13, m12.c2 || mcol.rd v15, m12.c3 || vld.m m8.r1, [va7-128] || csrw VA_ADDR0, r1
+    vst.w [va0-448], v0 || mcol.rd v16, m0.c0 || mcol.rd v18, m0.c1 || vld.m m8.r2, [va7-64]
+    vst.w [va0-192], v2 || vcbfly.sc1 v4, v4, v25 || vcbfly.sc1.j v6, v6, v25 || vld.m m8.r3, [va7+0] || movi r1, 0x46c0
+    vst.w [va0+64], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m12.r0, [va3-192] || movhi r1, 0x0002
+    vst.w [va0+320], v3 || vcbfly.sc0 v12, v12, v24 || vcbfly.sc0 v14, v14, v24 || vld.m m12.r1, [va3-128] || csrw VA_ADDR6, r1
+    mcol.rd v17, m0.c2 || mcol.rd v19, m0.c3 || vld.m m12.r2, [va3-64] || vld.w v24, [va6-448]
+    vst.w [va0-384], v4 || mcol.rd v20, m4.c0 || mcol.rd v22, m4.c1 || vld.m m12.r3, [va3+0]
+    vst.w [va0-128], v6 || vcbfly.sc1 v8, v8, v25 || vcbfly.sc1.j v10, v10, v25 || vld.m m0.r0, [va2+64]
+    vst.w [va0+128], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m0.r1, [va2+128]
+    vst.w [va0+384], v7 || vcbfly.sc0 v16, v16, v26 || vcbfly.sc0 v18, v18, v26 || vld.m m0.r2, [va2+192]
+    mcol.rd v21, m4.c2 || mcol.rd v23, m4.c3 || vld.m m0.r3, [va2+256]
+    vst.w [va0-320], v8 || mcol.rd v0, m8.c0 || mcol.rd v2, m8.c1 || vld.m m4.r0, [va5+64]
+    vst.w [va0-64], v10 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.m m4.r1, [va5+128]
+    vst.w [va0+192], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m4.r2, [va5+192]
+    vst.w [va0+448], v11 || vcbfly.sc0 v20, v20, v26 || vcbfly.sc0 v22, v22, v26 || vld.m m4.r3, [va5+256]
+    mcol.rd v1, m8.c2 || mcol.rd v3, m8.c3 || vld.m m8.r0, [va7+64] || vld.w v25, [va6-384]
+    vst.w [va0-256], v12 || mcol.rd v4, m12.c0 || mcol.rd v6, m12.c1 || vld.m m8.r1, [va7+128] || movi r1, 0x0580
+    vst.w [va0+0], v14 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.m m8.r2, [va7+192] || movhi r1, 0x0002
+    vst.w [va0+256], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m8.r3, [va7+256] || csrw VA_ADDR1, r1
+    vst.w [va1-448], v15 || vcbfly.sc0 v0, v0, v26 || vcbfly.sc0 v2, v2, v26
+    mcol.rd v5, m12.c2 || mcol.rd v7, m12.c3 || vld.m m12.r0, [va3+64]
+    vst.w [va1-384], v16 || mcol.rd v8, m0.c0 || mcol.rd v10, m0.c1 || vld.m m12.r1, [va3+128] || movi r1, 0x8740
+    vst.w [va1-128], v18 || vcbfly.sc1 v20, v20, v27 || vcbfly.sc1.j v22, v22, v27 || vld.m m12.r2, [va3+192] || movhi r1, 0x0000
+    vst.w [va1+128], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m12.r3, [va3+256] || csrw VA_ADDR4, r1
+    vst.w [va1+384], v19 || vcbfly.sc0 v4, v4, v26 || vcbfly.sc0 v6, v6, v26 || vld.w v26, [va4-448]
+    mcol.rd v9, m0.c2 || mcol.rd v11, m0.c3 || vld.m m0.r0, [va2+320]
+    vst.w [va1-320], v20 || mcol.rd v12, m4.c0 || mcol.rd v14, m4.c1 || vld.m m0.r1, [va2+384]
+    vst.w [va1-64], v22 || vcbfly.sc1 v0, v0, v27 || vcbfly.sc1.j v2, v2, v27 || vld.m m0.r2, [va2+448]
+    vst.w [va1+192], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m0.r3, [va5-512]
+    vst.w [va1+448], v23 || vcbfly.sc0 v8, v8, v28 || vcbfly.sc0 v10, v10, v28
+    mcol.rd v13, m4.c2 || mcol.rd v15, m4.c3 || vld.m m4.r0, [va5+320]
+    vst.w [va1-256], v0 || mcol.rd v16, m8.c0 || mcol.rd v18, m8.c1 || vld.m m4.r1, [va5+384] || movi r1, 0x0940
+    vst.w [va1+0], v2 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.m m4.r2, [va5+448] || movhi r1, 0x0002
+    vst.w [va1+256], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m4.r3, [va7-512] || csrw VA_ADDR6, r1
+    vst.w [va6-448], v3 || vcbfly.sc0 v12, v12, v28 || vcbfly.sc0 v14, v14, v28 || vld.w v27, [va4-384]
+    mcol.rd v17, m8.c2 || mcol.rd v19, m8.c3 || vld.m m8.r0, [va7+320]
+    vst.w [va1-192], v4 || mcol.rd v20, m12.c0 || mcol.rd v22, m12.c1 || vld.m m8.r1, [va7+384]
+    vst.w [va1+64], v6 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.m m8.r2, [va7+448]
+    vst.w [va1+320], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m8.r3, [va3-512]
+    vst.w [va6-384], v7 || vcbfly.sc0 v16, v16, v28 || vcbfly.sc0 v18, v18, v28
+    mcol.rd v21, m12.c2 || mcol.rd v23, m12.c3 || vld.m m12.r0, [va3+320]
+    vst.w [va6-320], v8 || mcol.rd v0, m0.c0 || mcol.rd v2, m0.c1 || vld.m m12.r1, [va3+384] || movi r1, 0x5180
+    vst.w [va6-64], v10 || vcbfly.sc1 v12, v12, v29 || vcbfly.sc1.j v14, v14, v29 || vld.m m12.r2, [va3+448] || csrw VA_ADDR0, r1
+    vst.w [va6+192], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m12.r3, [va0-448]
+    vst.w [va6+448], v11 || vcbfly.sc0 v20, v20, v28 || vcbfly.sc0 v22, v22, v28 || vld.w v28, [va4-320]
+    mcol.rd v1, m0.c2 || mcol.rd v3, m0.c3 || vld.m m0.r0, [va0-384]
+    vst.w [va6-256], v12 || mcol.rd v4, m4.c0 || mcol.rd v6, m4.c1 || vld.m m0.r1, [va0-320] || movi r1, 0x0d00
+    vst.w [va6+0], v14 || vcbfly.sc1 v16, v16, v29 || vcbfly.sc1.j v18, v18, v29 || vld.m m0.r2, [va0-256] || movhi r1, 0x0002
+    vst.w [va6+256], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m0.r3, [va0-192] || csrw VA_ADDR2, r1 || movi r1, 0x55c0
+    vst.w [va2-448], v15 || vcbfly.sc0 v0, v0, v30 || vcbfly.sc0 v2, v2, v30 || csrw VA_ADDR5, r1
+    mcol.rd v5, m4.c2 || mcol.rd v7, m4.c3 || vld.m m4.r0, [va5-448]
+    vst.w [va6-192], v16 || mcol.rd v8, m8.c0 || mcol.rd v10, m8.c1 || vld.m m4.r1, [va5-384]
+    vst.w [va6+64], v18 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.m m4.r2, [va5-320]
+    vst.w [va6+320], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m4.r3, [va5-256] || movi r1, 0x59c0
+    vst.w [va2-384], v19 || vcbfly.sc0 v4, v4, v30 || vcbfly.sc0 v6, v6, v30 || vld.w v29, [va4-256] || csrw VA_ADDR7, r1
+    mcol.rd v9, m8.c2 || mcol.rd v11, m8.c3 || vld.m m8.r0, [va7-448]
+    vst.w [va6-128], v20 || mcol.rd v12, m12.c0 || mcol.rd v14, m12.c1 || vld.m m8.r1, [va7-384]
+    vst.w [va6+128], v22 || vcbfly.sc1 v0, v0, v31 || vcbfly.sc1.j v2, v2, v31 || vld.m m8.r2, [va7-320]
+    vst.w [va6+384], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m8.r3, [va7-256] || movi r1, 0x5dc0
+    vst.w [va2-320], v23 || vcbfly.sc0 v8, v8, v30 || vcbfly.sc0 v10, v10, v30 || csrw VA_ADDR1, r1
+    mcol.rd v13, m12.c2 || mcol.rd v15, m12.c3 || vld.m m12.r0, [va1-448]
+    vst.w [va2-256], v0 || mcol.rd v16, m0.c0 || mcol.rd v18, m0.c1 || vld.m m12.r1, [va1-384] || movi r1, 0x10c0
+    vst.w [va2+0], v2 || vcbfly.sc1 v4, v4, v31 || vcbfly.sc1.j v6, v6, v31 || vld.m m12.r2, [va1-320] || movhi r1, 0x0002
+    vst.w [va2+256], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m12.r3, [va1-256] || csrw VA_ADDR3, r1
+    vst.w [va3-448], v3 || vcbfly.sc0 v12, v12, v30 || vcbfly.sc0 v14, v14, v30 || vld.w v30, [va4-192]
+    mcol.rd v17, m0.c2 || mcol.rd v19, m0.c3 || vld.m m0.r0, [va0-128]
+    vst.w [va2-192], v4 || mcol.rd v20, m4.c0 || mcol.rd v22, m4.c1 || vld.m m0.r1, [va0-64]
+    vst.w [va2+64], v6 || vcbfly.sc1 v8, v8, v31 || vcbfly.sc1.j v10, v10, v31 || vld.m m0.r2, [va0+0]
+    vst.w [va2+320], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m0.r3, [va0+64]
+    vst.w [va3-384], v7 || vcbfly.sc0 v16, v16, v24 || vcbfly.sc0 v18, v18, v24
+    mcol.rd v21, m4.c2 || mcol.rd v23, m4.c3 || vld.m m4.r0, [va5-192]
+    vst.w [va2-128], v8 || mcol.rd v0, m8.c0 || mcol.rd v2, m8.c1 || vld.m m4.r1, [va5-128]
+    vst.w [va2+128], v10 || vcbfly.sc1 v12, v12, v31 || vcbfly.sc1.j v14, v14, v31 || vld.m m4.r2, [va5-64]
+    vst.w [va2+384], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m4.r3, [va5+0]
+    vst.w [va3-320], v11 || vcbfly.sc0 v20, v20, v24 || vcbfly.sc0 v22, v22, v24 || vld.w v31, [va4-128]
+    mcol.rd v1, m8.c2 || mcol.rd v3, m8.c3 || vld.m m8.r0, [va7-192]
+    vst.w [va2-64], v12 || mcol.rd v4, m12.c0 || mcol.rd v6, m12.c1 || vld.m m8.r1, [va7-128]
+    vst.w [va2+192], v14 || vcbfly.sc1 v16, v16, v25 || vcbfly.sc1.j v18, v18, v25 || vld.m m8.r2, [va7-64]
+    vst.w [va2+448], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m8.r3, [va7+0]
+    vst.w [va3-256], v15 || vcbfly.sc0 v0, v0, v24 || vcbfly.sc0 v2, v2, v24
+    mcol.rd v5, m12.c2 || mcol.rd v7, m12.c3 || vld.m m12.r0, [va1-192]
+    vst.w [va3-192], v16 || mcol.rd v8, m0.c0 || mcol.rd v10, m0.c1 || vld.m m12.r1, [va1-128] || movi r1, 0x14c0
+    vst.w [va3+64], v18 || vcbfly.sc1 v20, v20, v25 || vcbfly.sc1.j v22, v22, v25 || vld.m m12.r2, [va1-64] || movhi r1, 0x0002
+    vst.w [va3+320], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m12.r3, [va1+0] || csrw VA_ADDR6, r1
+    vst.w [va6-448], v19 || vcbfly.sc0 v4, v4, v24 || vcbfly.sc0 v6, v6, v24 || vld.w v24, [va4-64]
+    mcol.rd v9, m0.c2 || mcol.rd v11, m0.c3 || vld.m m0.r0, [va0+128]
+    vst.w [va3-128], v20 || mcol.rd v12, m4.c0 || mcol.rd v14, m4.c1 || vld.m m0.r1, [va0+192]
+    vst.w [va3+128], v22 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.m m0.r2, [va0+256]
+    vst.w [va3+384], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m0.r3, [va0+320]
+    vst.w [va6-384], v23 || vcbfly.sc0 v8, v8, v26 || vcbfly.sc0 v10, v10, v26
+    mcol.rd v13, m4.c2 || mcol.rd v15, m4.c3 || vld.m m4.r0, [va5+64]
+    vst.w [va3-64], v0 || mcol.rd v16, m8.c0 || mcol.rd v18, m8.c1 || vld.m m4.r1, [va5+128]
+    vst.w [va3+192], v2 || vcbfly.sc1 v4, v4, v25 || vcbfly.sc1.j v6, v6, v25 || vld.m m4.r2, [va5+192]
+    vst.w [va3+448], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m4.r3, [va5+256]
+    vst.w [va6-320], v3 || vcbfly.sc0 v12, v12, v26 || vcbfly.sc0 v14, v14, v26 || vld.w v25, [va4+0]
+    mcol.rd v17, m8.c2 || mcol.rd v19, m8.c3 || vld.m m8.r0, [va7+64]
+    vst.w [va3+0], v4 || mcol.rd v20, m12.c0 || mcol.rd v22, m12.c1 || vld.m m8.r1, [va7+128]
+    vst.w [va3+256], v6 || vcbfly.sc1 v8, v8, v27 || vcbfly.sc1.j v10, v10, v27 || vld.m m8.r2, [va7+192]
+    vst.w [va6-512], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m8.r3, [va7+256]
+    vst.w [va6-256], v7 || vcbfly.sc0 v16, v16, v26 || vcbfly.sc0 v18, v18, v26
+    mcol.rd v21, m12.c2 || mcol.rd v23, m12.c3 || vld.m m12.r0, [va1+64]
+    vst.w [va6-192], v8 || mcol.rd v0, m0.c0 || mcol.rd v2, m0.c1 || vld.m m12.r1, [va1+128] || movi r1, 0x18c0
+    vst.w [va6+64], v10 || vcbfly.sc1 v12, v12, v27 || vcbfly.sc1.j v14, v14, v27 || vld.m m12.r2, [va1+192] || movhi r1, 0x0002
+    vst.w [va6+320], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m12.r3, [va1+256] || csrw VA_ADDR2, r1
+    vst.w [va2-448], v11 || vcbfly.sc0 v20, v20, v26 || vcbfly.sc0 v22, v22, v26 || vld.w v26, [va4+64]
+    mcol.rd v1, m0.c2 || mcol.rd v3, m0.c3 || vld.m m0.r0, [va0+384] || movi r1, 0x5540
+    vst.w [va6-128], v12 || mcol.rd v4, m4.c0 || mcol.rd v6, m4.c1 || vld.m m0.r1, [va0+448] || csrw VA_ADDR5, r1
+    vst.w [va6+128], v14 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.m m0.r2, [va5-448]
+    vst.w [va6+384], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m0.r3, [va5-384]
+    vst.w [va2-384], v15 || vcbfly.sc0 v0, v0, v28 || vcbfly.sc0 v2, v2, v28 || movi r1, 0x5900
+    mcol.rd v5, m4.c2 || mcol.rd v7, m4.c3 || vld.m m4.r0, [va5+448] || csrw VA_ADDR3, r1
+    vst.w [va6-64], v16 || mcol.rd v8, m8.c0 || mcol.rd v10, m8.c1 || vld.m m4.r1, [va3-448]
+    vst.w [va6+192], v18 || vcbfly.sc1 v20, v20, v27 || vcbfly.sc1.j v22, v22, v27 || vld.m m4.r2, [va3-384]
+    vst.w [va6+448], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m4.r3, [va3-320]
+    vst.w [va2-320], v19 || vcbfly.sc0 v4, v4, v28 || vcbfly.sc0 v6, v6, v28 || vld.w v27, [va4+128]
+    mcol.rd v9, m8.c2 || mcol.rd v11, m8.c3 || vld.m m8.r0, [va7+320]
+    vst.w [va6+0], v20 || mcol.rd v12, m12.c0 || mcol.rd v14, m12.c1 || vld.m m8.r1, [va7+384]
+    vst.w [va6+256], v22 || vcbfly.sc1 v0, v0, v29 || vcbfly.sc1.j v2, v2, v29 || vld.m m8.r2, [va7+448]
+    vst.w [va2-512], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m8.r3, [va1-512]
+    vst.w [va2-256], v23 || vcbfly.sc0 v8, v8, v28 || vcbfly.sc0 v10, v10, v28
+    mcol.rd v13, m12.c2 || mcol.rd v15, m12.c3 || vld.m m12.r0, [va1+320]
+    vst.w [va2-192], v0 || mcol.rd v16, m0.c0 || mcol.rd v18, m0.c1 || vld.m m12.r1, [va1+384] || movi r1, 0x6180 || movi r2, 0x1cc0
+    vst.w [va2+64], v2 || vcbfly.sc1 v4, v4, v29 || vcbfly.sc1.j v6, v6, v29 || vld.m m12.r2, [va1+448] || csrw VA_ADDR0, r1 || movhi r2, 0x0002
+    vst.w [va2+320], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m12.r3, [va0-448] || csrw VA_ADDR5, r2
+    vst.w [va5-448], v3 || vcbfly.sc0 v12, v12, v28 || vcbfly.sc0 v14, v14, v28 || vld.w v28, [va4+192]
+    mcol.rd v17, m0.c2 || mcol.rd v19, m0.c3 || vld.m m0.r0, [va0-384]
+    vst.w [va2-128], v4 || mcol.rd v20, m4.c0 || mcol.rd v22, m4.c1 || vld.m m0.r1, [va0-320]
+    vst.w [va2+128], v6 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.m m0.r2, [va0-256]
+    vst.w [va2+384], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m0.r3, [va0-192] || movi r1, 0x65c0
+    vst.w [va5-384], v7 || vcbfly.sc0 v16, v16, v30 || vcbfly.sc0 v18, v18, v30 || csrw VA_ADDR3, r1
+    mcol.rd v21, m4.c2 || mcol.rd v23, m4.c3 || vld.m m4.r0, [va3-448]
+    vst.w [va2-64], v8 || mcol.rd v0, m8.c0 || mcol.rd v2, m8.c1 || vld.m m4.r1, [va3-384]
+    vst.w [va2+192], v10 || vcbfly.sc1 v12, v12, v29 || vcbfly.sc1.j v14, v14, v29 || vld.m m4.r2, [va3-320]
+    vst.w [va2+448], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m4.r3, [va3-256] || movi r1, 0x69c0
+    vst.w [va5-320], v11 || vcbfly.sc0 v20, v20, v30 || vcbfly.sc0 v22, v22, v30 || vld.w v29, [va4+256] || csrw VA_ADDR6, r1
+    mcol.rd v1, m8.c2 || mcol.rd v3, m8.c3 || vld.m m8.r0, [va6-448]
+    vst.w [va2+0], v12 || mcol.rd v4, m12.c0 || mcol.rd v6, m12.c1 || vld.m m8.r1, [va6-384]
+    vst.w [va2+256], v14 || vcbfly.sc1 v16, v16, v31 || vcbfly.sc1.j v18, v18, v31 || vld.m m8.r2, [va6-320]
+    vst.w [va5-512], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m8.r3, [va6-256] || movi r1, 0x6dc0
+    vst.w [va5-256], v15 || vcbfly.sc0 v0, v0, v30 || vcbfly.sc0 v2, v2, v30 || csrw VA_ADDR7, r1
+    mcol.rd v5, m12.c2 || mcol.rd v7, m12.c3 || vld.m m12.r0, [va7-448]
+    vst.w [va5-192], v16 || mcol.rd v8, m0.c0 || mcol.rd v10, m0.c1 || vld.m m12.r1, [va7-384] || movi r1, 0x20c0
+    vst.w [va5+64], v18 || vcbfly.sc1 v20, v20, v31 || vcbfly.sc1.j v22, v22, v31 || vld.m m12.r2, [va7-320] || movhi r1, 0x0002
+    vst.w [va5+320], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m12.r3, [va7-256] || csrw VA_ADDR1, r1
+    vst.w [va1-448], v19 || vcbfly.sc0 v4, v4, v30 || vcbfly.sc0 v6, v6, v30 || vld.w v30, [va4+320]
+    mcol.rd v9, m0.c2 || mcol.rd v11, m0.c3 || vld.m m0.r0, [va0-128]
+    vst.w [va5-128], v20 || mcol.rd v12, m4.c0 || mcol.rd v14, m4.c1 || vld.m m0.r1, [va0-64]
+    vst.w [va5+128], v22 || vcbfly.sc1 v0, v0, v31 || vcbfly.sc1.j v2, v2, v31 || vld.m m0.r2, [va0+0]
+    vst.w [va5+384], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m0.r3, [va0+64]
+    vst.w [va1-384], v23 || vcbfly.sc0 v8, v8, v24 || vcbfly.sc0 v10, v10, v24
+    mcol.rd v13, m4.c2 || mcol.rd v15, m4.c3 || vld.m m4.r0, [va3-192]
+    vst.w [va5-64], v0 || mcol.rd v16, m8.c0 || mcol.rd v18, m8.c1 || vld.m m4.r1, [va3-128]
+    vst.w [va5+192], v2 || vcbfly.sc1 v4, v4, v31 || vcbfly.sc1.j v6, v6, v31 || vld.m m4.r2, [va3-64]
+    vst.w [va5+448], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m4.r3, [va3+0]
+    vst.w [va1-320], v3 || vcbfly.sc0 v12, v12, v24 || vcbfly.sc0 v14, v14, v24 || vld.w v31, [va4+384]
+    mcol.rd v17, m8.c2 || mcol.rd v19, m8.c3 || vld.m m8.r0, [va6-192]
+    vst.w [va5+0], v4 || mcol.rd v20, m12.c0 || mcol.rd v22, m12.c1 || vld.m m8.r1, [va6-128]
+    vst.w [va5+256], v6 || vcbfly.sc1 v8, v8, v25 || vcbfly.sc1.j v10, v10, v25 || vld.m m8.r2, [va6-64]
+    vst.w [va1-512], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m8.r3, [va6+0]
+    vst.w [va1-256], v7 || vcbfly.sc0 v16, v16, v24 || vcbfly.sc0 v18, v18, v24
+    mcol.rd v21, m12.c2 || mcol.rd v23, m12.c3 || vld.m m12.r0, [va7-192]
+    vst.w [va1-192], v8 || mcol.rd v0, m0.c0 || mcol.rd v2, m0.c1 || vld.m m12.r1, [va7-128] || movi r1, 0x24c0
+    vst.w [va1+64], v10 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.m m12.r2, [va7-64] || movhi r1, 0x0002
+    vst.w [va1+320], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m12.r3, [va7+0] || csrw VA_ADDR2, r1
+    vst.w [va2-448], v11 || vcbfly.sc0 v20, v20, v24 || vcbfly.sc0 v22, v22, v24 || vld.w v24, [va4+448]
+    mcol.rd v1, m0.c2 || mcol.rd v3, m0.c3 || vld.m m0.r0, [va0+128]
+    vst.w [va1-128], v12 || mcol.rd v4, m4.c0 || mcol.rd v6, m4.c1 || vld.m m0.r1, [va0+192]
+    vst.w [va1+128], v14 || vcbfly.sc1 v16, v16, v25 || vcbfly.sc1.j v18, v18, v25 || vld.m m0.r2, [va0+256]
+    vst.w [va1+384], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m0.r3, [va0+320]
+    vst.w [va2-384], v15 || vcbfly.sc0 v0, v0, v26 || vcbfly.sc0 v2, v2, v26
+    mcol.rd v5, m4.c2 || mcol.rd v7, m4.c3 || vld.m m4.r0, [va3+64]
+    vst.w [va1-64], v16 || mcol.rd v8, m8.c0 || mcol.rd v10, m8.c1 || vld.m m4.r1, [va3+128] || movi r1, 0x8b00
+    vst.w [va1+192], v18 || vcbfly.sc1 v20, v20, v25 || vcbfly.sc1.j v22, v22, v25 || vld.m m4.r2, [va3+192] || movhi r1, 0x0000
+    vst.w [va1+448], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m4.r3, [va3+256] || csrw VA_ADDR5, r1
+    vst.w [va2-320], v19 || vcbfly.sc0 v4, v4, v26 || vcbfly.sc0 v6, v6, v26 || vld.w v25, [va5-448]
+    mcol.rd v9, m8.c2 || mcol.rd v11, m8.c3 || vld.m m8.r0, [va6+64]
+    vst.w [va1+0], v20 || mcol.rd v12, m12.c0 || mcol.rd v14, m12.c1 || vld.m m8.r1, [va6+128]
+    vst.w [va1+256], v22 || vcbfly.sc1 v0, v0, v27 || vcbfly.sc1.j v2, v2, v27 || vld.m m8.r2, [va6+192]
+    vst.w [va2-512], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m8.r3, [va6+256]
+    vst.w [va2-256], v23 || vcbfly.sc0 v8, v8, v26 || vcbfly.sc0 v10, v10, v26
+    mcol.rd v13, m12.c2 || mcol.rd v15, m12.c3 || vld.m m12.r0, [va7+64]
+    vst.w [va2-192], v0 || mcol.rd v16, m0.c0 || mcol.rd v18, m0.c1 || vld.m m12.r1, [va7+128] || movi r1, 0x28c0
+    vst.w [va2+64], v2 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.m m12.r2, [va7+192] || movhi r1, 0x0002
+    vst.w [va2+320], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m12.r3, [va7+256] || csrw VA_ADDR4, r1
+    vst.w [va4-448], v3 || vcbfly.sc0 v12, v12, v26 || vcbfly.sc0 v14, v14, v26 || vld.w v26, [va5-384]
+    mcol.rd v17, m0.c2 || mcol.rd v19, m0.c3 || vld.m m0.r0, [va0+384] || movi r1, 0x6540
+    vst.w [va2-128], v4 || mcol.rd v20, m4.c0 || mcol.rd v22, m4.c1 || vld.m m0.r1, [va0+448] || csrw VA_ADDR3, r1
+    vst.w [va2+128], v6 || vcbfly.sc1 v8, v8, v27 || vcbfly.sc1.j v10, v10, v27 || vld.m m0.r2, [va3-448]
+    vst.w [va2+384], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m0.r3, [va3-384]
+    vst.w [va4-384], v7 || vcbfly.sc0 v16, v16, v28 || vcbfly.sc0 v18, v18, v28 || movi r1, 0x6900
+    mcol.rd v21, m4.c2 || mcol.rd v23, m4.c3 || vld.m m4.r0, [va3+448] || csrw VA_ADDR1, r1
+    vst.w [va2-64], v8 || mcol.rd v0, m8.c0 || mcol.rd v2, m8.c1 || vld.m m4.r1, [va1-448]
+    vst.w [va2+192], v10 || vcbfly.sc1 v12, v12, v27 || vcbfly.sc1.j v14, v14, v27 || vld.m m4.r2, [va1-384]
+    vst.w [va2+448], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m4.r3, [va1-320]
+    vst.w [va4-320], v11 || vcbfly.sc0 v20, v20, v28 || vcbfly.sc0 v22, v22, v28 || vld.w v27, [va5-320]
+    mcol.rd v1, m8.c2 || mcol.rd v3, m8.c3 || vld.m m8.r0, [va6+320]
+    vst.w [va2+0], v12 || mcol.rd v4, m12.c0 || mcol.rd v6, m12.c1 || vld.m m8.r1, [va6+384]
+    vst.w [va2+256], v14 || vcbfly.sc1 v16, v16, v29 || vcbfly.sc1.j v18, v18, v29 || vld.m m8.r2, [va6+448]
+    vst.w [va4-512], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m8.r3, [va7-512]
+    vst.w [va4-256], v15 || vcbfly.sc0 v0, v0, v28 || vcbfly.sc0 v2, v2, v28
+    mcol.rd v5, m12.c2 || mcol.rd v7, m12.c3 || vld.m m12.r0, [va7+320]
+    vst.w [va4-192], v16 || mcol.rd v8, m0.c0 || mcol.rd v10, m0.c1 || vld.m m12.r1, [va7+384] || movi r1, 0x7180 || movi r2, 0x2cc0
+    vst.w [va4+64], v18 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.m m12.r2, [va7+448] || csrw VA_ADDR0, r1 || movhi r2, 0x0002
+    vst.w [va4+320], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m12.r3, [va0-448] || csrw VA_ADDR3, r2
+    vst.w [va3-448], v19 || vcbfly.sc0 v4, v4, v28 || vcbfly.sc0 v6, v6, v28 || vld.w v28, [va5-256]
+    mcol.rd v9, m0.c2 || mcol.rd v11, m0.c3 || vld.m m0.r0, [va0-384]
+    vst.w [va4-128], v20 || mcol.rd v12, m4.c0 || mcol.rd v14, m4.c1 || vld.m m0.r1, [va0-320]
+    vst.w [va4+128], v22 || vcbfly.sc1 v0, v0, v29 || vcbfly.sc1.j v2, v2, v29 || vld.m m0.r2, [va0-256]
+    vst.w [va4+384], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m0.r3, [va0-192] || movi r1, 0x75c0
+    vst.w [va3-384], v23 || vcbfly.sc0 v8, v8, v30 || vcbfly.sc0 v10, v10, v30 || csrw VA_ADDR1, r1
+    mcol.rd v13, m4.c2 || mcol.rd v15, m4.c3 || vld.m m4.r0, [va1-448]
+    vst.w [va4-64], v0 || mcol.rd v16, m8.c0 || mcol.rd v18, m8.c1 || vld.m m4.r1, [va1-384]
+    vst.w [va4+192], v2 || vcbfly.sc1 v4, v4, v29 || vcbfly.sc1.j v6, v6, v29 || vld.m m4.r2, [va1-320]
+    vst.w [va4+448], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m4.r3, [va1-256] || movi r1, 0x79c0
+    vst.w [va3-320], v3 || vcbfly.sc0 v12, v12, v30 || vcbfly.sc0 v14, v14, v30 || vld.w v29, [va5-192] || csrw VA_ADDR2, r1
+    mcol.rd v17, m8.c2 || mcol.rd v19, m8.c3 || vld.m m8.r0, [va2-448]
+    vst.w [va4+0], v4 || mcol.rd v20, m12.c0 || mcol.rd v22, m12.c1 || vld.m m8.r1, [va2-384]
+    vst.w [va4+256], v6 || vcbfly.sc1 v8, v8, v31 || vcbfly.sc1.j v10, v10, v31 || vld.m m8.r2, [va2-320]
+    vst.w [va3-512], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m8.r3, [va2-256] || movi r1, 0x7dc0
+    vst.w [va3-256], v7 || vcbfly.sc0 v16, v16, v30 || vcbfly.sc0 v18, v18, v30 || csrw VA_ADDR6, r1
+    mcol.rd v21, m12.c2 || mcol.rd v23, m12.c3 || vld.m m12.r0, [va6-448]
+    vst.w [va3-192], v8 || mcol.rd v0, m0.c0 || mcol.rd v2, m0.c1 || vld.m m12.r1, [va6-384] || movi r1, 0x30c0
+    vst.w [va3+64], v10 || vcbfly.sc1 v12, v12, v31 || vcbfly.sc1.j v14, v14, v31 || vld.m m12.r2, [va6-320] || movhi r1, 0x0002
+    vst.w [va3+320], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m12.r3, [va6-256] || csrw VA_ADDR7, r1
+    vst.w [va7-448], v11 || vcbfly.sc0 v20, v20, v30 || vcbfly.sc0 v22, v22, v30 || vld.w v30, [va5-128]
+    mcol.rd v1, m0.c2 || mcol.rd v3, m0.c3 || vld.m m0.r0, [va0-128]
+    vst.w [va3-128], v12 || mcol.rd v4, m4.c0 || mcol.rd v6, m4.c1 || vld.m m0.r1, [va0-64]
+    vst.w [va3+128], v14 || vcbfly.sc1 v16, v16, v31 || vcbfly.sc1.j v18, v18, v31 || vld.m m0.r2, [va0+0]
+    vst.w [va3+384], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m0.r3, [va0+64]
+    vst.w [va7-384], v15 || vcbfly.sc0 v0, v0, v24 || vcbfly.sc0 v2, v2, v24
+    mcol.rd v5, m4.c2 || mcol.rd v7, m4.c3 || vld.m m4.r0, [va1-192]
+    vst.w [va3-64], v16 || mcol.rd v8, m8.c0 || mcol.rd v10, m8.c1 || vld.m m4.r1, [va1-128]
+    vst.w [va3+192], v18 || vcbfly.sc1 v20, v20, v31 || vcbfly.sc1.j v22, v22, v31 || vld.m m4.r2, [va1-64]
+    vst.w [va3+448], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m4.r3, [va1+0]
+    vst.w [va7-320], v19 || vcbfly.sc0 v4, v4, v24 || vcbfly.sc0 v6, v6, v24 || vld.w v31, [va5-64]
+    mcol.rd v9, m8.c2 || mcol.rd v11, m8.c3 || vld.m m8.r0, [va2-192]
+    vst.w [va3+0], v20 || mcol.rd v12, m12.c0 || mcol.rd v14, m12.c1 || vld.m m8.r1, [va2-128]
+    vst.w [va3+256], v22 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc1.j v2, v2, v25 || vld.m m8.r2, [va2-64]
+    vst.w [va7-512], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m8.r3, [va2+0]
+    vst.w [va7-256], v23 || vcbfly.sc0 v8, v8, v24 || vcbfly.sc0 v10, v10, v24
+    mcol.rd v13, m12.c2 || mcol.rd v15, m12.c3 || vld.m m12.r0, [va6-192]
+    vst.w [va7-192], v0 || mcol.rd v16, m0.c0 || mcol.rd v18, m0.c1 || vld.m m12.r1, [va6-128] || movi r1, 0x34c0
+    vst.w [va7+64], v2 || vcbfly.sc1 v4, v4, v25 || vcbfly.sc1.j v6, v6, v25 || vld.m m12.r2, [va6-64] || ldw r51, [r0+104] || movhi r1, 0x0002
+    vst.w [va7+320], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m12.r3, [va6+0] || ldw r52, [r0+108] || csrw VA_ADDR4, r1
+    vst.w [va4-448], v3 || vcbfly.sc0 v12, v12, v24 || vcbfly.sc0 v14, v14, v24 || vld.w v24, [va5+0]
+    mcol.rd v17, m0.c2 || mcol.rd v19, m0.c3 || vld.m m0.r0, [va0+128]
+    vst.w [va7-128], v4 || mcol.rd v20, m4.c0 || mcol.rd v22, m4.c1 || vld.m m0.r1, [va0+192]
+    vst.w [va7+128], v6 || vcbfly.sc1 v8, v8, v25 || vcbfly.sc1.j v10, v10, v25 || vld.m m0.r2, [va0+256]
+    vst.w [va7+384], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m0.r3, [va0+320]
+    vst.w [va4-384], v7 || vcbfly.sc0 v16, v16, v26 || vcbfly.sc0 v18, v18, v26
+    mcol.rd v21, m4.c2 || mcol.rd v23, m4.c3 || vld.m m4.r0, [va1+64]
+    vst.w [va7-64], v8 || mcol.rd v0, m8.c0 || mcol.rd v2, m8.c1 || vld.m m4.r1, [va1+128]
+    vst.w [va7+192], v10 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc1.j v14, v14, v25 || vld.m m4.r2, [va1+192] || ldw r53, [r0+112]
+    vst.w [va7+448], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m4.r3, [va1+256] || ldw r54, [r0+116]
+    vst.w [va4-320], v11 || vcbfly.sc0 v20, v20, v26 || vcbfly.sc0 v22, v22, v26 || vld.w v25, [va5+64]
+    mcol.rd v1, m8.c2 || mcol.rd v3, m8.c3 || vld.m m8.r0, [va2+64]
+    vst.w [va7+0], v12 || mcol.rd v4, m12.c0 || mcol.rd v6, m12.c1 || vld.m m8.r1, [va2+128]
+    vst.w [va7+256], v14 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc1.j v18, v18, v27 || vld.m m8.r2, [va2+192]
+    vst.w [va4-512], v13 || vmov.w v21, v22 || vmov.w v22, v21 || vld.m m8.r3, [va2+256]
+    vst.w [va4-256], v15 || vcbfly.sc0 v0, v0, v26 || vcbfly.sc0 v2, v2, v26
+    mcol.rd v5, m12.c2 || mcol.rd v7, m12.c3 || vld.m m12.r0, [va6+64]
+    vst.w [va4-192], v16 || mcol.rd v8, m0.c0 || mcol.rd v10, m0.c1 || vld.m m12.r1, [va6+128] || ldw r55, [r0+120] || movi r1, 0x38c0
+    vst.w [va4+64], v18 || vcbfly.sc1 v20, v20, v27 || vcbfly.sc1.j v22, v22, v27 || vld.m m12.r2, [va6+192] || ldw r56, [r0+124] || movhi r1, 0x0002
+    vst.w [va4+320], v17 || vmov.w v1, v2 || vmov.w v2, v1 || vld.m m12.r3, [va6+256] || csrw VA_ADDR3, r1
+    vst.w [va3-448], v19 || vcbfly.sc0 v4, v4, v26 || vcbfly.sc0 v6, v6, v26
+    mcol.rd v9, m0.c2 || mcol.rd v11, m0.c3 || vld.m m0.r0, [va0+384] || movi r1, 0x7540
+    vst.w [va4-128], v20 || mcol.rd v12, m4.c0 || mcol.rd v14, m4.c1 || vld.m m0.r1, [va0+448] || csrw VA_ADDR1, r1
+    vst.w [va4+128], v22 || vcbfly.sc1 v0, v0, v27 || vcbfly.sc1.j v2, v2, v27 || vld.m m0.r2, [va1-448]
+    vst.w [va4+384], v21 || vmov.w v5, v6 || vmov.w v6, v5 || vld.m m0.r3, [va1-384]
+    vst.w [va3-384], v23 || vcbfly.sc0 v8, v8, v28 || vcbfly.sc0 v10, v10, v28 || movi r1, 0x7900
+    mcol.rd v13, m4.c2 || mcol.rd v15, m4.c3 || vld.m m4.r0, [va1+448] || csrw VA_ADDR5, r1
+    vst.w [va4-64], v0 || mcol.rd v16, m8.c0 || mcol.rd v18, m8.c1 || vld.m m4.r1, [va5-448] || ldw r57, [r0+128]
+    vst.w [va4+192], v2 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.m m4.r2, [va5-384] || ldw r58, [r0+132]
+    vst.w [va4+448], v1 || vmov.w v9, v10 || vmov.w v10, v9 || vld.m m4.r3, [va2-512]
+    vst.w [va3-320], v3 || vcbfly.sc0 v12, v12, v28 || vcbfly.sc0 v14, v14, v28
+    mcol.rd v17, m8.c2 || mcol.rd v19, m8.c3 || vld.m m8.r0, [va2+320]
+    vst.w [va4+0], v4 || mcol.rd v20, m12.c0 || mcol.rd v22, m12.c1 || vld.m m8.r1, [va2+384]
+    vst.w [va4+256], v6 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc1.j v10, v10, v29 || vld.m m8.r2, [va2+448]
+    vst.w [va3-512], v5 || vmov.w v13, v14 || vmov.w v14, v13 || vld.m m8.r3, [va6-512]
+    vst.w [va3-256], v7 || vcbfly.sc0 v16, v16, v28 || vcbfly.sc0 v18, v18, v28 || movi r2, 0x8d40
+    mcol.rd v21, m12.c2 || mcol.rd v23, m12.c3 || vld.m m12.r0, [va6+320] || movi r1, 0x8180 || movhi r2, 0x0000
+    vst.w [va3-192], v8 || mcol.rd v0, m0.c0 || mcol.rd v2, m0.c1 || vld.m m12.r1, [va6+384] || ldw r59, [r0+136] || movhi r1, 0x0000 || movi r2, 0x3cc0 || csrw VA_ADDR1, r2
+    vst.w [va3+64], v10 || vcbfly.sc1 v12, v12, v29 || vcbfly.sc1.j v14, v14, v29 || vld.m m12.r2, [va6+448] || ldw r60, [r0+140] || csrw VA_ADDR7, r1 || movhi r2, 0x0002
+    vst.w [va3+320], v9 || vmov.w v17, v18 || vmov.w v18, v17 || vld.m m12.r3, [va7-448] || csrw VA_ADDR0, r2
+    vst.w [va0-448], v11 || vcbfly.sc0 v20, v20, v28 || vcbfly.sc0 v22, v22, v28 || vld.w v28, [va1-448]
     mcol.rd v1, m0.c2 || mcol.rd v3, m0.c3
-    vst.w [va2-128], v12 || mcol.rd v4, m4.c0 || mcol.rd v6, m4.c1
-    vst.w [va2+128], v14 || vcbfly.sc1 v16, v16, v29 || vcbfly.sc1.j v18, v18, v29
-    vst.w [va2+384], v13 || vmov.w v21, v22 || vmov.w v22, v21
-    vst.w [va6-384], v15 || vcbfly.sc0 v0, v0, v30 || vcbfly.sc0 v2, v2, v30
+    vst.w [va3-128], v12 || mcol.rd v4, m4.c0 || mcol.rd v6, m4.c1
+    vst.w [va3+128], v14 || vcbfly.sc1 v16, v16, v29 || vcbfly.sc1.j v18, v18, v29
+    vst.w [va3+384], v13 || vmov.w v21, v22 || vmov.w v22, v21
+    vst.w [va0-384], v15 || vcbfly.sc0 v0, v0, v30 || vcbfly.sc0 v2, v2, v30
     mcol.rd v5, m4.c2 || mcol.rd v7, m4.c3
-    vst.w [va2-64], v16 || mcol.rd v8, m8.c0 || mcol.rd v10, m8.c1
-    vst.w [va2+192], v18 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v29, [va4-384] || movi r1, 0x05c0
-    vst.w [va2+448], v17 || vmov.w v1, v2 || vmov.w v2, v1 || ldw r59, [r0+48] || movhi r1, 0x0002
-    vst.w [va6-320], v19 || vcbfly.sc0 v4, v4, v30 || vcbfly.sc0 v6, v6, v30 || ldw r60, [r0+52] || csrw VA_ADDR3, r1
-    mcol.rd v9, m8.c2 || mcol.rd v11, m8.c3 || vld.w v16, [va3-448]
-    vst.w [va2+0], v20 || mcol.rd v12, m12.c0 || mcol.rd v14, m12.c1
-    vst.w [va2+256], v22 || vcbfly.sc1 v0, v0, v31 || vcbfly.sc1.j v2, v2, v31
-    vst.w [va6-512], v21 || vmov.w v5, v6 || vmov.w v6, v5
-    vst.w [va6-256], v23 || vcbfly.sc0 v8, v8, v30 || vcbfly.sc0 v10, v10, v30
-    mcol.rd v13, m12.c2 || mcol.rd v15, m12.c3 || vld.w v17, [va3-320] || movi r2, 0x9440
-    vst.w [va6-192], v0 || movi r1, 0x40c0 || movhi r2, 0x0000
-    vst.w [va6+64], v2 || vcbfly.sc1 v4, v4, v31 || vcbfly.sc1.j v6, v6, v31 || movhi r1, 0x0002 || csrw VA_ADDR1, r2 || movi r2, 0x01c0
-    vst.w [va6+320], v1 || vmov.w v9, v10 || vmov.w v10, v9 || csrw VA_ADDR0, r1 || movhi r2, 0x0002
-    vst.w [va0-448], v3 || vcbfly.sc0 v12, v12, v30 || vcbfly.sc0 v14, v14, v30 || vld.w v30, [va1-448] || csrw VA_ADDR7, r2
-    vld.w v0, [va7-448] || ldw r61, [r0+56]
-    vst.w [va6-128], v4 || ldw r62, [r0+60]
-    vst.w [va6+128], v6 || vcbfly.sc1 v8, v8, v31 || vcbfly.sc1.j v10, v10, v31
-    vst.w [va6+384], v5 || vmov.w v13, v14 || vmov.w v14, v13
-    vst.w [va0-384], v7
-    vld.w v1, [va7-320] || vcmul v26, v30, r49
-    vst.w [va6-64], v8
-    vst.w [va6+192], v10 || vcbfly.sc1 v12, v12, v31 || vcbfly.sc1.j v14, v14, v31 || vld.w v31, [va1-384]
-    vst.w [va6+448], v9
-    vst.w [va0-320], v11
-    vld.w v2, [va7-384]
-    vst.w [va6+0], v12 || vbfp.red0 || vbfp.red1
-    vst.w [va6+256], v14
-    vst.w [va0-512], v13 || vcmul v27, v31, r50 || movi r1, 0x11c0
-    vst.w [va0-256], v15 || movhi r1, 0x0002
-    vld.w v3, [va7-256] || vcbfly.sc0 v0, v0, v24 || csrw VA_ADDR5, r1
-    vld.w v4, [va5-448]
-    vld.w v5, [va5-320] || movi r1, 0x21c0
-    vld.w v6, [va5-384] || movhi r1, 0x0002
-    vshuf.w v0, v0, tm0 || vld.w v7, [va5-256] || csrw VA_ADDR4, r1
-    vld.w v8, [va4-448]
-    vcbfly.sc0 v2, v2, v24 || vld.w v9, [va4-320] || vcmul v24, v30, r51 || movi r1, 0x31c0
-    vld.w v10, [va4-384] || ldw r49, [r0+64] || movhi r1, 0x0002
-    vcbfly.sc0 v4, v4, v26 || vld.w v11, [va4-256] || ldw r50, [r0+68] || csrw VA_ADDR2, r1
-    vld.w v12, [va2-448]
-    vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v13, [va2-320]
-    vshuf.w v3, v3, tm0 || vcbfly.sc0 v6, v6, v26 || vld.w v14, [va2-384] || vld.w v26, [va1-192]
-    vshuf.w v4, v4, tm0 || vcbfly.sc0 v8, v8, v28 || vld.w v15, [va2-256] || movi r1, 0x15c0
-    vld.w v18, [va3-384] || movhi r1, 0x0002 || movi r2, 0x5580
-    vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v10, v10, v28 || vld.w v19, [va3-256] || csrw VA_ADDR6, r1 || movi r1, 0x25c0 || movhi r2, 0x0002
-    vcbfly.sc1.j v2, v2, v25 || vshuf.w v7, v7, tm0 || vld.w v20, [va6-448] || movhi r1, 0x0002 || csrw VA_ADDR1, r2
-    vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v21, [va6-320] || movi r1, 0x41c0 || csrw VA_ADDR5, r1
-    vshuf.w v8, v8, tm0 || vcmul v25, v31, r52 || vld.w v22, [va6-384] || csrw VA_ADDR0, r1 || movi r1, 0x51c0
-    vst.w [va0-448], v0 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v23, [va6-256] || csrw VA_ADDR7, r1 || movi r1, 0x61c0
-    vst.w [va7-448], v2 || vshuf.w v11, v11, tm0 || vcbfly.sc0 v12, v12, v24 || vld.w v0, [va5-448] || csrw VA_ADDR4, r1 || movi r1, 0x71c0 || movi r2, 0x95c0
-    vst.w [va4-448], v1 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v27, [va1-448] || ldw r51, [r0+72] || csrw VA_ADDR2, r1 || movhi r2, 0x0000
-    vst.w [va2-448], v3 || vcbfly.sc0 v14, v14, v24 || vcbfly.sc0 v16, v16, v26 || vld.w v1, [va5-320] || ldw r52, [r0+76] || csrw VA_ADDR3, r2 || movi r1, 0x35c0
-    vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va5-384] || vld.w v24, [va3-448] || movhi r1, 0x0002
-    vcbfly.sc1.j v10, v10, v29 || vshuf.w v12, v12, tm0 || vld.w v3, [va5-256] || csrw VA_ADDR6, r1
-    vst.w [va0-384], v4 || vcmul v28, v30, r53 || vcmul v29, v31, r54 || vld.w v4, [va6-448]
-    vst.w [va7-384], v6 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v6, [va6-384] || movi r1, 0x09c0
-    vst.w [va4-384], v5 || vshuf.w v15, v15, tm0 || vshuf.w v16, v16, tm0 || vld.w v5, [va6-320] || movhi r1, 0x0002
-    vst.w [va2-384], v7 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v7, [va6-256] || csrw VA_ADDR1, r1 || movi r1, 0x5600
-    vst.w [va0-320], v8 || vshuf.w v19, v19, tm0 || vcbfly.sc0 v20, v20, v28 || vld.w v8, [va1-448] || movhi r1, 0x0002
-    vst.w [va7-320], v10 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc0 v22, v22, v28 || vld.w v10, [va1-384] || csrw VA_ADDR3, r1 || movi r1, 0x9640
-    vst.w [va4-320], v9 || vcbfly.sc1.j v14, v14, v25 || vld.w v25, [va3-448] || vcbfly.sc0 v0, v0, v24 || ldw r53, [r0+80] || movhi r1, 0x0000 || movi r2, 0x19c0
-    vst.w [va2-320], v11 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v2, v2, v24 || vld.w v9, [va1-320] || ldw r54, [r0+84] || csrw VA_ADDR5, r1 || movhi r2, 0x0002
-    vcbfly.sc1.j v18, v18, v27 || vshuf.w v20, v20, tm0 || vld.w v11, [va1-256] || vld.w v28, [va5-448] || csrw VA_ADDR6, r2
-    vst.w [va0-256], v12 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v12, [va6-448]
-    vst.w [va7-256], v14 || vshuf.w v23, v23, tm0 || vshuf.w v0, v0, tm0 || vld.w v14, [va6-384] || movi r1, 0x29c0
-    vst.w [va4-256], v13 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v13, [va6-320] || movhi r1, 0x0002 || movi r2, 0x5680
-    vst.w [va2-256], v15 || vshuf.w v3, v3, tm0 || vcmul v26, v30, r55 || vld.w v15, [va6-256] || csrw VA_ADDR3, r1 || movhi r2, 0x0002
-    vst.w [va0-192], v16 || vcbfly.sc1 v20, v20, v29 || vcmul v27, v31, r56 || vld.w v16, [va3-448] || csrw VA_ADDR1, r2
-    vst.w [va7-192], v18 || vcbfly.sc1.j v22, v22, v29 || vld.w v29, [va1-448] || vcbfly.sc0 v8, v8, v28
-    vst.w [va4-192], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v10, v10, v28 || vld.w v17, [va3-320] || ldw r55, [r0+88]
-    vst.w [va2-192], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v4, v4, v26 || vld.w v18, [va3-384] || ldw r56, [r0+92] || movi r1, 0x39c0
-    vst.w [va0-128], v20 || vcbfly.sc0 v6, v6, v26 || vcmul v24, v30, r57 || vld.w v19, [va3-256] || movhi r1, 0x0002
-    vst.w [va7-128], v22 || vshuf.w v8, v8, tm0 || vcmul v25, v31, r58 || vld.w v26, [va1-384] || csrw VA_ADDR5, r1
-    vst.w [va4-128], v21 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va5-448]
-    vst.w [va2-128], v23 || vshuf.w v4, v4, tm0 || vshuf.w v11, v11, tm0 || vld.w v21, [va5-320] || movi r1, 0x0dc0
-    vst.w [va0-64], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v22, [va5-384] || movhi r1, 0x0002
-    vst.w [va7-64], v2 || vshuf.w v7, v7, tm0 || vcbfly.sc0 v12, v12, v24 || vld.w v23, [va5-256] || csrw VA_ADDR6, r1 || movi r1, 0x9740
-    vst.w [va4-64], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v14, v14, v24 || vld.w v0, [va6-448] || movhi r1, 0x0000
-    vst.w [va2-64], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v16, v16, v26 || vld.w v1, [va6-320] || ldw r57, [r0+96] || csrw VA_ADDR3, r1 || movi r1, 0x2dc0
-    vcbfly.sc1 v4, v4, v27 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va6-384] || vld.w v24, [va3-448] || ldw r58, [r0+100] || movhi r1, 0x0002
-    vcbfly.sc1.j v6, v6, v27 || vshuf.w v12, v12, tm0 || vld.w v27, [va3-512] || vld.w v3, [va6-256] || csrw VA_ADDR1, r1 || movi r1, 0x1dc0
-    vst.w [va0+64], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v8, [va1-448] || movhi r1, 0x0002
-    vst.w [va7+64], v10 || vshuf.w v15, v15, tm0 || vshuf.w v16, v16, tm0 || vld.w v10, [va1-384] || csrw VA_ADDR5, r1
-    vst.w [va0+0], v4 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va5-448] || movi r1, 0x5780
-    vst.w [va7+0], v6 || vshuf.w v19, v19, tm0 || vcmul v28, v30, r59 || vld.w v6, [va5-384] || movhi r1, 0x0002
-    vst.w [va4+0], v5 || vcbfly.sc1 v12, v12, v25 || vcmul v29, v31, r60 || vld.w v5, [va5-320] || csrw VA_ADDR3, r1
-    vst.w [va2+0], v7 || vcbfly.sc1.j v14, v14, v25 || vld.w v25, [va3-448] || vcbfly.sc0 v0, v0, v24
-    vst.w [va4+64], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v2, v2, v24 || vld.w v7, [va5-256] || ldw r59, [r0+104]
-    vst.w [va2+64], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v20, v20, v28 || vld.w v9, [va1-320] || ldw r60, [r0+108] || movi r1, 0x3dc0
-    vst.w [va0+128], v12 || vcbfly.sc0 v22, v22, v28 || vcmul v26, v30, r61 || vld.w v11, [va1-256] || movhi r1, 0x0002
-    vst.w [va7+128], v14 || vshuf.w v0, v0, tm0 || vcmul v27, v31, r62 || vld.w v28, [va3-384] || csrw VA_ADDR6, r1
-    vst.w [va4+128], v13 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va6-448]
-    vst.w [va2+128], v15 || vshuf.w v20, v20, tm0 || vshuf.w v3, v3, tm0 || vld.w v13, [va6-320] || movi r1, 0x02c0
-    vst.w [va0+192], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v14, [va6-384] || movhi r1, 0x0002
-    vst.w [va7+192], v18 || vshuf.w v23, v23, tm0 || vcbfly.sc0 v4, v4, v26 || vld.w v15, [va6-256] || csrw VA_ADDR5, r1 || movi r1, 0x9840
-    vst.w [va4+192], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v6, v6, v26 || vld.w v16, [va5-448] || movhi r1, 0x0000
-    vst.w [va2+192], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v8, v8, v28 || vld.w v17, [va5-320] || ldw r61, [r0+112] || csrw VA_ADDR1, r1 || movi r1, 0x22c0
-    vcbfly.sc1 v20, v20, v29 || vcbfly.sc0 v10, v10, v28 || vld.w v18, [va5-384] || vld.w v26, [va1-448] || ldw r62, [r0+116] || movhi r1, 0x0002
-    vcbfly.sc1.j v22, v22, v29 || vshuf.w v4, v4, tm0 || vld.w v29, [va1-512] || vld.w v19, [va5-256] || csrw VA_ADDR3, r1 || movi r1, 0x12c0
-    vst.w [va0+320], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v0, [va3-448] || movhi r1, 0x0002
-    vst.w [va7+320], v2 || vshuf.w v7, v7, tm0 || vshuf.w v8, v8, tm0 || vld.w v2, [va3-384] || csrw VA_ADDR6, r1
-    vst.w [va0+256], v20 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va6-448] || movi r1, 0x5880
-    vst.w [va7+256], v22 || vshuf.w v11, v11, tm0 || vcmul v24, v30, r49 || vld.w v22, [va6-384] || movhi r1, 0x0002
-    vst.w [va4+256], v21 || vcbfly.sc1 v4, v4, v27 || vcmul v25, v31, r50 || vld.w v21, [va6-320] || csrw VA_ADDR1, r1
-    vst.w [va2+256], v23 || vcbfly.sc1.j v6, v6, v27 || vld.w v27, [va1-448] || vcbfly.sc0 v16, v16, v26
-    vst.w [va4+320], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v18, v18, v26 || vld.w v23, [va6-256] || ldw r49, [r0+120]
-    vst.w [va2+320], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v12, v12, v24 || vld.w v1, [va3-320] || ldw r50, [r0+124] || movi r1, 0x32c0
-    vst.w [va0+384], v4 || vcbfly.sc0 v14, v14, v24 || vcmul v28, v30, r51 || vld.w v3, [va3-256] || movhi r1, 0x0002
-    vst.w [va7+384], v6 || vshuf.w v16, v16, tm0 || vcmul v29, v31, r52 || vld.w v24, [va1-384] || csrw VA_ADDR5, r1
-    vst.w [va4+384], v5 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va5-448]
-    vst.w [va2+384], v7 || vshuf.w v12, v12, tm0 || vshuf.w v19, v19, tm0 || vld.w v5, [va5-320] || movi r1, 0x06c0
-    vst.w [va0+448], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v6, [va5-384] || movhi r1, 0x0002
-    vst.w [va7+448], v10 || vshuf.w v15, v15, tm0 || vcbfly.sc0 v20, v20, v28 || vld.w v7, [va5-256] || csrw VA_ADDR6, r1 || movi r1, 0x9940
-    vst.w [va4+448], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v22, v22, v28 || vld.w v8, [va6-448] || movhi r1, 0x0000 || movi r2, 0x26c0
-    vst.w [va2+448], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v0, v0, v24 || vld.w v9, [va6-320] || ldw r51, [r0+128] || csrw VA_ADDR3, r1 || movhi r2, 0x0002
-    vcbfly.sc1 v12, v12, v25 || vcbfly.sc0 v2, v2, v24 || vld.w v10, [va6-384] || vld.w v28, [va3-448] || ldw r52, [r0+132] || movi r1, 0x45c0 || csrw VA_ADDR0, r2
-    vcbfly.sc1.j v14, v14, v25 || vshuf.w v20, v20, tm0 || vld.w v25, [va3-512] || vld.w v11, [va6-256] || csrw VA_ADDR1, r1 || movi r1, 0x55c0 || movi r2, 0x16c0
-    vst.w [va1-448], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v16, [va0-448] || csrw VA_ADDR5, r1 || movhi r2, 0x0002 || movi r1, 0x5980
-    vst.w [va5-448], v18 || vshuf.w v23, v23, tm0 || vshuf.w v0, v0, tm0 || vld.w v18, [va0-384] || csrw VA_ADDR7, r2 || movhi r1, 0x0002
-    vst.w [va1-512], v12 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va7-448] || movi r1, 0x6580 || csrw VA_ADDR3, r1
-    vst.w [va5-512], v14 || vshuf.w v3, v3, tm0 || vcmul v26, v30, r53 || vld.w v14, [va7-384] || csrw VA_ADDR4, r1 || movi r1, 0x7580
-    vst.w [va4-448], v13 || vcbfly.sc1 v20, v20, v29 || vcmul v27, v31, r54 || vld.w v13, [va7-320] || csrw VA_ADDR2, r1
-    vst.w [va2-448], v15 || vcbfly.sc1.j v22, v22, v29 || vld.w v29, [va3-448] || vcbfly.sc0 v8, v8, v28
-    vst.w [va4-384], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v10, v10, v28 || vld.w v15, [va7-256] || ldw r53, [r0+136]
-    vst.w [va2-384], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v4, v4, v26 || vld.w v17, [va0-320] || ldw r54, [r0+140] || movi r1, 0x36c0
-    vst.w [va1-384], v20 || vcbfly.sc0 v6, v6, v26 || vcmul v24, v30, r55 || vld.w v19, [va0-256] || movhi r1, 0x0002
-    vst.w [va5-384], v22 || vshuf.w v8, v8, tm0 || vcmul v25, v31, r56 || vld.w v26, [va3-384] || csrw VA_ADDR6, r1
-    vst.w [va4-320], v21 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va6-448]
-    vst.w [va2-320], v23 || vshuf.w v4, v4, tm0 || vshuf.w v11, v11, tm0 || vld.w v21, [va6-320] || movi r1, 0x0ac0
-    vst.w [va1-320], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v22, [va6-384] || movhi r1, 0x0002
-    vst.w [va5-320], v2 || vshuf.w v7, v7, tm0 || vcbfly.sc0 v12, v12, v24 || vld.w v23, [va6-256] || csrw VA_ADDR7, r1 || movi r1, 0x9a40
-    vst.w [va4-256], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v14, v14, v24 || vld.w v0, [va7-448] || movhi r1, 0x0000
-    vst.w [va2-256], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v16, v16, v26 || vld.w v1, [va7-320] || ldw r55, [r0+144] || csrw VA_ADDR0, r1 || movi r1, 0x2ac0
-    vcbfly.sc1 v4, v4, v27 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va7-384] || vld.w v24, [va0-448] || ldw r56, [r0+148] || movhi r1, 0x0002
-    vcbfly.sc1.j v6, v6, v27 || vshuf.w v12, v12, tm0 || vld.w v27, [va0-512] || vld.w v3, [va7-256] || csrw VA_ADDR3, r1 || movi r1, 0x1ac0
-    vst.w [va1-192], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v8, [va3-448] || movhi r1, 0x0002
-    vst.w [va5-192], v10 || vshuf.w v15, v15, tm0 || vshuf.w v16, v16, tm0 || vld.w v10, [va3-384] || csrw VA_ADDR6, r1
-    vst.w [va1-256], v4 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va6-448] || movi r1, 0x5a80
-    vst.w [va5-256], v6 || vshuf.w v19, v19, tm0 || vcmul v28, v30, r57 || vld.w v6, [va6-384] || movhi r1, 0x0002
-    vst.w [va4-192], v5 || vcbfly.sc1 v12, v12, v25 || vcmul v29, v31, r58 || vld.w v5, [va6-320] || csrw VA_ADDR0, r1
-    vst.w [va2-192], v7 || vcbfly.sc1.j v14, v14, v25 || vld.w v25, [va0-448] || vcbfly.sc0 v0, v0, v24
-    vst.w [va4-128], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v2, v2, v24 || vld.w v7, [va6-256] || ldw r57, [r0+152]
-    vst.w [va2-128], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v20, v20, v28 || vld.w v9, [va3-320] || ldw r58, [r0+156] || movi r1, 0x3ac0
-    vst.w [va1-128], v12 || vcbfly.sc0 v22, v22, v28 || vcmul v26, v30, r59 || vld.w v11, [va3-256] || movhi r1, 0x0002
-    vst.w [va5-128], v14 || vshuf.w v0, v0, tm0 || vcmul v27, v31, r60 || vld.w v28, [va0-384] || csrw VA_ADDR7, r1
-    vst.w [va4-64], v13 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va7-448]
-    vst.w [va2-64], v15 || vshuf.w v20, v20, tm0 || vshuf.w v3, v3, tm0 || vld.w v13, [va7-320] || movi r1, 0x0ec0
+    vst.w [va3-64], v16 || mcol.rd v8, m8.c0 || mcol.rd v10, m8.c1
+    vst.w [va3+192], v18 || vcbfly.sc1 v20, v20, v29 || vcbfly.sc1.j v22, v22, v29 || vld.w v29, [va1-384] || movi r1, 0x05c0
+    vst.w [va3+448], v17 || vmov.w v1, v2 || vmov.w v2, v1 || ldw r61, [r0+144] || movhi r1, 0x0002
+    vst.w [va0-320], v19 || vcbfly.sc0 v4, v4, v30 || vcbfly.sc0 v6, v6, v30 || ldw r62, [r0+148] || csrw VA_ADDR5, r1
+    mcol.rd v9, m8.c2 || mcol.rd v11, m8.c3 || vld.w v16, [va5-448]
+    vst.w [va3+0], v20 || mcol.rd v12, m12.c0 || mcol.rd v14, m12.c1
+    vst.w [va3+256], v22 || vcbfly.sc1 v0, v0, v31 || vcbfly.sc1.j v2, v2, v31
+    vst.w [va0-512], v21 || vmov.w v5, v6 || vmov.w v6, v5
+    vst.w [va0-256], v23 || vcbfly.sc0 v8, v8, v30 || vcbfly.sc0 v10, v10, v30
+    mcol.rd v13, m12.c2 || mcol.rd v15, m12.c3 || vld.w v17, [va5-320] || movi r2, 0x8cc0
+    vst.w [va0-192], v0 || movi r1, 0x40c0 || movhi r2, 0x0000
+    vst.w [va0+64], v2 || vcbfly.sc1 v4, v4, v31 || vcbfly.sc1.j v6, v6, v31 || movhi r1, 0x0002 || csrw VA_ADDR4, r2 || movi r2, 0x01c0
+    vst.w [va0+320], v1 || vmov.w v9, v10 || vmov.w v10, v9 || csrw VA_ADDR2, r1 || movhi r2, 0x0002
+    vst.w [va2-448], v3 || vcbfly.sc0 v12, v12, v30 || vcbfly.sc0 v14, v14, v30 || vld.w v30, [va4-448] || csrw VA_ADDR6, r2
+    vld.w v0, [va6-448] || ldw r49, [r0+152]
+    vst.w [va0-128], v4 || ldw r50, [r0+156]
+    vst.w [va0+128], v6 || vcbfly.sc1 v8, v8, v31 || vcbfly.sc1.j v10, v10, v31
+    vst.w [va0+384], v5 || vmov.w v13, v14 || vmov.w v14, v13
+    vst.w [va2-384], v7
+    vld.w v1, [va6-320] || vcmul v26, v30, r51
+    vst.w [va0-64], v8
+    vst.w [va0+192], v10 || vcbfly.sc1 v12, v12, v31 || vcbfly.sc1.j v14, v14, v31 || vld.w v31, [va1-512]
+    vst.w [va0+448], v9
+    vst.w [va2-320], v11
+    vld.w v2, [va6-384]
+    vst.w [va0+0], v12 || vbfp.red0 || vbfp.red1
+    vst.w [va0+256], v14
+    vst.w [va2-512], v13 || vcmul v27, v31, r52 || movi r1, 0x11c0
+    vst.w [va2-256], v15 || movhi r1, 0x0002
+    vld.w v3, [va6-256] || vcbfly.sc0 v0, v0, v24 || csrw VA_ADDR7, r1
+    vld.w v4, [va7-448]
+    vld.w v5, [va7-320] || movi r1, 0x21c0
+    vld.w v6, [va7-384] || movhi r1, 0x0002
+    vshuf.w v0, v0, tm0 || vld.w v7, [va7-256] || csrw VA_ADDR3, r1
+    vld.w v8, [va3-448]
+    vcbfly.sc0 v2, v2, v24 || vld.w v9, [va3-320] || vcmul v24, v30, r53 || movi r1, 0x31c0
+    vld.w v10, [va3-384] || ldw r51, [r0+160] || movhi r1, 0x0002
+    vcbfly.sc0 v4, v4, v26 || vld.w v11, [va3-256] || ldw r52, [r0+164] || csrw VA_ADDR5, r1
+    vld.w v12, [va5-448]
+    vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v13, [va5-320] || movi r1, 0x0600
+    vshuf.w v3, v3, tm0 || vcbfly.sc0 v6, v6, v26 || vld.w v14, [va5-384] || vld.w v26, [va1-320] || movhi r1, 0x0002
+    vshuf.w v4, v4, tm0 || vcbfly.sc0 v8, v8, v28 || vld.w v15, [va5-256] || csrw VA_ADDR4, r1 || movi r1, 0x15c0
+    vld.w v18, [va4-448] || movhi r1, 0x0002 || movi r2, 0x4e00
+    vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v10, v10, v28 || vld.w v19, [va4-320] || csrw VA_ADDR0, r1 || movi r1, 0x25c0 || movhi r2, 0x0002
+    vcbfly.sc1.j v2, v2, v25 || vshuf.w v7, v7, tm0 || vld.w v20, [va0-448] || movhi r1, 0x0002 || csrw VA_ADDR1, r2
+    vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v21, [va0-320] || movi r1, 0x41c0 || csrw VA_ADDR7, r1
+    vshuf.w v8, v8, tm0 || vcmul v25, v31, r54 || vld.w v22, [va0-384] || csrw VA_ADDR2, r1 || movi r1, 0x51c0
+    vst.w [va2-448], v0 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v23, [va0-256] || csrw VA_ADDR6, r1 || movi r1, 0x61c0
+    vst.w [va6-448], v2 || vshuf.w v11, v11, tm0 || vcbfly.sc0 v12, v12, v24 || vld.w v0, [va7-448] || csrw VA_ADDR3, r1 || movi r1, 0x71c0 || movi r2, 0x8e40
+    vst.w [va3-448], v1 || vcbfly.sc1 v4, v4, v27 || vcbfly.sc1.j v6, v6, v27 || vld.w v27, [va1-448] || ldw r53, [r0+168] || csrw VA_ADDR5, r1 || movhi r2, 0x0000
+    vst.w [va5-448], v3 || vcbfly.sc0 v14, v14, v24 || vcbfly.sc0 v16, v16, v26 || vld.w v1, [va7-320] || ldw r54, [r0+172] || csrw VA_ADDR4, r2 || movi r1, 0x35c0
+    vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va7-384] || vld.w v24, [va4-448] || movhi r1, 0x0002
+    vcbfly.sc1.j v10, v10, v29 || vshuf.w v12, v12, tm0 || vld.w v3, [va7-256] || csrw VA_ADDR0, r1
+    vst.w [va2-384], v4 || vcmul v28, v30, r55 || vcmul v29, v31, r56 || vld.w v4, [va0-448]
+    vst.w [va6-384], v6 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v6, [va0-384] || movi r1, 0x09c0
+    vst.w [va3-384], v5 || vshuf.w v15, v15, tm0 || vshuf.w v16, v16, tm0 || vld.w v5, [va0-320] || movhi r1, 0x0002
+    vst.w [va5-384], v7 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v7, [va0-256] || csrw VA_ADDR1, r1 || movi r1, 0x4e80
+    vst.w [va2-320], v8 || vshuf.w v19, v19, tm0 || vcbfly.sc0 v20, v20, v28 || vld.w v8, [va1-448] || movhi r1, 0x0002
+    vst.w [va6-320], v10 || vcbfly.sc1 v12, v12, v25 || vcbfly.sc0 v22, v22, v28 || vld.w v10, [va1-384] || csrw VA_ADDR4, r1 || movi r1, 0x8ec0
+    vst.w [va3-320], v9 || vcbfly.sc1.j v14, v14, v25 || vld.w v25, [va4-448] || vcbfly.sc0 v0, v0, v24 || ldw r55, [r0+176] || movhi r1, 0x0000 || movi r2, 0x19c0
+    vst.w [va5-320], v11 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v2, v2, v24 || vld.w v9, [va1-320] || ldw r56, [r0+180] || csrw VA_ADDR7, r1 || movhi r2, 0x0002
+    vcbfly.sc1.j v18, v18, v27 || vshuf.w v20, v20, tm0 || vld.w v11, [va1-256] || vld.w v28, [va7-448] || csrw VA_ADDR0, r2
+    vst.w [va2-256], v12 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v12, [va0-448]
+    vst.w [va6-256], v14 || vshuf.w v23, v23, tm0 || vshuf.w v0, v0, tm0 || vld.w v14, [va0-384] || movi r1, 0x29c0
+    vst.w [va3-256], v13 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v13, [va0-320] || movhi r1, 0x0002 || movi r2, 0x4f00
+    vst.w [va5-256], v15 || vshuf.w v3, v3, tm0 || vcmul v26, v30, r57 || vld.w v15, [va0-256] || csrw VA_ADDR4, r1 || movhi r2, 0x0002
+    vst.w [va2-192], v16 || vcbfly.sc1 v20, v20, v29 || vcmul v27, v31, r58 || vld.w v16, [va4-448] || csrw VA_ADDR1, r2
+    vst.w [va6-192], v18 || vcbfly.sc1.j v22, v22, v29 || vld.w v29, [va1-448] || vcbfly.sc0 v8, v8, v28
+    vst.w [va3-192], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v10, v10, v28 || vld.w v17, [va4-320] || ldw r57, [r0+184]
+    vst.w [va5-192], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v4, v4, v26 || vld.w v18, [va4-384] || ldw r58, [r0+188] || movi r1, 0x39c0
+    vst.w [va2-128], v20 || vcbfly.sc0 v6, v6, v26 || vcmul v24, v30, r59 || vld.w v19, [va4-256] || movhi r1, 0x0002
+    vst.w [va6-128], v22 || vshuf.w v8, v8, tm0 || vcmul v25, v31, r60 || vld.w v26, [va1-384] || csrw VA_ADDR7, r1
+    vst.w [va3-128], v21 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va7-448]
+    vst.w [va5-128], v23 || vshuf.w v4, v4, tm0 || vshuf.w v11, v11, tm0 || vld.w v21, [va7-320] || movi r1, 0x0dc0
+    vst.w [va2-64], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v22, [va7-384] || movhi r1, 0x0002
+    vst.w [va6-64], v2 || vshuf.w v7, v7, tm0 || vcbfly.sc0 v12, v12, v24 || vld.w v23, [va7-256] || csrw VA_ADDR0, r1 || movi r1, 0x8fc0
+    vst.w [va3-64], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v14, v14, v24 || vld.w v0, [va0-448] || movhi r1, 0x0000
+    vst.w [va5-64], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v16, v16, v26 || vld.w v1, [va0-320] || ldw r59, [r0+192] || csrw VA_ADDR4, r1 || movi r1, 0x2dc0
+    vcbfly.sc1 v4, v4, v27 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va0-384] || vld.w v24, [va4-448] || ldw r60, [r0+196] || movhi r1, 0x0002
+    vcbfly.sc1.j v6, v6, v27 || vshuf.w v12, v12, tm0 || vld.w v27, [va4-512] || vld.w v3, [va0-256] || csrw VA_ADDR1, r1 || movi r1, 0x1dc0
+    vst.w [va2+64], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v8, [va1-448] || movhi r1, 0x0002
+    vst.w [va6+64], v10 || vshuf.w v15, v15, tm0 || vshuf.w v16, v16, tm0 || vld.w v10, [va1-384] || csrw VA_ADDR7, r1
+    vst.w [va2+0], v4 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va7-448] || movi r1, 0x5000
+    vst.w [va6+0], v6 || vshuf.w v19, v19, tm0 || vcmul v28, v30, r61 || vld.w v6, [va7-384] || movhi r1, 0x0002
+    vst.w [va3+0], v5 || vcbfly.sc1 v12, v12, v25 || vcmul v29, v31, r62 || vld.w v5, [va7-320] || csrw VA_ADDR0, r1
+    vst.w [va5+0], v7 || vcbfly.sc1.j v14, v14, v25 || vld.w v25, [va0-448] || vcbfly.sc0 v0, v0, v24
+    vst.w [va3+64], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v2, v2, v24 || vld.w v7, [va7-256] || ldw r61, [r0+200]
+    vst.w [va5+64], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v20, v20, v28 || vld.w v9, [va1-320] || ldw r62, [r0+204] || movi r1, 0x3dc0
+    vst.w [va2+128], v12 || vcbfly.sc0 v22, v22, v28 || vcmul v26, v30, r49 || vld.w v11, [va1-256] || movhi r1, 0x0002
+    vst.w [va6+128], v14 || vshuf.w v0, v0, tm0 || vcmul v27, v31, r50 || vld.w v28, [va0-384] || csrw VA_ADDR4, r1
+    vst.w [va3+128], v13 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va4-448]
+    vst.w [va5+128], v15 || vshuf.w v20, v20, tm0 || vshuf.w v3, v3, tm0 || vld.w v13, [va4-320] || movi r1, 0x02c0
+    vst.w [va2+192], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v14, [va4-384] || movhi r1, 0x0002
+    vst.w [va6+192], v18 || vshuf.w v23, v23, tm0 || vcbfly.sc0 v4, v4, v26 || vld.w v15, [va4-256] || csrw VA_ADDR7, r1 || movi r1, 0x90c0
+    vst.w [va3+192], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v6, v6, v26 || vld.w v16, [va7-448] || movhi r1, 0x0000
+    vst.w [va5+192], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v8, v8, v28 || vld.w v17, [va7-320] || ldw r49, [r0+208] || csrw VA_ADDR1, r1 || movi r1, 0x22c0
+    vcbfly.sc1 v20, v20, v29 || vcbfly.sc0 v10, v10, v28 || vld.w v18, [va7-384] || vld.w v26, [va1-448] || ldw r50, [r0+212] || movhi r1, 0x0002
+    vcbfly.sc1.j v22, v22, v29 || vshuf.w v4, v4, tm0 || vld.w v29, [va1-512] || vld.w v19, [va7-256] || csrw VA_ADDR0, r1 || movi r1, 0x12c0
+    vst.w [va2+320], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v0, [va0-448] || movhi r1, 0x0002
+    vst.w [va6+320], v2 || vshuf.w v7, v7, tm0 || vshuf.w v8, v8, tm0 || vld.w v2, [va0-384] || csrw VA_ADDR4, r1
+    vst.w [va2+256], v20 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va4-448] || movi r1, 0x5100
+    vst.w [va6+256], v22 || vshuf.w v11, v11, tm0 || vcmul v24, v30, r51 || vld.w v22, [va4-384] || movhi r1, 0x0002
+    vst.w [va3+256], v21 || vcbfly.sc1 v4, v4, v27 || vcmul v25, v31, r52 || vld.w v21, [va4-320] || csrw VA_ADDR1, r1
+    vst.w [va5+256], v23 || vcbfly.sc1.j v6, v6, v27 || vld.w v27, [va1-448] || vcbfly.sc0 v16, v16, v26
+    vst.w [va3+320], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v18, v18, v26 || vld.w v23, [va4-256] || ldw r51, [r0+216]
+    vst.w [va5+320], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v12, v12, v24 || vld.w v1, [va0-320] || ldw r52, [r0+220] || movi r1, 0x32c0
+    vst.w [va2+384], v4 || vcbfly.sc0 v14, v14, v24 || vcmul v28, v30, r53 || vld.w v3, [va0-256] || movhi r1, 0x0002
+    vst.w [va6+384], v6 || vshuf.w v16, v16, tm0 || vcmul v29, v31, r54 || vld.w v24, [va1-384] || csrw VA_ADDR7, r1
+    vst.w [va3+384], v5 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va7-448]
+    vst.w [va5+384], v7 || vshuf.w v12, v12, tm0 || vshuf.w v19, v19, tm0 || vld.w v5, [va7-320] || movi r1, 0x06c0
+    vst.w [va2+448], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v6, [va7-384] || movhi r1, 0x0002
+    vst.w [va6+448], v10 || vshuf.w v15, v15, tm0 || vcbfly.sc0 v20, v20, v28 || vld.w v7, [va7-256] || csrw VA_ADDR4, r1 || movi r1, 0x91c0
+    vst.w [va3+448], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v22, v22, v28 || vld.w v8, [va4-448] || movhi r1, 0x0000 || movi r2, 0x26c0
+    vst.w [va5+448], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v0, v0, v24 || vld.w v9, [va4-320] || ldw r53, [r0+224] || csrw VA_ADDR0, r1 || movhi r2, 0x0002
+    vcbfly.sc1 v12, v12, v25 || vcbfly.sc0 v2, v2, v24 || vld.w v10, [va4-384] || vld.w v28, [va0-448] || ldw r54, [r0+228] || movi r1, 0x45c0 || csrw VA_ADDR2, r2
+    vcbfly.sc1.j v14, v14, v25 || vshuf.w v20, v20, tm0 || vld.w v25, [va0-512] || vld.w v11, [va4-256] || csrw VA_ADDR1, r1 || movi r1, 0x55c0 || movi r2, 0x16c0
+    vst.w [va1-448], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v16, [va2-448] || csrw VA_ADDR6, r1 || movhi r2, 0x0002 || movi r1, 0x5200
+    vst.w [va6-448], v18 || vshuf.w v23, v23, tm0 || vshuf.w v0, v0, tm0 || vld.w v18, [va2-384] || csrw VA_ADDR7, r2 || movhi r1, 0x0002
+    vst.w [va1-512], v12 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va7-448] || movi r1, 0x6580 || csrw VA_ADDR0, r1
+    vst.w [va6-512], v14 || vshuf.w v3, v3, tm0 || vcmul v26, v30, r55 || vld.w v14, [va7-384] || csrw VA_ADDR3, r1 || movi r1, 0x7580
+    vst.w [va3-448], v13 || vcbfly.sc1 v20, v20, v29 || vcmul v27, v31, r56 || vld.w v13, [va7-320] || csrw VA_ADDR5, r1
+    vst.w [va5-448], v15 || vcbfly.sc1.j v22, v22, v29 || vld.w v29, [va0-448] || vcbfly.sc0 v8, v8, v28
+    vst.w [va3-384], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v10, v10, v28 || vld.w v15, [va7-256] || ldw r55, [r0+232]
+    vst.w [va5-384], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v4, v4, v26 || vld.w v17, [va2-320] || ldw r56, [r0+236] || movi r1, 0x36c0
+    vst.w [va1-384], v20 || vcbfly.sc0 v6, v6, v26 || vcmul v24, v30, r57 || vld.w v19, [va2-256] || movhi r1, 0x0002
+    vst.w [va6-384], v22 || vshuf.w v8, v8, tm0 || vcmul v25, v31, r58 || vld.w v26, [va0-384] || csrw VA_ADDR4, r1
+    vst.w [va3-320], v21 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va4-448]
+    vst.w [va5-320], v23 || vshuf.w v4, v4, tm0 || vshuf.w v11, v11, tm0 || vld.w v21, [va4-320] || movi r1, 0x0ac0
+    vst.w [va1-320], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v22, [va4-384] || movhi r1, 0x0002
+    vst.w [va6-320], v2 || vshuf.w v7, v7, tm0 || vcbfly.sc0 v12, v12, v24 || vld.w v23, [va4-256] || csrw VA_ADDR7, r1 || movi r1, 0x92c0
+    vst.w [va3-256], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v14, v14, v24 || vld.w v0, [va7-448] || movhi r1, 0x0000
+    vst.w [va5-256], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v16, v16, v26 || vld.w v1, [va7-320] || ldw r57, [r0+240] || csrw VA_ADDR2, r1 || movi r1, 0x2ac0
+    vcbfly.sc1 v4, v4, v27 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va7-384] || vld.w v24, [va2-448] || ldw r58, [r0+244] || movhi r1, 0x0002
+    vcbfly.sc1.j v6, v6, v27 || vshuf.w v12, v12, tm0 || vld.w v27, [va2-512] || vld.w v3, [va7-256] || csrw VA_ADDR0, r1 || movi r1, 0x1ac0
+    vst.w [va1-192], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v8, [va0-448] || movhi r1, 0x0002
+    vst.w [va6-192], v10 || vshuf.w v15, v15, tm0 || vshuf.w v16, v16, tm0 || vld.w v10, [va0-384] || csrw VA_ADDR4, r1
+    vst.w [va1-256], v4 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va4-448] || movi r1, 0x5300
+    vst.w [va6-256], v6 || vshuf.w v19, v19, tm0 || vcmul v28, v30, r59 || vld.w v6, [va4-384] || movhi r1, 0x0002
+    vst.w [va3-192], v5 || vcbfly.sc1 v12, v12, v25 || vcmul v29, v31, r60 || vld.w v5, [va4-320] || csrw VA_ADDR2, r1
+    vst.w [va5-192], v7 || vcbfly.sc1.j v14, v14, v25 || vld.w v25, [va2-448] || vcbfly.sc0 v0, v0, v24
+    vst.w [va3-128], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v2, v2, v24 || vld.w v7, [va4-256] || ldw r59, [r0+248]
+    vst.w [va5-128], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v20, v20, v28 || vld.w v9, [va0-320] || ldw r60, [r0+252] || movi r1, 0x3ac0
+    vst.w [va1-128], v12 || vcbfly.sc0 v22, v22, v28 || vcmul v26, v30, r61 || vld.w v11, [va0-256] || movhi r1, 0x0002
+    vst.w [va6-128], v14 || vshuf.w v0, v0, tm0 || vcmul v27, v31, r62 || vld.w v28, [va2-384] || csrw VA_ADDR7, r1
+    vst.w [va3-64], v13 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va7-448]
+    vst.w [va5-64], v15 || vshuf.w v20, v20, tm0 || vshuf.w v3, v3, tm0 || vld.w v13, [va7-320] || movi r1, 0x0ec0
     vst.w [va1-64], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v14, [va7-384] || movhi r1, 0x0002
-    vst.w [va5-64], v18 || vshuf.w v23, v23, tm0 || vcbfly.sc0 v4, v4, v26 || vld.w v15, [va7-256] || csrw VA_ADDR6, r1 || movi r1, 0x9b40
-    vst.w [va4+0], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v6, v6, v26 || vld.w v16, [va6-448] || movhi r1, 0x0000
-    vst.w [va2+0], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v8, v8, v28 || vld.w v17, [va6-320] || ldw r59, [r0+160] || csrw VA_ADDR3, r1 || movi r1, 0x2ec0
-    vcbfly.sc1 v20, v20, v29 || vcbfly.sc0 v10, v10, v28 || vld.w v18, [va6-384] || vld.w v26, [va3-448] || ldw r60, [r0+164] || movhi r1, 0x0002
-    vcbfly.sc1.j v22, v22, v29 || vshuf.w v4, v4, tm0 || vld.w v29, [va3-512] || vld.w v19, [va6-256] || csrw VA_ADDR0, r1 || movi r1, 0x1ec0
-    vst.w [va1+64], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v0, [va0-448] || movhi r1, 0x0002
-    vst.w [va5+64], v2 || vshuf.w v7, v7, tm0 || vshuf.w v8, v8, tm0 || vld.w v2, [va0-384] || csrw VA_ADDR7, r1
-    vst.w [va1+0], v20 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va7-448] || movi r1, 0x5b80
-    vst.w [va5+0], v22 || vshuf.w v11, v11, tm0 || vcmul v24, v30, r61 || vld.w v22, [va7-384] || movhi r1, 0x0002
-    vst.w [va4+64], v21 || vcbfly.sc1 v4, v4, v27 || vcmul v25, v31, r62 || vld.w v21, [va7-320] || csrw VA_ADDR3, r1
-    vst.w [va2+64], v23 || vcbfly.sc1.j v6, v6, v27 || vld.w v27, [va3-448] || vcbfly.sc0 v16, v16, v26
-    vst.w [va4+128], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v18, v18, v26 || vld.w v23, [va7-256] || ldw r61, [r0+168]
-    vst.w [va2+128], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v12, v12, v24 || vld.w v1, [va0-320] || ldw r62, [r0+172] || movi r1, 0x3ec0
-    vst.w [va1+128], v4 || vcbfly.sc0 v14, v14, v24 || vcmul v28, v30, r49 || vld.w v3, [va0-256] || movhi r1, 0x0002
-    vst.w [va5+128], v6 || vshuf.w v16, v16, tm0 || vcmul v29, v31, r50 || vld.w v24, [va3-384] || csrw VA_ADDR6, r1
-    vst.w [va4+192], v5 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va6-448]
-    vst.w [va2+192], v7 || vshuf.w v12, v12, tm0 || vshuf.w v19, v19, tm0 || vld.w v5, [va6-320] || movi r1, 0x03c0
-    vst.w [va1+192], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v6, [va6-384] || movhi r1, 0x0002
-    vst.w [va5+192], v10 || vshuf.w v15, v15, tm0 || vcbfly.sc0 v20, v20, v28 || vld.w v7, [va6-256] || csrw VA_ADDR7, r1 || movi r1, 0x9c40
-    vst.w [va4+256], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v22, v22, v28 || vld.w v8, [va7-448] || movhi r1, 0x0000
-    vst.w [va2+256], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v0, v0, v24 || vld.w v9, [va7-320] || ldw r49, [r0+176] || csrw VA_ADDR0, r1 || movi r1, 0x23c0
-    vcbfly.sc1 v12, v12, v25 || vcbfly.sc0 v2, v2, v24 || vld.w v10, [va7-384] || vld.w v28, [va0-448] || ldw r50, [r0+180] || movhi r1, 0x0002
-    vcbfly.sc1.j v14, v14, v25 || vshuf.w v20, v20, tm0 || vld.w v25, [va0-512] || vld.w v11, [va7-256] || csrw VA_ADDR3, r1 || movi r1, 0x13c0
-    vst.w [va1+320], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v16, [va3-448] || movhi r1, 0x0002
-    vst.w [va5+320], v18 || vshuf.w v23, v23, tm0 || vshuf.w v0, v0, tm0 || vld.w v18, [va3-384] || csrw VA_ADDR6, r1
-    vst.w [va1+256], v12 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va6-448] || movi r1, 0x5c80
-    vst.w [va5+256], v14 || vshuf.w v3, v3, tm0 || vcmul v26, v30, r51 || vld.w v14, [va6-384] || movhi r1, 0x0002
-    vst.w [va4+320], v13 || vcbfly.sc1 v20, v20, v29 || vcmul v27, v31, r52 || vld.w v13, [va6-320] || csrw VA_ADDR0, r1
-    vst.w [va2+320], v15 || vcbfly.sc1.j v22, v22, v29 || vld.w v29, [va0-448] || vcbfly.sc0 v8, v8, v28
-    vst.w [va4+384], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v10, v10, v28 || vld.w v15, [va6-256] || ldw r51, [r0+184]
-    vst.w [va2+384], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v4, v4, v26 || vld.w v17, [va3-320] || ldw r52, [r0+188] || movi r1, 0x33c0
-    vst.w [va1+384], v20 || vcbfly.sc0 v6, v6, v26 || vcmul v24, v30, r53 || vld.w v19, [va3-256] || movhi r1, 0x0002
-    vst.w [va5+384], v22 || vshuf.w v8, v8, tm0 || vcmul v25, v31, r54 || vld.w v26, [va0-384] || csrw VA_ADDR7, r1
-    vst.w [va4+448], v21 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va7-448] || movi r1, 0x07c0
-    vst.w [va2+448], v23 || vshuf.w v4, v4, tm0 || vshuf.w v11, v11, tm0 || vld.w v21, [va7-320] || movhi r1, 0x0002
-    vst.w [va1+448], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v22, [va7-384] || movi r1, 0x6940 || csrw VA_ADDR3, r1
-    vst.w [va5+448], v2 || vshuf.w v7, v7, tm0 || vcbfly.sc0 v12, v12, v24 || vld.w v23, [va7-256] || csrw VA_ADDR6, r1 || movi r1, 0x7940 || movi r2, 0x9d40
-    vst.w [va6-448], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v14, v14, v24 || vld.w v0, [va3-448] || csrw VA_ADDR0, r1 || movhi r2, 0x0000 || movi r1, 0x27c0
-    vst.w [va0-448], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v16, v16, v26 || vld.w v1, [va3-320] || ldw r53, [r0+192] || csrw VA_ADDR4, r2 || movhi r1, 0x0002
-    vcbfly.sc1 v4, v4, v27 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va3-384] || vld.w v24, [va4-448] || ldw r54, [r0+196] || movi r1, 0x49c0 || csrw VA_ADDR1, r1
-    vcbfly.sc1.j v6, v6, v27 || vshuf.w v12, v12, tm0 || vld.w v27, [va4-512] || vld.w v3, [va3-256] || csrw VA_ADDR2, r1 || movi r1, 0x59c0 || movi r2, 0x17c0
-    vst.w [va2-448], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v8, [va1-448] || csrw VA_ADDR5, r1 || movhi r2, 0x0002
-    vst.w [va5-448], v10 || vshuf.w v15, v15, tm0 || vshuf.w v16, v16, tm0 || vld.w v10, [va1-384] || csrw VA_ADDR7, r2
-    vst.w [va2-512], v4 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va7-448] || movi r1, 0x5d80
-    vst.w [va5-512], v6 || vshuf.w v19, v19, tm0 || vcmul v28, v30, r55 || vld.w v6, [va7-384] || movhi r1, 0x0002
-    vst.w [va6-384], v5 || vcbfly.sc1 v12, v12, v25 || vcmul v29, v31, r56 || vld.w v5, [va7-320] || csrw VA_ADDR3, r1
-    vst.w [va0-384], v7 || vcbfly.sc1.j v14, v14, v25 || vld.w v25, [va3-448] || vcbfly.sc0 v0, v0, v24
-    vst.w [va6-320], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v2, v2, v24 || vld.w v7, [va7-256] || ldw r55, [r0+200]
-    vst.w [va0-320], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v20, v20, v28 || vld.w v9, [va1-320] || ldw r56, [r0+204] || movi r1, 0x37c0
-    vst.w [va2-384], v12 || vcbfly.sc0 v22, v22, v28 || vcmul v26, v30, r57 || vld.w v11, [va1-256] || movhi r1, 0x0002
-    vst.w [va5-384], v14 || vshuf.w v0, v0, tm0 || vcmul v27, v31, r58 || vld.w v28, [va3-384] || csrw VA_ADDR4, r1
-    vst.w [va6-256], v13 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va4-448]
-    vst.w [va0-256], v15 || vshuf.w v20, v20, tm0 || vshuf.w v3, v3, tm0 || vld.w v13, [va4-320] || movi r1, 0x0bc0
-    vst.w [va2-320], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v14, [va4-384] || movhi r1, 0x0002
-    vst.w [va5-320], v18 || vshuf.w v23, v23, tm0 || vcbfly.sc0 v4, v4, v26 || vld.w v15, [va4-256] || csrw VA_ADDR7, r1 || movi r1, 0x9e40
-    vst.w [va6-192], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v6, v6, v26 || vld.w v16, [va7-448] || movhi r1, 0x0000
-    vst.w [va0-192], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v8, v8, v28 || vld.w v17, [va7-320] || ldw r57, [r0+208] || csrw VA_ADDR1, r1 || movi r1, 0x2bc0
-    vcbfly.sc1 v20, v20, v29 || vcbfly.sc0 v10, v10, v28 || vld.w v18, [va7-384] || vld.w v26, [va1-448] || ldw r58, [r0+212] || movhi r1, 0x0002
-    vcbfly.sc1.j v22, v22, v29 || vshuf.w v4, v4, tm0 || vld.w v29, [va1-512] || vld.w v19, [va7-256] || csrw VA_ADDR3, r1 || movi r1, 0x1bc0
-    vst.w [va2-192], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v0, [va3-448] || movhi r1, 0x0002
-    vst.w [va5-192], v2 || vshuf.w v7, v7, tm0 || vshuf.w v8, v8, tm0 || vld.w v2, [va3-384] || csrw VA_ADDR4, r1
-    vst.w [va2-256], v20 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va4-448] || movi r1, 0x5e80
-    vst.w [va5-256], v22 || vshuf.w v11, v11, tm0 || vcmul v24, v30, r59 || vld.w v22, [va4-384] || movhi r1, 0x0002
-    vst.w [va6-128], v21 || vcbfly.sc1 v4, v4, v27 || vcmul v25, v31, r60 || vld.w v21, [va4-320] || csrw VA_ADDR1, r1
-    vst.w [va0-128], v23 || vcbfly.sc1.j v6, v6, v27 || vld.w v27, [va1-448] || vcbfly.sc0 v16, v16, v26
-    vst.w [va6-64], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v18, v18, v26 || vld.w v23, [va4-256] || ldw r59, [r0+216]
-    vst.w [va0-64], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v12, v12, v24 || vld.w v1, [va3-320] || ldw r60, [r0+220] || movi r1, 0x3bc0
-    vst.w [va2-128], v4 || vcbfly.sc0 v14, v14, v24 || vcmul v28, v30, r61 || vld.w v3, [va3-256] || movhi r1, 0x0002
-    vst.w [va5-128], v6 || vshuf.w v16, v16, tm0 || vcmul v29, v31, r62 || vld.w v24, [va1-384] || csrw VA_ADDR7, r1
-    vst.w [va6+0], v5 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va7-448]
-    vst.w [va0+0], v7 || vshuf.w v12, v12, tm0 || vshuf.w v19, v19, tm0 || vld.w v5, [va7-320] || movi r1, 0x0fc0
-    vst.w [va2-64], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v6, [va7-384] || movhi r1, 0x0002
-    vst.w [va5-64], v10 || vshuf.w v15, v15, tm0 || vcbfly.sc0 v20, v20, v28 || vld.w v7, [va7-256] || csrw VA_ADDR4, r1 || movi r1, 0x9f40
-    vst.w [va6+64], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v22, v22, v28 || vld.w v8, [va4-448] || movhi r1, 0x0000
-    vst.w [va0+64], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v0, v0, v24 || vld.w v9, [va4-320] || ldw r61, [r0+224] || csrw VA_ADDR3, r1 || movi r1, 0x2fc0
-    vcbfly.sc1 v12, v12, v25 || vcbfly.sc0 v2, v2, v24 || vld.w v10, [va4-384] || vld.w v28, [va3-448] || ldw r62, [r0+228] || movhi r1, 0x0002
-    vcbfly.sc1.j v14, v14, v25 || vshuf.w v20, v20, tm0 || vld.w v25, [va3-512] || vld.w v11, [va4-256] || csrw VA_ADDR1, r1 || movi r1, 0x1fc0
-    vst.w [va2+64], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v16, [va1-448] || movhi r1, 0x0002
-    vst.w [va5+64], v18 || vshuf.w v23, v23, tm0 || vshuf.w v0, v0, tm0 || vld.w v18, [va1-384] || csrw VA_ADDR7, r1
-    vst.w [va2+0], v12 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va7-448] || movi r1, 0x5f80
-    vst.w [va5+0], v14 || vshuf.w v3, v3, tm0 || vcmul v26, v30, r49 || vld.w v14, [va7-384] || movhi r1, 0x0002
-    vst.w [va6+128], v13 || vcbfly.sc1 v20, v20, v29 || vcmul v27, v31, r50 || vld.w v13, [va7-320] || csrw VA_ADDR3, r1
-    vst.w [va0+128], v15 || vcbfly.sc1.j v22, v22, v29 || vld.w v29, [va3-448] || vcbfly.sc0 v8, v8, v28
-    vst.w [va6+192], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v10, v10, v28 || vld.w v15, [va7-256] || ldw r49, [r0+232]
-    vst.w [va0+192], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v4, v4, v26 || vld.w v17, [va1-320] || ldw r50, [r0+236] || movi r1, 0x3fc0
-    vst.w [va2+128], v20 || vcbfly.sc0 v6, v6, v26 || vcmul v24, v30, r51 || vld.w v19, [va1-256] || movhi r1, 0x0002
-    vst.w [va5+128], v22 || vshuf.w v8, v8, tm0 || vcmul v25, v31, r52 || vld.w v26, [va3-384] || csrw VA_ADDR4, r1
-    vst.w [va6+256], v21 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va4-448]
-    vst.w [va0+256], v23 || vshuf.w v4, v4, tm0 || vshuf.w v11, v11, tm0 || vld.w v21, [va4-320] || movi r1, 0x04c0
-    vst.w [va2+192], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v22, [va4-384] || movhi r1, 0x0002
-    vst.w [va5+192], v2 || vshuf.w v7, v7, tm0 || vcbfly.sc0 v12, v12, v24 || vld.w v23, [va4-256] || csrw VA_ADDR7, r1 || movi r1, 0xa040
-    vst.w [va6+320], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v14, v14, v24 || vld.w v0, [va7-448] || movhi r1, 0x0000
-    vst.w [va0+320], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v16, v16, v26 || vld.w v1, [va7-320] || ldw r51, [r0+240] || csrw VA_ADDR1, r1 || movi r1, 0x24c0
-    vcbfly.sc1 v4, v4, v27 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va7-384] || vld.w v24, [va1-448] || ldw r52, [r0+244] || movhi r1, 0x0002
-    vcbfly.sc1.j v6, v6, v27 || vshuf.w v12, v12, tm0 || vld.w v27, [va1-512] || vld.w v3, [va7-256] || csrw VA_ADDR3, r1 || movi r1, 0x14c0
-    vst.w [va2+320], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v8, [va3-448] || movhi r1, 0x0002
-    vst.w [va5+320], v10 || vshuf.w v15, v15, tm0 || vshuf.w v16, v16, tm0 || vld.w v10, [va3-384] || csrw VA_ADDR4, r1
-    vst.w [va2+256], v4 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va4-448] || movi r1, 0x6080
-    vst.w [va5+256], v6 || vshuf.w v19, v19, tm0 || vcmul v28, v30, r53 || vld.w v6, [va4-384] || movhi r1, 0x0002
-    vst.w [va6+384], v5 || vcbfly.sc1 v12, v12, v25 || vcmul v29, v31, r54 || vld.w v5, [va4-320] || csrw VA_ADDR1, r1
-    vst.w [va0+384], v7 || vcbfly.sc1.j v14, v14, v25 || vld.w v25, [va1-448] || vcbfly.sc0 v0, v0, v24
-    vst.w [va6+448], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v2, v2, v24 || vld.w v7, [va4-256] || ldw r53, [r0+248] || movi r1, 0x34c0
-    vst.w [va0+448], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v20, v20, v28 || vld.w v9, [va3-320] || ldw r54, [r0+252] || movhi r1, 0x0002
-    vst.w [va2+384], v12 || vcbfly.sc0 v22, v22, v28 || vcmul v26, v30, r55 || vld.w v11, [va3-256] || movi r1, 0x6d00 || csrw VA_ADDR4, r1
-    vst.w [va5+384], v14 || vshuf.w v0, v0, tm0 || vcmul v27, v31, r56 || vld.w v28, [va1-384] || csrw VA_ADDR7, r1 || movi r1, 0x7d00
-    vst.w [va7-448], v13 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va4-448] || csrw VA_ADDR6, r1
-    vst.w [va6-448], v15 || vshuf.w v20, v20, tm0 || vshuf.w v3, v3, tm0 || vld.w v13, [va4-320] || movi r1, 0x08c0
-    vst.w [va2+448], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v14, [va4-384] || movhi r1, 0x0002
-    vst.w [va5+448], v18 || vshuf.w v23, v23, tm0 || vcbfly.sc0 v4, v4, v26 || vld.w v15, [va4-256] || csrw VA_ADDR0, r1 || movi r1, 0xa140 || movi r2, 0x5dc0
-    vst.w [va7-384], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v6, v6, v26 || vld.w v16, [va0-448] || movhi r1, 0x0000 || movi r2, 0x28c0 || csrw VA_ADDR4, r2
-    vst.w [va6-384], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v8, v8, v28 || vld.w v17, [va0-320] || ldw r55, [r0+256] || csrw VA_ADDR3, r1 || movhi r2, 0x0002
-    vcbfly.sc1 v20, v20, v29 || vcbfly.sc0 v10, v10, v28 || vld.w v18, [va0-384] || vld.w v26, [va3-448] || ldw r56, [r0+260] || movi r1, 0x4dc0 || csrw VA_ADDR2, r2
-    vcbfly.sc1.j v22, v22, v29 || vshuf.w v4, v4, tm0 || vld.w v29, [va3-512] || vld.w v19, [va0-256] || csrw VA_ADDR1, r1 || movi r1, 0x18c0
-    vst.w [va1-448], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v0, [va2-448] || csrr r63, BEXP || movhi r1, 0x0002
-    vst.w [va4-448], v2 || vshuf.w v7, v7, tm0 || vshuf.w v8, v8, tm0 || vld.w v2, [va2-384] || stw r63, [r0+0] || csrw VA_ADDR5, r1
-    vst.w [va1-512], v20 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va5-448] || movi r1, 0x6180
-    vst.w [va4-512], v22 || vshuf.w v11, v11, tm0 || vcmul v24, v30, r57 || vld.w v22, [va5-384] || movhi r1, 0x0002
-    vst.w [va7-320], v21 || vcbfly.sc1 v4, v4, v27 || vcmul v25, v31, r58 || vld.w v21, [va5-320] || csrw VA_ADDR0, r1
-    vst.w [va6-320], v23 || vcbfly.sc1.j v6, v6, v27 || vld.w v27, [va0-448] || vcbfly.sc0 v16, v16, v26
-    vst.w [va7-256], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v18, v18, v26 || vld.w v23, [va5-256]
-    vst.w [va6-256], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v12, v12, v24 || vld.w v1, [va2-320] || movi r1, 0x38c0
-    vst.w [va1-384], v4 || vcbfly.sc0 v14, v14, v24 || vcmul v28, v30, r59 || vld.w v3, [va2-256] || movhi r1, 0x0002
-    vst.w [va4-384], v6 || vshuf.w v16, v16, tm0 || vcmul v29, v31, r60 || vld.w v24, [va0-384] || csrw VA_ADDR3, r1
-    vst.w [va7-192], v5 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va3-448]
-    vst.w [va6-192], v7 || vshuf.w v12, v12, tm0 || vshuf.w v19, v19, tm0 || vld.w v5, [va3-320] || movi r1, 0x0cc0
-    vst.w [va1-320], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v6, [va3-384] || movhi r1, 0x0002
-    vst.w [va4-320], v10 || vshuf.w v15, v15, tm0 || vcbfly.sc0 v20, v20, v28 || vld.w v7, [va3-256] || csrw VA_ADDR5, r1 || movi r1, 0xa240
-    vst.w [va7-128], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v22, v22, v28 || vld.w v8, [va5-448] || movhi r1, 0x0000
-    vst.w [va6-128], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v0, v0, v24 || vld.w v9, [va5-320] || csrw VA_ADDR2, r1 || movi r1, 0x2cc0
-    vcbfly.sc1 v12, v12, v25 || vcbfly.sc0 v2, v2, v24 || vld.w v10, [va5-384] || vld.w v28, [va2-448] || movhi r1, 0x0002
-    vcbfly.sc1.j v14, v14, v25 || vshuf.w v20, v20, tm0 || vld.w v25, [va2-512] || vld.w v11, [va5-256] || csrw VA_ADDR0, r1 || movi r1, 0x1cc0
+    vst.w [va6-64], v18 || vshuf.w v23, v23, tm0 || vcbfly.sc0 v4, v4, v26 || vld.w v15, [va7-256] || csrw VA_ADDR4, r1 || movi r1, 0x93c0
+    vst.w [va3+0], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v6, v6, v26 || vld.w v16, [va4-448] || movhi r1, 0x0000
+    vst.w [va5+0], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v8, v8, v28 || vld.w v17, [va4-320] || ldw r61, [r0+256] || csrw VA_ADDR0, r1 || movi r1, 0x2ec0
+    vcbfly.sc1 v20, v20, v29 || vcbfly.sc0 v10, v10, v28 || vld.w v18, [va4-384] || vld.w v26, [va0-448] || ldw r62, [r0+260] || movhi r1, 0x0002
+    vcbfly.sc1.j v22, v22, v29 || vshuf.w v4, v4, tm0 || vld.w v29, [va0-512] || vld.w v19, [va4-256] || csrw VA_ADDR2, r1 || movi r1, 0x1ec0
+    vst.w [va1+64], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v0, [va2-448] || movhi r1, 0x0002
+    vst.w [va6+64], v2 || vshuf.w v7, v7, tm0 || vshuf.w v8, v8, tm0 || vld.w v2, [va2-384] || csrw VA_ADDR7, r1
+    vst.w [va1+0], v20 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va7-448] || movi r1, 0x5400
+    vst.w [va6+0], v22 || vshuf.w v11, v11, tm0 || vcmul v24, v30, r49 || vld.w v22, [va7-384] || movhi r1, 0x0002
+    vst.w [va3+64], v21 || vcbfly.sc1 v4, v4, v27 || vcmul v25, v31, r50 || vld.w v21, [va7-320] || csrw VA_ADDR0, r1
+    vst.w [va5+64], v23 || vcbfly.sc1.j v6, v6, v27 || vld.w v27, [va0-448] || vcbfly.sc0 v16, v16, v26
+    vst.w [va3+128], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v18, v18, v26 || vld.w v23, [va7-256] || ldw r49, [r0+264]
+    vst.w [va5+128], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v12, v12, v24 || vld.w v1, [va2-320] || ldw r50, [r0+268] || movi r1, 0x3ec0
+    vst.w [va1+128], v4 || vcbfly.sc0 v14, v14, v24 || vcmul v28, v30, r51 || vld.w v3, [va2-256] || movhi r1, 0x0002
+    vst.w [va6+128], v6 || vshuf.w v16, v16, tm0 || vcmul v29, v31, r52 || vld.w v24, [va0-384] || csrw VA_ADDR4, r1
+    vst.w [va3+192], v5 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va4-448]
+    vst.w [va5+192], v7 || vshuf.w v12, v12, tm0 || vshuf.w v19, v19, tm0 || vld.w v5, [va4-320] || movi r1, 0x03c0
+    vst.w [va1+192], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v6, [va4-384] || movhi r1, 0x0002
+    vst.w [va6+192], v10 || vshuf.w v15, v15, tm0 || vcbfly.sc0 v20, v20, v28 || vld.w v7, [va4-256] || csrw VA_ADDR7, r1 || movi r1, 0x94c0
+    vst.w [va3+256], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v22, v22, v28 || vld.w v8, [va7-448] || movhi r1, 0x0000
+    vst.w [va5+256], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v0, v0, v24 || vld.w v9, [va7-320] || ldw r51, [r0+272] || csrw VA_ADDR2, r1 || movi r1, 0x23c0
+    vcbfly.sc1 v12, v12, v25 || vcbfly.sc0 v2, v2, v24 || vld.w v10, [va7-384] || vld.w v28, [va2-448] || ldw r52, [r0+276] || movhi r1, 0x0002
+    vcbfly.sc1.j v14, v14, v25 || vshuf.w v20, v20, tm0 || vld.w v25, [va2-512] || vld.w v11, [va7-256] || csrw VA_ADDR0, r1 || movi r1, 0x13c0
+    vst.w [va1+320], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v16, [va0-448] || movhi r1, 0x0002
+    vst.w [va6+320], v18 || vshuf.w v23, v23, tm0 || vshuf.w v0, v0, tm0 || vld.w v18, [va0-384] || csrw VA_ADDR4, r1
+    vst.w [va1+256], v12 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va4-448] || movi r1, 0x5500
+    vst.w [va6+256], v14 || vshuf.w v3, v3, tm0 || vcmul v26, v30, r53 || vld.w v14, [va4-384] || movhi r1, 0x0002
+    vst.w [va3+320], v13 || vcbfly.sc1 v20, v20, v29 || vcmul v27, v31, r54 || vld.w v13, [va4-320] || csrw VA_ADDR2, r1
+    vst.w [va5+320], v15 || vcbfly.sc1.j v22, v22, v29 || vld.w v29, [va2-448] || vcbfly.sc0 v8, v8, v28
+    vst.w [va3+384], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v10, v10, v28 || vld.w v15, [va4-256] || ldw r53, [r0+280]
+    vst.w [va5+384], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v4, v4, v26 || vld.w v17, [va0-320] || ldw r54, [r0+284] || movi r1, 0x33c0
+    vst.w [va1+384], v20 || vcbfly.sc0 v6, v6, v26 || vcmul v24, v30, r55 || vld.w v19, [va0-256] || movhi r1, 0x0002
+    vst.w [va6+384], v22 || vshuf.w v8, v8, tm0 || vcmul v25, v31, r56 || vld.w v26, [va2-384] || csrw VA_ADDR7, r1
+    vst.w [va3+448], v21 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va7-448] || movi r1, 0x07c0
+    vst.w [va5+448], v23 || vshuf.w v4, v4, tm0 || vshuf.w v11, v11, tm0 || vld.w v21, [va7-320] || movhi r1, 0x0002
+    vst.w [va1+448], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v22, [va7-384] || movi r1, 0x6940 || csrw VA_ADDR0, r1
+    vst.w [va6+448], v2 || vshuf.w v7, v7, tm0 || vcbfly.sc0 v12, v12, v24 || vld.w v23, [va7-256] || csrw VA_ADDR4, r1 || movi r1, 0x7940 || movi r2, 0x95c0
+    vst.w [va4-448], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v14, v14, v24 || vld.w v0, [va0-448] || csrw VA_ADDR2, r1 || movhi r2, 0x0000 || movi r1, 0x27c0
+    vst.w [va2-448], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v16, v16, v26 || vld.w v1, [va0-320] || ldw r55, [r0+288] || csrw VA_ADDR3, r2 || movhi r1, 0x0002
+    vcbfly.sc1 v4, v4, v27 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va0-384] || vld.w v24, [va3-448] || ldw r56, [r0+292] || movi r1, 0x49c0 || csrw VA_ADDR1, r1
+    vcbfly.sc1.j v6, v6, v27 || vshuf.w v12, v12, tm0 || vld.w v27, [va3-512] || vld.w v3, [va0-256] || csrw VA_ADDR5, r1 || movi r1, 0x59c0 || movi r2, 0x17c0
+    vst.w [va5-448], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v8, [va1-448] || csrw VA_ADDR6, r1 || movhi r2, 0x0002
+    vst.w [va6-448], v10 || vshuf.w v15, v15, tm0 || vshuf.w v16, v16, tm0 || vld.w v10, [va1-384] || csrw VA_ADDR7, r2
+    vst.w [va5-512], v4 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va7-448] || movi r1, 0x5600
+    vst.w [va6-512], v6 || vshuf.w v19, v19, tm0 || vcmul v28, v30, r57 || vld.w v6, [va7-384] || movhi r1, 0x0002
+    vst.w [va4-384], v5 || vcbfly.sc1 v12, v12, v25 || vcmul v29, v31, r58 || vld.w v5, [va7-320] || csrw VA_ADDR0, r1
+    vst.w [va2-384], v7 || vcbfly.sc1.j v14, v14, v25 || vld.w v25, [va0-448] || vcbfly.sc0 v0, v0, v24
+    vst.w [va4-320], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v2, v2, v24 || vld.w v7, [va7-256] || ldw r57, [r0+296]
+    vst.w [va2-320], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v20, v20, v28 || vld.w v9, [va1-320] || ldw r58, [r0+300] || movi r1, 0x37c0
+    vst.w [va5-384], v12 || vcbfly.sc0 v22, v22, v28 || vcmul v26, v30, r59 || vld.w v11, [va1-256] || movhi r1, 0x0002
+    vst.w [va6-384], v14 || vshuf.w v0, v0, tm0 || vcmul v27, v31, r60 || vld.w v28, [va0-384] || csrw VA_ADDR3, r1
+    vst.w [va4-256], v13 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va3-448]
+    vst.w [va2-256], v15 || vshuf.w v20, v20, tm0 || vshuf.w v3, v3, tm0 || vld.w v13, [va3-320] || movi r1, 0x0bc0
+    vst.w [va5-320], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v14, [va3-384] || movhi r1, 0x0002
+    vst.w [va6-320], v18 || vshuf.w v23, v23, tm0 || vcbfly.sc0 v4, v4, v26 || vld.w v15, [va3-256] || csrw VA_ADDR7, r1 || movi r1, 0x96c0
+    vst.w [va4-192], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v6, v6, v26 || vld.w v16, [va7-448] || movhi r1, 0x0000
+    vst.w [va2-192], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v8, v8, v28 || vld.w v17, [va7-320] || ldw r59, [r0+304] || csrw VA_ADDR1, r1 || movi r1, 0x2bc0
+    vcbfly.sc1 v20, v20, v29 || vcbfly.sc0 v10, v10, v28 || vld.w v18, [va7-384] || vld.w v26, [va1-448] || ldw r60, [r0+308] || movhi r1, 0x0002
+    vcbfly.sc1.j v22, v22, v29 || vshuf.w v4, v4, tm0 || vld.w v29, [va1-512] || vld.w v19, [va7-256] || csrw VA_ADDR0, r1 || movi r1, 0x1bc0
+    vst.w [va5-192], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v0, [va0-448] || movhi r1, 0x0002
+    vst.w [va6-192], v2 || vshuf.w v7, v7, tm0 || vshuf.w v8, v8, tm0 || vld.w v2, [va0-384] || csrw VA_ADDR3, r1
+    vst.w [va5-256], v20 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va3-448] || movi r1, 0x5700
+    vst.w [va6-256], v22 || vshuf.w v11, v11, tm0 || vcmul v24, v30, r61 || vld.w v22, [va3-384] || movhi r1, 0x0002
+    vst.w [va4-128], v21 || vcbfly.sc1 v4, v4, v27 || vcmul v25, v31, r62 || vld.w v21, [va3-320] || csrw VA_ADDR1, r1
+    vst.w [va2-128], v23 || vcbfly.sc1.j v6, v6, v27 || vld.w v27, [va1-448] || vcbfly.sc0 v16, v16, v26
+    vst.w [va4-64], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v18, v18, v26 || vld.w v23, [va3-256] || ldw r61, [r0+312]
+    vst.w [va2-64], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v12, v12, v24 || vld.w v1, [va0-320] || ldw r62, [r0+316] || movi r1, 0x3bc0
+    vst.w [va5-128], v4 || vcbfly.sc0 v14, v14, v24 || vcmul v28, v30, r49 || vld.w v3, [va0-256] || movhi r1, 0x0002
+    vst.w [va6-128], v6 || vshuf.w v16, v16, tm0 || vcmul v29, v31, r50 || vld.w v24, [va1-384] || csrw VA_ADDR7, r1
+    vst.w [va4+0], v5 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va7-448]
+    vst.w [va2+0], v7 || vshuf.w v12, v12, tm0 || vshuf.w v19, v19, tm0 || vld.w v5, [va7-320] || movi r1, 0x0fc0
+    vst.w [va5-64], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v6, [va7-384] || movhi r1, 0x0002
+    vst.w [va6-64], v10 || vshuf.w v15, v15, tm0 || vcbfly.sc0 v20, v20, v28 || vld.w v7, [va7-256] || csrw VA_ADDR3, r1 || movi r1, 0x97c0
+    vst.w [va4+64], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v22, v22, v28 || vld.w v8, [va3-448] || movhi r1, 0x0000
+    vst.w [va2+64], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v0, v0, v24 || vld.w v9, [va3-320] || ldw r49, [r0+320] || csrw VA_ADDR0, r1 || movi r1, 0x2fc0
+    vcbfly.sc1 v12, v12, v25 || vcbfly.sc0 v2, v2, v24 || vld.w v10, [va3-384] || vld.w v28, [va0-448] || ldw r50, [r0+324] || movhi r1, 0x0002
+    vcbfly.sc1.j v14, v14, v25 || vshuf.w v20, v20, tm0 || vld.w v25, [va0-512] || vld.w v11, [va3-256] || csrw VA_ADDR1, r1 || movi r1, 0x1fc0
+    vst.w [va5+64], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v16, [va1-448] || movhi r1, 0x0002
+    vst.w [va6+64], v18 || vshuf.w v23, v23, tm0 || vshuf.w v0, v0, tm0 || vld.w v18, [va1-384] || csrw VA_ADDR7, r1
+    vst.w [va5+0], v12 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va7-448] || movi r1, 0x5800
+    vst.w [va6+0], v14 || vshuf.w v3, v3, tm0 || vcmul v26, v30, r51 || vld.w v14, [va7-384] || movhi r1, 0x0002
+    vst.w [va4+128], v13 || vcbfly.sc1 v20, v20, v29 || vcmul v27, v31, r52 || vld.w v13, [va7-320] || csrw VA_ADDR0, r1
+    vst.w [va2+128], v15 || vcbfly.sc1.j v22, v22, v29 || vld.w v29, [va0-448] || vcbfly.sc0 v8, v8, v28
+    vst.w [va4+192], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v10, v10, v28 || vld.w v15, [va7-256] || ldw r51, [r0+328]
+    vst.w [va2+192], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v4, v4, v26 || vld.w v17, [va1-320] || ldw r52, [r0+332] || movi r1, 0x3fc0
+    vst.w [va5+128], v20 || vcbfly.sc0 v6, v6, v26 || vcmul v24, v30, r53 || vld.w v19, [va1-256] || movhi r1, 0x0002
+    vst.w [va6+128], v22 || vshuf.w v8, v8, tm0 || vcmul v25, v31, r54 || vld.w v26, [va0-384] || csrw VA_ADDR3, r1
+    vst.w [va4+256], v21 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va3-448]
+    vst.w [va2+256], v23 || vshuf.w v4, v4, tm0 || vshuf.w v11, v11, tm0 || vld.w v21, [va3-320] || movi r1, 0x04c0
+    vst.w [va5+192], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v22, [va3-384] || movhi r1, 0x0002
+    vst.w [va6+192], v2 || vshuf.w v7, v7, tm0 || vcbfly.sc0 v12, v12, v24 || vld.w v23, [va3-256] || csrw VA_ADDR7, r1 || movi r1, 0x98c0
+    vst.w [va4+320], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v14, v14, v24 || vld.w v0, [va7-448] || movhi r1, 0x0000
+    vst.w [va2+320], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v16, v16, v26 || vld.w v1, [va7-320] || ldw r53, [r0+336] || csrw VA_ADDR1, r1 || movi r1, 0x24c0
+    vcbfly.sc1 v4, v4, v27 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va7-384] || vld.w v24, [va1-448] || ldw r54, [r0+340] || movhi r1, 0x0002
+    vcbfly.sc1.j v6, v6, v27 || vshuf.w v12, v12, tm0 || vld.w v27, [va1-512] || vld.w v3, [va7-256] || csrw VA_ADDR0, r1 || movi r1, 0x14c0
+    vst.w [va5+320], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v8, [va0-448] || movhi r1, 0x0002
+    vst.w [va6+320], v10 || vshuf.w v15, v15, tm0 || vshuf.w v16, v16, tm0 || vld.w v10, [va0-384] || csrw VA_ADDR3, r1
+    vst.w [va5+256], v4 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va3-448] || movi r1, 0x5900
+    vst.w [va6+256], v6 || vshuf.w v19, v19, tm0 || vcmul v28, v30, r55 || vld.w v6, [va3-384] || movhi r1, 0x0002
+    vst.w [va4+384], v5 || vcbfly.sc1 v12, v12, v25 || vcmul v29, v31, r56 || vld.w v5, [va3-320] || csrw VA_ADDR1, r1
+    vst.w [va2+384], v7 || vcbfly.sc1.j v14, v14, v25 || vld.w v25, [va1-448] || vcbfly.sc0 v0, v0, v24
+    vst.w [va4+448], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v2, v2, v24 || vld.w v7, [va3-256] || ldw r55, [r0+344] || movi r1, 0x34c0
+    vst.w [va2+448], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v20, v20, v28 || vld.w v9, [va0-320] || ldw r56, [r0+348] || movhi r1, 0x0002
+    vst.w [va5+384], v12 || vcbfly.sc0 v22, v22, v28 || vcmul v26, v30, r57 || vld.w v11, [va0-256] || movi r1, 0x6d00 || csrw VA_ADDR3, r1
+    vst.w [va6+384], v14 || vshuf.w v0, v0, tm0 || vcmul v27, v31, r58 || vld.w v28, [va1-384] || csrw VA_ADDR7, r1 || movi r1, 0x7d00
+    vst.w [va7-448], v13 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va3-448] || csrw VA_ADDR4, r1
+    vst.w [va4-448], v15 || vshuf.w v20, v20, tm0 || vshuf.w v3, v3, tm0 || vld.w v13, [va3-320] || movi r1, 0x08c0
+    vst.w [va5+448], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v14, [va3-384] || movhi r1, 0x0002
+    vst.w [va6+448], v18 || vshuf.w v23, v23, tm0 || vcbfly.sc0 v4, v4, v26 || vld.w v15, [va3-256] || csrw VA_ADDR2, r1 || movi r1, 0x99c0 || movi r2, 0x5dc0
+    vst.w [va7-384], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v6, v6, v26 || vld.w v16, [va2-448] || movhi r1, 0x0000 || movi r2, 0x28c0 || csrw VA_ADDR3, r2
+    vst.w [va4-384], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v8, v8, v28 || vld.w v17, [va2-320] || ldw r57, [r0+352] || csrw VA_ADDR0, r1 || movhi r2, 0x0002
+    vcbfly.sc1 v20, v20, v29 || vcbfly.sc0 v10, v10, v28 || vld.w v18, [va2-384] || vld.w v26, [va0-448] || ldw r58, [r0+356] || movi r1, 0x4dc0 || csrw VA_ADDR5, r2
+    vcbfly.sc1.j v22, v22, v29 || vshuf.w v4, v4, tm0 || vld.w v29, [va0-512] || vld.w v19, [va2-256] || csrw VA_ADDR1, r1 || movi r1, 0x18c0
+    vst.w [va1-448], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v0, [va5-448] || csrr r63, BEXP || movhi r1, 0x0002
+    vst.w [va3-448], v2 || vshuf.w v7, v7, tm0 || vshuf.w v8, v8, tm0 || vld.w v2, [va5-384] || stw r63, [r0+0] || csrw VA_ADDR6, r1
+    vst.w [va1-512], v20 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va6-448] || movi r1, 0x5a00
+    vst.w [va3-512], v22 || vshuf.w v11, v11, tm0 || vcmul v24, v30, r59 || vld.w v22, [va6-384] || movhi r1, 0x0002
+    vst.w [va7-320], v21 || vcbfly.sc1 v4, v4, v27 || vcmul v25, v31, r60 || vld.w v21, [va6-320] || csrw VA_ADDR0, r1
+    vst.w [va4-320], v23 || vcbfly.sc1.j v6, v6, v27 || vld.w v27, [va0-448] || vcbfly.sc0 v16, v16, v26
+    vst.w [va7-256], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v18, v18, v26 || vld.w v23, [va6-256]
+    vst.w [va4-256], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v12, v12, v24 || vld.w v1, [va5-320] || movi r1, 0x38c0
+    vst.w [va1-384], v4 || vcbfly.sc0 v14, v14, v24 || vcmul v28, v30, r61 || vld.w v3, [va5-256] || movhi r1, 0x0002
+    vst.w [va3-384], v6 || vshuf.w v16, v16, tm0 || vcmul v29, v31, r62 || vld.w v24, [va0-384] || csrw VA_ADDR2, r1
+    vst.w [va7-192], v5 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va2-448]
+    vst.w [va4-192], v7 || vshuf.w v12, v12, tm0 || vshuf.w v19, v19, tm0 || vld.w v5, [va2-320] || movi r1, 0x0cc0
+    vst.w [va1-320], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v6, [va2-384] || movhi r1, 0x0002
+    vst.w [va3-320], v10 || vshuf.w v15, v15, tm0 || vcbfly.sc0 v20, v20, v28 || vld.w v7, [va2-256] || csrw VA_ADDR6, r1 || movi r1, 0x9ac0
+    vst.w [va7-128], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v22, v22, v28 || vld.w v8, [va6-448] || movhi r1, 0x0000
+    vst.w [va4-128], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v0, v0, v24 || vld.w v9, [va6-320] || csrw VA_ADDR5, r1 || movi r1, 0x2cc0
+    vcbfly.sc1 v12, v12, v25 || vcbfly.sc0 v2, v2, v24 || vld.w v10, [va6-384] || vld.w v28, [va5-448] || movhi r1, 0x0002
+    vcbfly.sc1.j v14, v14, v25 || vshuf.w v20, v20, tm0 || vld.w v25, [va5-512] || vld.w v11, [va6-256] || csrw VA_ADDR0, r1 || movi r1, 0x1cc0
     vst.w [va1-192], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v16, [va0-448] || movhi r1, 0x0002
-    vst.w [va4-192], v18 || vshuf.w v23, v23, tm0 || vshuf.w v0, v0, tm0 || vld.w v18, [va0-384] || csrw VA_ADDR3, r1
-    vst.w [va1-256], v12 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va3-448] || movi r1, 0x6280
-    vst.w [va4-256], v14 || vshuf.w v3, v3, tm0 || vcmul v26, v30, r61 || vld.w v14, [va3-384] || movhi r1, 0x0002
-    vst.w [va7-64], v13 || vcbfly.sc1 v20, v20, v29 || vcmul v27, v31, r62 || vld.w v13, [va3-320] || csrw VA_ADDR2, r1
-    vst.w [va6-64], v15 || vcbfly.sc1.j v22, v22, v29 || vld.w v29, [va2-448] || vcbfly.sc0 v8, v8, v28
-    vst.w [va7+0], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v10, v10, v28 || vld.w v15, [va3-256]
-    vst.w [va6+0], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v4, v4, v26 || vld.w v17, [va0-320] || movi r1, 0x3cc0
-    vst.w [va1-128], v20 || vcbfly.sc0 v6, v6, v26 || vcmul v24, v30, r49 || vld.w v19, [va0-256] || movhi r1, 0x0002
-    vst.w [va4-128], v22 || vshuf.w v8, v8, tm0 || vcmul v25, v31, r50 || vld.w v26, [va2-384] || csrw VA_ADDR5, r1
-    vst.w [va7+64], v21 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va5-448]
-    vst.w [va6+64], v23 || vshuf.w v4, v4, tm0 || vshuf.w v11, v11, tm0 || vld.w v21, [va5-320] || movi r1, 0x10c0
-    vst.w [va1-64], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v22, [va5-384] || movhi r1, 0x0002
-    vst.w [va4-64], v2 || vshuf.w v7, v7, tm0 || vcbfly.sc0 v12, v12, v24 || vld.w v23, [va5-256] || csrw VA_ADDR3, r1 || movi r1, 0xa340
-    vst.w [va7+128], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v14, v14, v24 || vld.w v0, [va3-448] || movhi r1, 0x0000
-    vst.w [va6+128], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v16, v16, v26 || vld.w v1, [va3-320] || csrw VA_ADDR0, r1 || movi r1, 0x30c0
-    vcbfly.sc1 v4, v4, v27 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va3-384] || vld.w v24, [va0-448] || movhi r1, 0x0002
-    vcbfly.sc1.j v6, v6, v27 || vshuf.w v12, v12, tm0 || vld.w v27, [va0-512] || vld.w v3, [va3-256] || csrw VA_ADDR2, r1 || movi r1, 0x20c0
-    vst.w [va1+64], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v8, [va2-448] || movhi r1, 0x0002
-    vst.w [va4+64], v10 || vshuf.w v15, v15, tm0 || vshuf.w v16, v16, tm0 || vld.w v10, [va2-384] || csrw VA_ADDR5, r1
-    vst.w [va1+0], v4 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va5-448] || movi r1, 0x6380
-    vst.w [va4+0], v6 || vshuf.w v19, v19, tm0 || vcmul v28, v30, r51 || vld.w v6, [va5-384] || movhi r1, 0x0002
-    vst.w [va7+192], v5 || vcbfly.sc1 v12, v12, v25 || vcmul v29, v31, r52 || vld.w v5, [va5-320] || csrw VA_ADDR0, r1
-    vst.w [va6+192], v7 || vcbfly.sc1.j v14, v14, v25 || vld.w v25, [va0-448] || vcbfly.sc0 v0, v0, v24
-    vst.w [va7+256], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v2, v2, v24 || vld.w v7, [va5-256]
-    vst.w [va6+256], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v20, v20, v28 || vld.w v9, [va2-320] || movi r1, 0x40c0
-    vst.w [va1+128], v12 || vcbfly.sc0 v22, v22, v28 || vcmul v26, v30, r53 || vld.w v11, [va2-256] || movhi r1, 0x0002
-    vst.w [va4+128], v14 || vshuf.w v0, v0, tm0 || vcmul v27, v31, r54 || vld.w v28, [va0-384] || csrw VA_ADDR3, r1
-    vst.w [va7+320], v13 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va3-448]
-    vst.w [va6+320], v15 || vshuf.w v20, v20, tm0 || vshuf.w v3, v3, tm0 || vld.w v13, [va3-320]
-    vst.w [va1+192], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v14, [va3-384]
-    vst.w [va4+192], v18 || vshuf.w v23, v23, tm0 || vcbfly.sc0 v4, v4, v26 || vld.w v15, [va3-256]
-    vst.w [va7+384], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v6, v6, v26 || movi r1, 0xa400
-    vst.w [va6+384], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v8, v8, v28 || movhi r1, 0x0000
-    vcbfly.sc1 v20, v20, v29 || vcbfly.sc0 v10, v10, v28 || csrw VA_ADDR5, r1
-    vcbfly.sc1.j v22, v22, v29 || vshuf.w v4, v4, tm0 || vld.w v29, [va5-448]
+    vst.w [va3-192], v18 || vshuf.w v23, v23, tm0 || vshuf.w v0, v0, tm0 || vld.w v18, [va0-384] || csrw VA_ADDR2, r1
+    vst.w [va1-256], v12 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va2-448] || movi r1, 0x5b00
+    vst.w [va3-256], v14 || vshuf.w v3, v3, tm0 || vcmul v26, v30, r49 || vld.w v14, [va2-384] || movhi r1, 0x0002
+    vst.w [va7-64], v13 || vcbfly.sc1 v20, v20, v29 || vcmul v27, v31, r50 || vld.w v13, [va2-320] || csrw VA_ADDR5, r1
+    vst.w [va4-64], v15 || vcbfly.sc1.j v22, v22, v29 || vld.w v29, [va5-448] || vcbfly.sc0 v8, v8, v28
+    vst.w [va7+0], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v10, v10, v28 || vld.w v15, [va2-256]
+    vst.w [va4+0], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v4, v4, v26 || vld.w v17, [va0-320] || movi r1, 0x3cc0
+    vst.w [va1-128], v20 || vcbfly.sc0 v6, v6, v26 || vcmul v24, v30, r51 || vld.w v19, [va0-256] || movhi r1, 0x0002
+    vst.w [va3-128], v22 || vshuf.w v8, v8, tm0 || vcmul v25, v31, r52 || vld.w v26, [va5-384] || csrw VA_ADDR6, r1
+    vst.w [va7+64], v21 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0 || vld.w v20, [va6-448]
+    vst.w [va4+64], v23 || vshuf.w v4, v4, tm0 || vshuf.w v11, v11, tm0 || vld.w v21, [va6-320] || movi r1, 0x10c0
+    vst.w [va1-64], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0 || vld.w v22, [va6-384] || movhi r1, 0x0002
+    vst.w [va3-64], v2 || vshuf.w v7, v7, tm0 || vcbfly.sc0 v12, v12, v24 || vld.w v23, [va6-256] || csrw VA_ADDR2, r1 || movi r1, 0x9bc0
+    vst.w [va7+128], v1 || vcbfly.sc1 v8, v8, v29 || vcbfly.sc0 v14, v14, v24 || vld.w v0, [va2-448] || movhi r1, 0x0000
+    vst.w [va4+128], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v16, v16, v26 || vld.w v1, [va2-320] || csrw VA_ADDR0, r1 || movi r1, 0x30c0
+    vcbfly.sc1 v4, v4, v27 || vcbfly.sc0 v18, v18, v26 || vld.w v2, [va2-384] || vld.w v24, [va0-448] || movhi r1, 0x0002
+    vcbfly.sc1.j v6, v6, v27 || vshuf.w v12, v12, tm0 || vld.w v27, [va0-512] || vld.w v3, [va2-256] || csrw VA_ADDR5, r1 || movi r1, 0x20c0
+    vst.w [va1+64], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0 || vld.w v8, [va5-448] || movhi r1, 0x0002
+    vst.w [va3+64], v10 || vshuf.w v15, v15, tm0 || vshuf.w v16, v16, tm0 || vld.w v10, [va5-384] || csrw VA_ADDR6, r1
+    vst.w [va1+0], v4 || vshuf.w v17, v18, tm0 || vshuf.w v18, v17, tm0 || vld.w v4, [va6-448] || movi r1, 0x5c00
+    vst.w [va3+0], v6 || vshuf.w v19, v19, tm0 || vcmul v28, v30, r53 || vld.w v6, [va6-384] || movhi r1, 0x0002
+    vst.w [va7+192], v5 || vcbfly.sc1 v12, v12, v25 || vcmul v29, v31, r54 || vld.w v5, [va6-320] || csrw VA_ADDR0, r1
+    vst.w [va4+192], v7 || vcbfly.sc1.j v14, v14, v25 || vld.w v25, [va0-448] || vcbfly.sc0 v0, v0, v24
+    vst.w [va7+256], v9 || vcbfly.sc1 v16, v16, v27 || vcbfly.sc0 v2, v2, v24 || vld.w v7, [va6-256]
+    vst.w [va4+256], v11 || vcbfly.sc1.j v18, v18, v27 || vcbfly.sc0 v20, v20, v28 || vld.w v9, [va5-320] || movi r1, 0x40c0
+    vst.w [va1+128], v12 || vcbfly.sc0 v22, v22, v28 || vcmul v26, v30, r55 || vld.w v11, [va5-256] || movhi r1, 0x0002
+    vst.w [va3+128], v14 || vshuf.w v0, v0, tm0 || vcmul v27, v31, r56 || vld.w v28, [va0-384] || csrw VA_ADDR2, r1
+    vst.w [va7+320], v13 || vshuf.w v1, v2, tm0 || vshuf.w v2, v1, tm0 || vld.w v12, [va2-448]
+    vst.w [va4+320], v15 || vshuf.w v20, v20, tm0 || vshuf.w v3, v3, tm0 || vld.w v13, [va2-320]
+    vst.w [va1+192], v16 || vshuf.w v21, v22, tm0 || vshuf.w v22, v21, tm0 || vld.w v14, [va2-384]
+    vst.w [va3+192], v18 || vshuf.w v23, v23, tm0 || vcbfly.sc0 v4, v4, v26 || vld.w v15, [va2-256]
+    vst.w [va7+384], v17 || vcbfly.sc1 v0, v0, v25 || vcbfly.sc0 v6, v6, v26 || movi r1, 0x9c80
+    vst.w [va4+384], v19 || vcbfly.sc1.j v2, v2, v25 || vcbfly.sc0 v8, v8, v28 || movhi r1, 0x0000
+    vcbfly.sc1 v20, v20, v29 || vcbfly.sc0 v10, v10, v28 || csrw VA_ADDR6, r1
+    vcbfly.sc1.j v22, v22, v29 || vshuf.w v4, v4, tm0 || vld.w v29, [va6-448]
     vst.w [va1+320], v0 || vshuf.w v5, v6, tm0 || vshuf.w v6, v5, tm0
-    vst.w [va4+320], v2 || vshuf.w v7, v7, tm0 || vshuf.w v8, v8, tm0
+    vst.w [va3+320], v2 || vshuf.w v7, v7, tm0 || vshuf.w v8, v8, tm0
     vst.w [va1+256], v20 || vshuf.w v9, v10, tm0 || vshuf.w v10, v9, tm0
-    vst.w [va4+256], v22 || vshuf.w v11, v11, tm0 || vcmul v24, v30, r55
-    vst.w [va7+448], v21 || vcbfly.sc1 v4, v4, v27 || vcmul v25, v31, r56 || movi r1, 0x70c0 || movi r2, 0x80c0
-    vst.w [va6+448], v23 || vcbfly.sc1.j v6, v6, v27 || csrw VA_ADDR2, r1 || movhi r2, 0x0000
-    vst.w [va2-448], v1 || vcbfly.sc1 v8, v8, v29 || csrw VA_ADDR0, r2
+    vst.w [va3+256], v22 || vshuf.w v11, v11, tm0 || vcmul v24, v30, r57
+    vst.w [va7+448], v21 || vcbfly.sc1 v4, v4, v27 || vcmul v25, v31, r58 || movi r1, 0x70c0 || movi r2, 0x80c0
+    vst.w [va4+448], v23 || vcbfly.sc1.j v6, v6, v27 || csrw VA_ADDR5, r1 || movhi r2, 0x0000
+    vst.w [va5-448], v1 || vcbfly.sc1 v8, v8, v29 || csrw VA_ADDR0, r2
     vst.w [va0-448], v3 || vcbfly.sc1.j v10, v10, v29 || vcbfly.sc0 v12, v12, v24
     vst.w [va1+384], v4 || vcbfly.sc0 v14, v14, v24
-    vst.w [va4+384], v6
-    vst.w [va2-384], v5
+    vst.w [va3+384], v6
+    vst.w [va5-384], v5
     vst.w [va0-384], v7 || vshuf.w v12, v12, tm0
     vst.w [va1+448], v8 || vshuf.w v13, v14, tm0 || vshuf.w v14, v13, tm0
-    vst.w [va4+448], v10 || vshuf.w v15, v15, tm0
-    vst.w [va2-320], v9
+    vst.w [va3+448], v10 || vshuf.w v15, v15, tm0
+    vst.w [va5-320], v9
     vst.w [va0-320], v11
     vcbfly.sc1 v12, v12, v25
     vcbfly.sc1.j v14, v14, v25
     movi r1, 0x5180
-    csrw VA_ADDR3, r1 || movi r1, 0x6180
-    vst.w [va3-448], v12 || csrw VA_ADDR5, r1
-    vst.w [va5-448], v14
-    vst.w [va2-256], v13
+    csrw VA_ADDR2, r1 || movi r1, 0x6180
+    vst.w [va2-448], v12 || csrw VA_ADDR6, r1
+    vst.w [va6-448], v14
+    vst.w [va5-256], v13
     vst.w [va0-256], v15 || halt
 
 ; lane digit swap
@@ -2337,66 +2327,6 @@
     .word 0xf3747f62, 0xf3747f62, 0xf3747f62, 0xf3747f62, 0xed387e9d, 0xed387e9d, 0xed387e9d, 0xed387e9d
     .word 0x00007fff, 0x00007fff, 0x00007fff, 0x00007fff, 0xfcdc7ff6, 0xfcdc7ff6, 0xfcdc7ff6, 0xfcdc7ff6
     .word 0xf9b87fd9, 0xf9b87fd9, 0xf9b87fd9, 0xf9b87fd9, 0xf6957fa7, 0xf6957fa7, 0xf6957fa7, 0xf6957fa7
-    .word 0xa57e5a82, 0xa57e5a82, 0xa57e5a82, 0xa57e5a82, 0xa12955f6, 0xa12955f6, 0xa12955f6, 0xa12955f6
-    .word 0x9d0e5134, 0x9d0e5134, 0x9d0e5134, 0x9d0e5134, 0x99304c40, 0x99304c40, 0x99304c40, 0x99304c40
-    .word 0xcf047642, 0xcf047642, 0xcf047642, 0xcf047642, 0xcc217505, 0xcc217505, 0xcc217505, 0xcc217505
-    .word 0xc94673b6, 0xc94673b6, 0xc94673b6, 0xc94673b6, 0xc6737255, 0xc6737255, 0xc6737255, 0xc6737255
-    .word 0x80000000, 0x80000000, 0x80000000, 0x80000000, 0x8027f9b8, 0x8027f9b8, 0x8027f9b8, 0x8027f9b8
-    .word 0x809ef374, 0x809ef374, 0x809ef374, 0x809ef374, 0x8163ed38, 0x8163ed38, 0x8163ed38, 0x8163ed38
-    .word 0xa57e5a82, 0xa57e5a82, 0xa57e5a82, 0xa57e5a82, 0xa34c5843, 0xa34c5843, 0xa34c5843, 0xa34c5843
-    .word 0xa12955f6, 0xa12955f6, 0xa12955f6, 0xa12955f6, 0x9f14539b, 0x9f14539b, 0x9f14539b, 0x9f14539b
-    .word 0xa57ea57e, 0xa57ea57e, 0xa57ea57e, 0xa57ea57e, 0xaa0aa129, 0xaa0aa129, 0xaa0aa129, 0xaa0aa129
-    .word 0xaecc9d0e, 0xaecc9d0e, 0xaecc9d0e, 0xaecc9d0e, 0xb3c09930, 0xb3c09930, 0xb3c09930, 0xb3c09930
-    .word 0x89be30fc, 0x89be30fc, 0x89be30fc, 0x89be30fc, 0x88942e11, 0x88942e11, 0x88942e11, 0x88942e11
-    .word 0x877b2b1f, 0x877b2b1f, 0x877b2b1f, 0x877b2b1f, 0x86762827, 0x86762827, 0x86762827, 0x86762827
-    .word 0xe7077d8a, 0xe7077d8a, 0xe7077d8a, 0xe7077d8a, 0xe0e67c2a, 0xe0e67c2a, 0xe0e67c2a, 0xe0e67c2a
-    .word 0xdad87a7d, 0xdad87a7d, 0xdad87a7d, 0xdad87a7d, 0xd4e17885, 0xd4e17885, 0xd4e17885, 0xd4e17885
-    .word 0xf3747f62, 0xf3747f62, 0xf3747f62, 0xf3747f62, 0xf0557f0a, 0xf0557f0a, 0xf0557f0a, 0xf0557f0a
-    .word 0xed387e9d, 0xed387e9d, 0xed387e9d, 0xed387e9d, 0xea1e7e1e, 0xea1e7e1e, 0xea1e7e1e, 0xea1e7e1e
-    .word 0x9592471d, 0x9592471d, 0x9592471d, 0x9592471d, 0x923641ce, 0x923641ce, 0x923641ce, 0x923641ce
-    .word 0x8f1d3c57, 0x8f1d3c57, 0x8f1d3c57, 0x8f1d3c57, 0x8c4a36ba, 0x8c4a36ba, 0x8c4a36ba, 0x8c4a36ba
-    .word 0xc3a970e3, 0xc3a970e3, 0xc3a970e3, 0xc3a970e3, 0xc0e96f5f, 0xc0e96f5f, 0xc0e96f5f, 0xc0e96f5f
-    .word 0xbe326dca, 0xbe326dca, 0xbe326dca, 0xbe326dca, 0xbb856c24, 0xbb856c24, 0xbb856c24, 0xbb856c24
-    .word 0x8276e707, 0x8276e707, 0x8276e707, 0x8276e707, 0x83d6e0e6, 0x83d6e0e6, 0x83d6e0e6, 0x83d6e0e6
-    .word 0x8583dad8, 0x8583dad8, 0x8583dad8, 0x8583dad8, 0x877bd4e1, 0x877bd4e1, 0x877bd4e1, 0x877bd4e1
-    .word 0x9d0e5134, 0x9d0e5134, 0x9d0e5134, 0x9d0e5134, 0x9b174ec0, 0x9b174ec0, 0x9b174ec0, 0x9b174ec0
-    .word 0x99304c40, 0x99304c40, 0x99304c40, 0x99304c40, 0x975949b4, 0x975949b4, 0x975949b4, 0x975949b4
-    .word 0xb8e39592, 0xb8e39592, 0xb8e39592, 0xb8e39592, 0xbe329236, 0xbe329236, 0xbe329236, 0xbe329236
-    .word 0xc3a98f1d, 0xc3a98f1d, 0xc3a98f1d, 0xc3a98f1d, 0xc9468c4a, 0xc9468c4a, 0xc9468c4a, 0xc9468c4a
-    .word 0x85832528, 0x85832528, 0x85832528, 0x85832528, 0x84a32224, 0x84a32224, 0x84a32224, 0x84a32224
-    .word 0x83d61f1a, 0x83d61f1a, 0x83d61f1a, 0x83d61f1a, 0x831c1c0c, 0x831c1c0c, 0x831c1c0c, 0x831c1c0c
-    .word 0xcf047642, 0xcf047642, 0xcf047642, 0xcf047642, 0xc94673b6, 0xc94673b6, 0xc94673b6, 0xc94673b6
-    .word 0xc3a970e3, 0xc3a970e3, 0xc3a970e3, 0xc3a970e3, 0xbe326dca, 0xbe326dca, 0xbe326dca, 0xbe326dca
-    .word 0xe7077d8a, 0xe7077d8a, 0xe7077d8a, 0xe7077d8a, 0xe3f47ce4, 0xe3f47ce4, 0xe3f47ce4, 0xe3f47ce4
-    .word 0xe0e67c2a, 0xe0e67c2a, 0xe0e67c2a, 0xe0e67c2a, 0xdddc7b5d, 0xdddc7b5d, 0xdddc7b5d, 0xdddc7b5d
-    .word 0x89be30fc, 0x89be30fc, 0x89be30fc, 0x89be30fc, 0x877b2b1f, 0x877b2b1f, 0x877b2b1f, 0x877b2b1f
-    .word 0x85832528, 0x85832528, 0x85832528, 0x85832528, 0x83d61f1a, 0x83d61f1a, 0x83d61f1a, 0x83d61f1a
-    .word 0xb8e36a6e, 0xb8e36a6e, 0xb8e36a6e, 0xb8e36a6e, 0xb64c68a7, 0xb64c68a7, 0xb64c68a7, 0xb64c68a7
-    .word 0xb3c066d0, 0xb3c066d0, 0xb3c066d0, 0xb3c066d0, 0xb14064e9, 0xb14064e9, 0xb14064e9, 0xb14064e9
-    .word 0x89becf04, 0x89becf04, 0x89becf04, 0x89becf04, 0x8c4ac946, 0x8c4ac946, 0x8c4ac946, 0x8c4ac946
-    .word 0x8f1dc3a9, 0x8f1dc3a9, 0x8f1dc3a9, 0x8f1dc3a9, 0x9236be32, 0x9236be32, 0x9236be32, 0x9236be32
-    .word 0x9592471d, 0x9592471d, 0x9592471d, 0x9592471d, 0x93dc447b, 0x93dc447b, 0x93dc447b, 0x93dc447b
-    .word 0x923641ce, 0x923641ce, 0x923641ce, 0x923641ce, 0x90a13f17, 0x90a13f17, 0x90a13f17, 0x90a13f17
-    .word 0xcf0489be, 0xcf0489be, 0xcf0489be, 0xcf0489be, 0xd4e1877b, 0xd4e1877b, 0xd4e1877b, 0xd4e1877b
-    .word 0xdad88583, 0xdad88583, 0xdad88583, 0xdad88583, 0xe0e683d6, 0xe0e683d6, 0xe0e683d6, 0xe0e683d6
-    .word 0x827618f9, 0x827618f9, 0x827618f9, 0x827618f9, 0x81e215e2, 0x81e215e2, 0x81e215e2, 0x81e215e2
-    .word 0x816312c8, 0x816312c8, 0x816312c8, 0x816312c8, 0x80f60fab, 0x80f60fab, 0x80f60fab, 0x80f60fab
-    .word 0xb8e36a6e, 0xb8e36a6e, 0xb8e36a6e, 0xb8e36a6e, 0xb3c066d0, 0xb3c066d0, 0xb3c066d0, 0xb3c066d0
-    .word 0xaecc62f2, 0xaecc62f2, 0xaecc62f2, 0xaecc62f2, 0xaa0a5ed7, 0xaa0a5ed7, 0xaa0a5ed7, 0xaa0a5ed7
-    .word 0xdad87a7d, 0xdad87a7d, 0xdad87a7d, 0xdad87a7d, 0xd7d9798a, 0xd7d9798a, 0xd7d9798a, 0xd7d9798a
-    .word 0xd4e17885, 0xd4e17885, 0xd4e17885, 0xd4e17885, 0xd1ef776c, 0xd1ef776c, 0xd1ef776c, 0xd1ef776c
-    .word 0x827618f9, 0x827618f9, 0x827618f9, 0x827618f9, 0x816312c8, 0x816312c8, 0x816312c8, 0x816312c8
-    .word 0x809e0c8c, 0x809e0c8c, 0x809e0c8c, 0x809e0c8c, 0x80270648, 0x80270648, 0x80270648, 0x80270648
-    .word 0xaecc62f2, 0xaecc62f2, 0xaecc62f2, 0xaecc62f2, 0xac6560ec, 0xac6560ec, 0xac6560ec, 0xac6560ec
-    .word 0xaa0a5ed7, 0xaa0a5ed7, 0xaa0a5ed7, 0xaa0a5ed7, 0xa7bd5cb4, 0xa7bd5cb4, 0xa7bd5cb4, 0xa7bd5cb4
-    .word 0x9592b8e3, 0x9592b8e3, 0x9592b8e3, 0x9592b8e3, 0x9930b3c0, 0x9930b3c0, 0x9930b3c0, 0x9930b3c0
-    .word 0x9d0eaecc, 0x9d0eaecc, 0x9d0eaecc, 0x9d0eaecc, 0xa129aa0a, 0xa129aa0a, 0xa129aa0a, 0xa129aa0a
-    .word 0x8f1d3c57, 0x8f1d3c57, 0x8f1d3c57, 0x8f1d3c57, 0x8dab398d, 0x8dab398d, 0x8dab398d, 0x8dab398d
-    .word 0x8c4a36ba, 0x8c4a36ba, 0x8c4a36ba, 0x8c4a36ba, 0x8afb33df, 0x8afb33df, 0x8afb33df, 0x8afb33df
-    .word 0xe7078276, 0xe7078276, 0xe7078276, 0xe7078276, 0xed388163, 0xed388163, 0xed388163, 0xed388163
-    .word 0xf374809e, 0xf374809e, 0xf374809e, 0xf374809e, 0xf9b88027, 0xf9b88027, 0xf9b88027, 0xf9b88027
-    .word 0x809e0c8c, 0x809e0c8c, 0x809e0c8c, 0x809e0c8c, 0x8059096b, 0x8059096b, 0x8059096b, 0x8059096b
-    .word 0x80270648, 0x80270648, 0x80270648, 0x80270648, 0x800a0324, 0x800a0324, 0x800a0324, 0x800a0324
     .word 0x00007fff, 0xf9b87fd9, 0xf3747f62, 0xed387e9d, 0xfe6e7ffe, 0xf8277fc2, 0xf1e47f38, 0xebab7e60
     .word 0xfcdc7ff6, 0xf6957fa7, 0xf0557f0a, 0xea1e7e1e, 0xfb4a7fea, 0xf5057f87, 0xeec67ed6, 0xe8927dd6
     .word 0x00007fff, 0xfcdc7ff6, 0xf9b87fd9, 0xf6957fa7, 0xff377fff, 0xfc137ff1, 0xf8ef7fce, 0xf5cd7f98
@@ -2616,66 +2546,6 @@
     .word 0xf3747f62, 0xf3747f62, 0xf3747f62, 0xf3747f62, 0xed387e9d, 0xed387e9d, 0xed387e9d, 0xed387e9d
     .word 0x00007fff, 0x00007fff, 0x00007fff, 0x00007fff, 0xfcdc7ff6, 0xfcdc7ff6, 0xfcdc7ff6, 0xfcdc7ff6
     .word 0xf9b87fd9, 0xf9b87fd9, 0xf9b87fd9, 0xf9b87fd9, 0xf6957fa7, 0xf6957fa7, 0xf6957fa7, 0xf6957fa7
-    .word 0xa57e5a82, 0xa57e5a82, 0xa57e5a82, 0xa57e5a82, 0xa12955f6, 0xa12955f6, 0xa12955f6, 0xa12955f6
-    .word 0x9d0e5134, 0x9d0e5134, 0x9d0e5134, 0x9d0e5134, 0x99304c40, 0x99304c40, 0x99304c40, 0x99304c40
-    .word 0xcf047642, 0xcf047642, 0xcf047642, 0xcf047642, 0xcc217505, 0xcc217505, 0xcc217505, 0xcc217505
-    .word 0xc94673b6, 0xc94673b6, 0xc94673b6, 0xc94673b6, 0xc6737255, 0xc6737255, 0xc6737255, 0xc6737255
-    .word 0x80000000, 0x80000000, 0x80000000, 0x80000000, 0x8027f9b8, 0x8027f9b8, 0x8027f9b8, 0x8027f9b8
-    .word 0x809ef374, 0x809ef374, 0x809ef374, 0x809ef374, 0x8163ed38, 0x8163ed38, 0x8163ed38, 0x8163ed38
-    .word 0xa57e5a82, 0xa57e5a82, 0xa57e5a82, 0xa57e5a82, 0xa34c5843, 0xa34c5843, 0xa34c5843, 0xa34c5843
-    .word 0xa12955f6, 0xa12955f6, 0xa12955f6, 0xa12955f6, 0x9f14539b, 0x9f14539b, 0x9f14539b, 0x9f14539b
-    .word 0xa57ea57e, 0xa57ea57e, 0xa57ea57e, 0xa57ea57e, 0xaa0aa129, 0xaa0aa129, 0xaa0aa129, 0xaa0aa129
-    .word 0xaecc9d0e, 0xaecc9d0e, 0xaecc9d0e, 0xaecc9d0e, 0xb3c09930, 0xb3c09930, 0xb3c09930, 0xb3c09930
-    .word 0x89be30fc, 0x89be30fc, 0x89be30fc, 0x89be30fc, 0x88942e11, 0x88942e11, 0x88942e11, 0x88942e11
-    .word 0x877b2b1f, 0x877b2b1f, 0x877b2b1f, 0x877b2b1f, 0x86762827, 0x86762827, 0x86762827, 0x86762827
-    .word 0xe7077d8a, 0xe7077d8a, 0xe7077d8a, 0xe7077d8a, 0xe0e67c2a, 0xe0e67c2a, 0xe0e67c2a, 0xe0e67c2a
-    .word 0xdad87a7d, 0xdad87a7d, 0xdad87a7d, 0xdad87a7d, 0xd4e17885, 0xd4e17885, 0xd4e17885, 0xd4e17885
-    .word 0xf3747f62, 0xf3747f62, 0xf3747f62, 0xf3747f62, 0xf0557f0a, 0xf0557f0a, 0xf0557f0a, 0xf0557f0a
-    .word 0xed387e9d, 0xed387e9d, 0xed387e9d, 0xed387e9d, 0xea1e7e1e, 0xea1e7e1e, 0xea1e7e1e, 0xea1e7e1e
-    .word 0x9592471d, 0x9592471d, 0x9592471d, 0x9592471d, 0x923641ce, 0x923641ce, 0x923641ce, 0x923641ce
-    .word 0x8f1d3c57, 0x8f1d3c57, 0x8f1d3c57, 0x8f1d3c57, 0x8c4a36ba, 0x8c4a36ba, 0x8c4a36ba, 0x8c4a36ba
-    .word 0xc3a970e3, 0xc3a970e3, 0xc3a970e3, 0xc3a970e3, 0xc0e96f5f, 0xc0e96f5f, 0xc0e96f5f, 0xc0e96f5f
-    .word 0xbe326dca, 0xbe326dca, 0xbe326dca, 0xbe326dca, 0xbb856c24, 0xbb856c24, 0xbb856c24, 0xbb856c24
-    .word 0x8276e707, 0x8276e707, 0x8276e707, 0x8276e707, 0x83d6e0e6, 0x83d6e0e6, 0x83d6e0e6, 0x83d6e0e6
-    .word 0x8583dad8, 0x8583dad8, 0x8583dad8, 0x8583dad8, 0x877bd4e1, 0x877bd4e1, 0x877bd4e1, 0x877bd4e1
-    .word 0x9d0e5134, 0x9d0e5134, 0x9d0e5134, 0x9d0e5134, 0x9b174ec0, 0x9b174ec0, 0x9b174ec0, 0x9b174ec0
-    .word 0x99304c40, 0x99304c40, 0x99304c40, 0x99304c40, 0x975949b4, 0x975949b4, 0x975949b4, 0x975949b4
-    .word 0xb8e39592, 0xb8e39592, 0xb8e39592, 0xb8e39592, 0xbe329236, 0xbe329236, 0xbe329236, 0xbe329236
-    .word 0xc3a98f1d, 0xc3a98f1d, 0xc3a98f1d, 0xc3a98f1d, 0xc9468c4a, 0xc9468c4a, 0xc9468c4a, 0xc9468c4a
-    .word 0x85832528, 0x85832528, 0x85832528, 0x85832528, 0x84a32224, 0x84a32224, 0x84a32224, 0x84a32224
-    .word 0x83d61f1a, 0x83d61f1a, 0x83d61f1a, 0x83d61f1a, 0x831c1c0c, 0x831c1c0c, 0x831c1c0c, 0x831c1c0c
-    .word 0xcf047642, 0xcf047642, 0xcf047642, 0xcf047642, 0xc94673b6, 0xc94673b6, 0xc94673b6, 0xc94673b6
-    .word 0xc3a970e3, 0xc3a970e3, 0xc3a970e3, 0xc3a970e3, 0xbe326dca, 0xbe326dca, 0xbe326dca, 0xbe326dca
-    .word 0xe7077d8a, 0xe7077d8a, 0xe7077d8a, 0xe7077d8a, 0xe3f47ce4, 0xe3f47ce4, 0xe3f47ce4, 0xe3f47ce4
-    .word 0xe0e67c2a, 0xe0e67c2a, 0xe0e67c2a, 0xe0e67c2a, 0xdddc7b5d, 0xdddc7b5d, 0xdddc7b5d, 0xdddc7b5d
-    .word 0x89be30fc, 0x89be30fc, 0x89be30fc, 0x89be30fc, 0x877b2b1f, 0x877b2b1f, 0x877b2b1f, 0x877b2b1f
-    .word 0x85832528, 0x85832528, 0x85832528, 0x85832528, 0x83d61f1a, 0x83d61f1a, 0x83d61f1a, 0x83d61f1a
-    .word 0xb8e36a6e, 0xb8e36a6e, 0xb8e36a6e, 0xb8e36a6e, 0xb64c68a7, 0xb64c68a7, 0xb64c68a7, 0xb64c68a7
-    .word 0xb3c066d0, 0xb3c066d0, 0xb3c066d0, 0xb3c066d0, 0xb14064e9, 0xb14064e9, 0xb14064e9, 0xb14064e9
-    .word 0x89becf04, 0x89becf04, 0x89becf04, 0x89becf04, 0x8c4ac946, 0x8c4ac946, 0x8c4ac946, 0x8c4ac946
-    .word 0x8f1dc3a9, 0x8f1dc3a9, 0x8f1dc3a9, 0x8f1dc3a9, 0x9236be32, 0x9236be32, 0x9236be32, 0x9236be32
-    .word 0x9592471d, 0x9592471d, 0x9592471d, 0x9592471d, 0x93dc447b, 0x93dc447b, 0x93dc447b, 0x93dc447b
-    .word 0x923641ce, 0x923641ce, 0x923641ce, 0x923641ce, 0x90a13f17, 0x90a13f17, 0x90a13f17, 0x90a13f17
-    .word 0xcf0489be, 0xcf0489be, 0xcf0489be, 0xcf0489be, 0xd4e1877b, 0xd4e1877b, 0xd4e1877b, 0xd4e1877b
-    .word 0xdad88583, 0xdad88583, 0xdad88583, 0xdad88583, 0xe0e683d6, 0xe0e683d6, 0xe0e683d6, 0xe0e683d6
-    .word 0x827618f9, 0x827618f9, 0x827618f9, 0x827618f9, 0x81e215e2, 0x81e215e2, 0x81e215e2, 0x81e215e2
-    .word 0x816312c8, 0x816312c8, 0x816312c8, 0x816312c8, 0x80f60fab, 0x80f60fab, 0x80f60fab, 0x80f60fab
-    .word 0xb8e36a6e, 0xb8e36a6e, 0xb8e36a6e, 0xb8e36a6e, 0xb3c066d0, 0xb3c066d0, 0xb3c066d0, 0xb3c066d0
-    .word 0xaecc62f2, 0xaecc62f2, 0xaecc62f2, 0xaecc62f2, 0xaa0a5ed7, 0xaa0a5ed7, 0xaa0a5ed7, 0xaa0a5ed7
-    .word 0xdad87a7d, 0xdad87a7d, 0xdad87a7d, 0xdad87a7d, 0xd7d9798a, 0xd7d9798a, 0xd7d9798a, 0xd7d9798a
-    .word 0xd4e17885, 0xd4e17885, 0xd4e17885, 0xd4e17885, 0xd1ef776c, 0xd1ef776c, 0xd1ef776c, 0xd1ef776c
-    .word 0x827618f9, 0x827618f9, 0x827618f9, 0x827618f9, 0x816312c8, 0x816312c8, 0x816312c8, 0x816312c8
-    .word 0x809e0c8c, 0x809e0c8c, 0x809e0c8c, 0x809e0c8c, 0x80270648, 0x80270648, 0x80270648, 0x80270648
-    .word 0xaecc62f2, 0xaecc62f2, 0xaecc62f2, 0xaecc62f2, 0xac6560ec, 0xac6560ec, 0xac6560ec, 0xac6560ec
-    .word 0xaa0a5ed7, 0xaa0a5ed7, 0xaa0a5ed7, 0xaa0a5ed7, 0xa7bd5cb4, 0xa7bd5cb4, 0xa7bd5cb4, 0xa7bd5cb4
-    .word 0x9592b8e3, 0x9592b8e3, 0x9592b8e3, 0x9592b8e3, 0x9930b3c0, 0x9930b3c0, 0x9930b3c0, 0x9930b3c0
-    .word 0x9d0eaecc, 0x9d0eaecc, 0x9d0eaecc, 0x9d0eaecc, 0xa129aa0a, 0xa129aa0a, 0xa129aa0a, 0xa129aa0a
-    .word 0x8f1d3c57, 0x8f1d3c57, 0x8f1d3c57, 0x8f1d3c57, 0x8dab398d, 0x8dab398d, 0x8dab398d, 0x8dab398d
-    .word 0x8c4a36ba, 0x8c4a36ba, 0x8c4a36ba, 0x8c4a36ba, 0x8afb33df, 0x8afb33df, 0x8afb33df, 0x8afb33df
-    .word 0xe7078276, 0xe7078276, 0xe7078276, 0xe7078276, 0xed388163, 0xed388163, 0xed388163, 0xed388163
-    .word 0xf374809e, 0xf374809e, 0xf374809e, 0xf374809e, 0xf9b88027, 0xf9b88027, 0xf9b88027, 0xf9b88027
-    .word 0x809e0c8c, 0x809e0c8c, 0x809e0c8c, 0x809e0c8c, 0x8059096b, 0x8059096b, 0x8059096b, 0x8059096b
-    .word 0x80270648, 0x80270648, 0x80270648, 0x80270648, 0x800a0324, 0x800a0324, 0x800a0324, 0x800a0324
     .word 0x00007fff, 0xf9b87fd9, 0xf3747f62, 0xed387e9d, 0xfe6e7ffe, 0xf8277fc2, 0xf1e47f38, 0xebab7e60
     .word 0xfcdc7ff6, 0xf6957fa7, 0xf0557f0a, 0xea1e7e1e, 0xfb4a7fea, 0xf5057f87, 0xeec67ed6, 0xe8927dd6
     .word 0x00007fff, 0xfcdc7ff6, 0xf9b87fd9, 0xf6957fa7, 0xff377fff, 0xfc137ff1, 0xf8ef7fce, 0xf5cd7f98
@@ -2871,6 +2741,9 @@
 
 ; scalar twiddles of the last stage
 .data 0x10008
+    .word 0x00007fff, 0xa57e5a82, 0xcf047642, 0x80000000, 0xa57ea57e, 0x89be30fc, 0xe7077d8a, 0xf3747f62
+    .word 0x9592471d, 0xc3a970e3, 0x8276e707, 0x9d0e5134, 0xb8e39592, 0x85832528, 0xb8e36a6e, 0x89becf04
+    .word 0xcf0489be, 0x827618f9, 0xdad87a7d, 0xaecc62f2, 0x9592b8e3, 0x8f1d3c57, 0xe7078276, 0x809e0c8c
     .word 0xf9b87fd9, 0xfcdc7ff6, 0xed387e9d, 0xf6957fa7, 0xe0e67c2a, 0xf0557f0a, 0xd4e17885, 0xea1e7e1e
     .word 0xc94673b6, 0xe3f47ce4, 0xbe326dca, 0xdddc7b5d, 0xb3c066d0, 0xd7d9798a, 0xaa0a5ed7, 0xd1ef776c
     .word 0xa12955f6, 0xcc217505, 0x99304c40, 0xc6737255, 0x923641ce, 0xc0e96f5f, 0x8c4a36ba, 0xbb856c24
