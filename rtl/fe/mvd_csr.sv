@@ -197,9 +197,24 @@ module mvd_csr
   logic [  WORD_W-1:0] tval_r;
   logic [ CYCLE_W-1:0] cycle_r;
 
+  // Commit writes, decoded once
+  logic                wr_status;
+  logic                wr_epc;
+  logic                wr_estatus;
+  logic                wr_eseq;
+  logic                wr_ivec;
+  logic                wr_tvec;
+
   function automatic logic csr_hit(logic valid, csr_addr_t write_addr, csr_addr_t addr);
     return valid && write_addr == addr;
   endfunction
+
+  assign wr_status  = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_STATUS);
+  assign wr_epc     = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_EPC);
+  assign wr_estatus = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS);
+  assign wr_eseq    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ);
+  assign wr_ivec    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC);
+  assign wr_tvec    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC);
 
   // A write in its commit cycle is forwarded, so a packet issuing in that
   // cycle and an entry taken at its end both see it
@@ -209,21 +224,11 @@ module mvd_csr
   pc_t                 ivec_view;
   pc_t                 tvec_view;
 
-  assign epc_view = csr_hit(
-      i_csr_wr.valid, i_csr_wr.addr, CSR_EPC
-  ) ? i_csr_wr.data[PC_W-1:0] : epc_r;
-  assign estatus_view = csr_hit(
-      i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS
-  ) ? i_csr_wr.data[STATUS_W-1:0] : estatus_r;
-  assign eseq_view = csr_hit(
-      i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ
-  ) ? i_csr_wr.data[ESEQ_W-1:0] : eseq_r;
-  assign ivec_view = csr_hit(
-      i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC
-  ) ? i_csr_wr.data[PC_W-1:0] : ivec_r;
-  assign tvec_view = csr_hit(
-      i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC
-  ) ? i_csr_wr.data[PC_W-1:0] : tvec_r;
+  assign epc_view     = wr_epc ? i_csr_wr.data[PC_W-1:0] : epc_r;
+  assign estatus_view = wr_estatus ? i_csr_wr.data[STATUS_W-1:0] : estatus_r;
+  assign eseq_view    = wr_eseq ? i_csr_wr.data[ESEQ_W-1:0] : eseq_r;
+  assign ivec_view    = wr_ivec ? i_csr_wr.data[PC_W-1:0] : ivec_r;
+  assign tvec_view    = wr_tvec ? i_csr_wr.data[PC_W-1:0] : tvec_r;
 
   // MODE, SEQ_BUSY and SUSPENDED are held by the coupling control, which
   // also restores MODE when rti issues
@@ -239,8 +244,7 @@ module mvd_csr
       status_written[STATUS_IE]      = estatus_view[STATUS_IE];
       status_written[STATUS_HANDLER] = estatus_view[STATUS_HANDLER];
     end
-    if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_STATUS))
-      status_written[STATUS_IE] = i_csr_wr.data[STATUS_IE];
+    if (wr_status) status_written[STATUS_IE] = i_csr_wr.data[STATUS_IE];
   end
 
   // A boundary taken in the cycle of an older commit lands on top of it
@@ -260,12 +264,11 @@ module mvd_csr
       cycle_r          <= cycle_r + CYCLE_W'(1);
       status_ie_r      <= status_written[STATUS_IE];
       status_handler_r <= status_written[STATUS_HANDLER];
-      if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS))
-        estatus_r <= i_csr_wr.data[STATUS_W-1:0];
-      if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_EPC)) epc_r <= i_csr_wr.data[PC_W-1:0];
-      if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ)) eseq_r <= i_csr_wr.data[ESEQ_W-1:0];
-      if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC)) ivec_r <= i_csr_wr.data[PC_W-1:0];
-      if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC)) tvec_r <= i_csr_wr.data[PC_W-1:0];
+      if (wr_estatus) estatus_r <= i_csr_wr.data[STATUS_W-1:0];
+      if (wr_epc) epc_r <= i_csr_wr.data[PC_W-1:0];
+      if (wr_eseq) eseq_r <= i_csr_wr.data[ESEQ_W-1:0];
+      if (wr_ivec) ivec_r <= i_csr_wr.data[PC_W-1:0];
+      if (wr_tvec) tvec_r <= i_csr_wr.data[PC_W-1:0];
 
       if (take_trap) begin
         cause_r                <= WORD_W'(trap_cause);
