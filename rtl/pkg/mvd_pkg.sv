@@ -528,6 +528,17 @@ package mvd_pkg;
   localparam int DBG_CAUSE_STEP = 8;
   localparam int DBG_CAUSE_HALT = 9;
 
+  // Core memory access at age 2, compared by the watchpoints. The span is
+  // the access size in bytes less one.
+  localparam int DBG_SPAN_W = 6;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   write;
+    logic [VMEM_ADDR_W-1:0] addr;
+    logic [DBG_SPAN_W-1:0]  span;
+  } dbg_access_t;
+
   localparam logic [31:0] CORE_ID = 32'h4D56_4401;
 
   localparam int CTRL_RUN       = 0;
