@@ -97,7 +97,8 @@ A packet in DI issues when trap control does not block issue, no decode trap
 applies and no hold applies. A decode trap is reported instead of issuing, and
 trap control then blocks the following three cycles. Issue is blocked from the
 first cycle of an interrupt or debug halt request, during the three cycles
-after a decode trap or a ``halt``, and while the core is halted or stopping.
+after a decode trap or a ``halt``, in the first running cycle after a start, and
+while the core is halted or stopping.
 
 The decode trap causes are checked in the order of the following table, and the
 lowest code is reported.
@@ -243,13 +244,46 @@ Number   Name        Fields held                            Reset
 4.3 Run and halt
 ----------------
 
-The core leaves reset halted. ``i_run_req`` while halted starts fetch at
-``i_start_pc`` in the same cycle. After a halt boundary ``o_running`` stays
+The core leaves reset halted. ``i_run_req`` or ``i_step_req`` while halted starts
+fetch at ``i_start_pc`` in the same cycle. The next cycle blocks issue, so the
+sequencer cannot issue before the SU's first packet reaches DI, and both streams
+issue from the cycle after it (*E* + 3 for a write in *E*). An interrupt or debug
+window can still open in that cycle. After a halt boundary ``o_running`` stays
 asserted until ``o_halted`` rises, and ``o_halt_pc_valid`` pulses in the first
 halted cycle with ``o_halt_pc``. The halt PC is the next unissued packet, or the
 faulting packet after a trap with TRAP_HALT. The trap report ``o_trap_*`` is
 registered and valid in *t* + 4, while ``o_trace_trap`` is valid in the cycle
 the trap is taken.
+
+4.4 Debug requests
+------------------
+
+The debug unit ``mvd_dbg`` (in ``rtl/sys``) holds the registers of the debug
+group and drives two request inputs of trap control. ``i_halt_req`` carries
+CTRL.HALT, the step request and the breakpoints, and opens a debug window
+whenever the core runs. ``i_watch_req`` carries the watchpoints. It blocks issue
+in its cycle like ``i_halt_req``, but no window opens and nothing stays pending
+when a precise trap is taken in the same cycle, because that trap belongs to the
+packet that matched. A request during an interrupt window, or during a decode
+trap window that a trap then closes, stays pending as in section 4.1.
+
+A breakpoint compares the registered DI PC and the sequencer's registered SDI
+PC with the BP registers in the cycle of the request, so that the packet does
+not issue. It matches only while trap control runs with no window open
+(``o_active`` and not ``o_window``). After a start, the SU stream is exempt
+until its first issue or the next trap or interrupt entry. The kernel stream is
+exempt in the same way when the sequencer ran a kernel at the start.
+
+A watchpoint takes the DMEM access of the SAGU and the two VMEM slots at age 2
+(``dbg_access_t``: valid, store, 18-bit byte address, size less one), compares
+them in one stage and registers the hit. The compare forms the end of the
+access minus WP_LO in carry-save form, so the stage holds one carry chain, and
+the wrap inside the half is taken from the carry of the end out of bit 16. The
+registered hit is the request at age 3. A kill clears the hits of ages 2 and 3.
+
+The step request is armed by the start of a STEP and registered in the first
+cycle in which the SU or the sequencer issues, so it reaches trap control one
+cycle later. A halt before any issue disarms it.
 
 5 Ports
 =======
@@ -366,12 +400,18 @@ Port                                Dir  Type               Description
 ``o_restore``
 ``o_kill``                          out  logic              kill pulse in *t* + 4
 ``i_trap_su``, ``i_trap_vmem``      in   ``trap_report_t``  precise reports at age 3
-``i_run_req``, ``i_halt_req``       in   logic              run and debug halt pulses
+``i_run_req``, ``i_step_req``       in   logic              run and step pulses from control
+``i_halt_req``                      in   logic              debug halt request
+``i_watch_req``                     in   logic              watchpoint request, dropped by a
+                                                            precise trap in its cycle
 ``i_trap_halt``                     in   logic              CTRL.TRAP_HALT
 ``o_halted``, ``o_running``         out  logic              run state
 ``o_halt_pc_valid``, ``o_halt_pc``  out  logic, ``pc_t``    START_PC load on halt
 ``o_trap_valid``, ``_cause``,       out  1, 5, 11, 32       trap report to control, in *t* + 4
 ``_pc``, ``_tval``
+``o_active``, ``o_window``          out  logic              running and not stopping, window
+                                                            open
+``o_precise``                       out  logic              precise trap taken this cycle
 ``i_irq_req``, ``i_irq_line``       in   logic, 5 bits      interrupt request from the TIU, held
                                                             until ``o_irq_ack``
 ``o_irq_ack``                       out  logic              interrupt entry taken
@@ -386,6 +426,30 @@ Port                                Dir  Type               Description
 ``o_estatus_mode``, ``o_eseq``      out  logic, 30 bits     ESTATUS.MODE and ESEQ for ``rti``
 ``o_trace_trap``                    out  ``trace_trap_t``   trap or interrupt entry taken
 ==================================  ===  =================  ========================================
+
+5.4 Debug unit
+--------------
+
+The ports of ``mvd_dbg`` are listed in the following table.
+
+========================================  ===  =================  ==================================
+Port                                      Dir  Type               Description
+========================================  ===  =================  ==================================
+``i_clk``, ``i_rst_n``                    in   logic              clock, reset
+``i_apb_req``, ``o_apb_rsp``              --   ``apb_win_*_t``    debug group window from control
+``i_run_req``, ``i_halt_req``,            in   logic              CTRL pulses in *E* + 1
+``i_step_req``
+``i_start``                               in   logic              start taken (``o_start``)
+``i_active``, ``i_window``, ``i_halted``  in   logic              run state of trap control
+``i_entry``, ``i_kill``, ``i_precise``    in   logic              entry, kill pulse, precise trap
+``i_su_next_valid``, ``i_su_next_pc``     in   logic, ``pc_t``    DI packet
+``i_su_issue``, ``i_seq_issue``           in   logic              issue of each stream
+``i_seq_busy``                            in   logic              sequencer runs a kernel
+``i_seq_next_valid``, ``i_seq_next_pc``   in   logic, ``pc_t``    SDI kernel packet
+``i_dmem_access``                         in   ``dbg_access_t``   SAGU access at age 2
+``i_vmem_access[2]``                      in   ``dbg_access_t``   VL0 and VL1 accesses at age 2
+``o_halt_req``, ``o_watch_req``           out  logic              requests to trap control
+========================================  ===  =================  ==================================
 
 6 Known Limitations
 ===================
@@ -406,7 +470,9 @@ The following behaviour is known and not yet covered by the design:
 The unit tests are listed in the following table. Expected logs come from a
 Python reference of the issue timing written from the programming model
 (``dv/unit/fe/fe_ref.py``) and from a legality table of the ISA
-(``dv/unit/fe/run_decode.py``).
+(``dv/unit/fe/run_decode.py``). The debug unit's testbench holds its own
+reference of the Interface datasheet, section 2.8, which counts the bytes of
+each access one by one.
 
 ==========================  ===========================================================
 Make target                 Content
@@ -416,4 +482,8 @@ Make target                 Content
 ``test-unit_fe_vl``         the same in Verilator with assertions
 ``test-unit_fe_decode``     60,000 random packets through ``mvd_decode``
 ``test-unit_fe_decode_vl``  the same in Verilator
+``test-unit_dbg_s1`` to     debug registers, every breakpoint and watchpoint kind, range
+``_s3``                     edges, the wrap in each half, exemption, step, kill, cause,
+                            against a reference of the register map, in the simulator
+``test-unit_dbg_vl``        the same in Verilator with assertions
 ==========================  ===========================================================

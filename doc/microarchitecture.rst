@@ -33,7 +33,10 @@ Shuffle           ``mvd_shuf`` and its parts      64 templates in four banks wit
 Vector memory     ``mvd_vagu``, ``mvd_vmem``      VAGU registers, two halves, rotators, parity,
                   and its parts                   store buffers, per-half arbitration
 AXI subordinate   ``mvd_axi_sub``                 64-bit AXI4 port to IMEM, DMEM, VMEM, templates
-Control           ``mvd_ctrl``                    APB4 registers, run, halt, parity injection
+Control           ``mvd_ctrl``                    APB4 registers, run, halt and step requests,
+                                                  parity injection
+Debug             ``mvd_dbg``                     breakpoints, watchpoints, DBG_CAUSE, step and
+                                                  debug halt requests
 Top               ``mvd_top``                     ports, unit instances, idle ties of units not built
 ================  ==============================  =================================================
 

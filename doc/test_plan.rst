@@ -122,9 +122,13 @@ TIU unit                  edges, priority, enables, acknowledge, IRQ_SET, ``o_ir
                           in mid-operation and an access in the first cycle after reset,
                           each against a reference of the datasheet (``unit_tiu_s1`` to
                           ``_s3``, ``unit_tiu_vl``)
-APB windows               every access in the DMA, TIU and counter windows reaches its unit   built
-                          alone with its offset, data and strobes, and returns its data and
-                          error (``unit_sys_ctrl``)
+APB windows               every access in the debug, DMA, TIU and counter windows reaches     built
+                          its unit alone with its offset, data and strobes, and returns its
+                          data and error, and the STEP pulse (``unit_sys_ctrl``)
+Debug unit                register file with strobes and reserved words, every breakpoint     built
+                          and watchpoint kind, range edges, the wrap in each half, LO above
+                          HI, exemption, step, kill and trap, DBG_CAUSE, against a reference
+                          of the datasheet (``unit_dbg_s1`` to ``_s3``, ``unit_dbg_vl``)
 Debug counters unit       every counter against a reference with random events, RUN and       built
                           CLEAR from both ports in one cycle, reset in mid-run
                           (``unit_counters_s1``, ``unit_counters_vl``)

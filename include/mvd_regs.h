@@ -37,9 +37,39 @@
 #define MVD_STATUS_SEQ_BUSY        (1u << 4)
 
 /* ==========================================================================
+ * Debug group (APB byte offsets)
+ * ========================================================================== */
+
+#define MVD_APB_BP(n)              (0x040u + 0x04u * (n))
+#define MVD_APB_WP_LO(n)           (0x050u + 0x10u * (n))
+#define MVD_APB_WP_HI(n)           (0x054u + 0x10u * (n))
+#define MVD_APB_WP_CFG(n)          (0x058u + 0x10u * (n))
+#define MVD_APB_DBG_CAUSE          0x070u
+#define MVD_DBG_BREAKPOINTS        4u
+#define MVD_DBG_WATCHPOINTS        2u
+
+/* BP fields */
+#define MVD_BP_ADDR(pc)            ((pc) & 0x7FFu)
+#define MVD_BP_KERNEL              (1u << 16)
+#define MVD_BP_EN                  (1u << 31)
+
+/* WP_CFG fields */
+#define MVD_WP_READ                (1u << 0)
+#define MVD_WP_WRITE               (1u << 1)
+#define MVD_WP_VMEM                (1u << 2)
+
+/* DBG_CAUSE fields */
+#define MVD_DBG_CAUSE_BP(n)        (1u << (0 + (n)))
+#define MVD_DBG_CAUSE_WP(n)        (1u << (4 + (n)))
+#define MVD_DBG_CAUSE_STEP         (1u << 8)
+#define MVD_DBG_CAUSE_HALT         (1u << 9)
+
+/* ==========================================================================
  * Interrupt and trigger registers (APB byte offsets, CSR numbers)
  * ========================================================================== */
 
+#define MVD_APB_IRQ_BASE           0x800u
+#define MVD_APB_IRQ_LAST           0x8FFu
 #define MVD_APB_IRQ_PENDING        0x800u
 #define MVD_APB_IRQ_ENABLE         0x804u
 #define MVD_APB_IRQ_SET            0x808u
@@ -85,6 +115,8 @@
  * Debug counters (APB byte offsets; CSR number 0x300 + (offset - 0x900) / 4)
  * ========================================================================== */
 
+#define MVD_APB_CNT_BASE           0x900u
+#define MVD_APB_CNT_LAST           0x93Fu
 #define MVD_APB_CNT_CTRL           0x900u
 #define MVD_APB_CNT_CYCLE_LO       0x908u
 #define MVD_APB_CNT_CYCLE_HI       0x90Cu
@@ -166,6 +198,7 @@
  * ========================================================================== */
 
 #define MVD_APB_DMA_BASE           0x400u
+#define MVD_APB_DMA_LAST           0x7FFu
 #define MVD_CSR_DMA_BASE           0x100u
 #define MVD_DMA_CHANNELS           8u
 

@@ -62,6 +62,7 @@ tiu/mvd_tiu_irq.sv
 tiu/mvd_tiu_trig.sv
 tiu/mvd_tiu.sv
 sys/mvd_ctrl.sv
+sys/mvd_dbg.sv
 sys/mvd_counters.sv
 sys/mvd_axi_sub.sv
 top/mvd_top.sv

@@ -79,7 +79,11 @@ module mvd_couple
     input  trig_req_t i_trig_prefetch,
 
     // Hold causes for the event counters
-    output logic [HOLD_CAUSES-1:0] o_hold_cause
+    output logic [HOLD_CAUSES-1:0] o_hold_cause,
+
+    // Kernel packet next to issue, for the breakpoints
+    output logic o_seq_head_valid,
+    output pc_t  o_seq_head_pc
 );
 
   // ===========================================================================
@@ -259,7 +263,9 @@ module mvd_couple
       .o_pop_hold      (seq_pop_hold),
       .o_refill        (seq_refill),
       .o_trig_started  (o_trig_rsp.started),
-      .o_trig_cancelled(o_trig_rsp.cancelled)
+      .o_trig_cancelled(o_trig_rsp.cancelled),
+      .o_head_valid    (o_seq_head_valid),
+      .o_head_pc       (o_seq_head_pc)
   );
 
   assign o_trig_rsp.start_ok = start_ok;

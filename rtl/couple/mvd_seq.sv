@@ -64,7 +64,11 @@ module mvd_seq
     output logic   o_pop_hold,
     output logic   o_refill,
     output logic   o_trig_started,
-    output logic   o_trig_cancelled
+    output logic   o_trig_cancelled,
+
+    // Packet next to issue, for the breakpoints
+    output logic o_head_valid,
+    output pc_t  o_head_pc
 );
 
   // ===========================================================================
@@ -370,7 +374,7 @@ module mvd_seq
   assign o_pop_count = issue ? pops : 3'd0;
 
   assign o_pop_hold = live && cause == TRAP_NONE && pop_hold;
-  assign o_refill = state_r == SEQ_RUN && need_resident_r;
+  assign o_refill = state_r == SEQ_RUN && need_resident_r && !i_resident;
 
   // No push in flight can serve the pop
   assign o_starved = sdi_valid_r && state_r == SEQ_RUN && cause == TRAP_NONE && pops_wide > i_fill;
@@ -464,10 +468,14 @@ module mvd_seq
   // Outputs
   // ===========================================================================
 
-  assign o_running   = state_r == SEQ_RUN;
-  assign o_suspended = state_r == SEQ_SUSPEND;
-  assign o_kernel    = kernel_r;
-  assign o_next_pc   = next_pc_r;
+  assign o_running    = state_r == SEQ_RUN;
+  assign o_suspended  = state_r == SEQ_SUSPEND;
+  assign o_kernel     = kernel_r;
+  assign o_next_pc    = next_pc_r;
+
+  // Debug hook
+  assign o_head_valid = sdi_valid_r && sdi_hit_r && state_r == SEQ_RUN;
+  assign o_head_pc    = sdi_pc_r;
 
   // Sequence and implication operators are outside the proof front end
 `ifndef FORMAL

@@ -37,7 +37,9 @@ module mvd_csr
 
     // Control
     input  logic                    i_run_req,
+    input  logic                    i_step_req,
     input  logic                    i_halt_req,
+    input  logic                    i_watch_req,
     input  logic                    i_trap_halt,
     output logic                    o_halted,
     output logic                    o_running,
@@ -47,6 +49,11 @@ module mvd_csr
     output logic [TRAP_CAUSE_W-1:0] o_trap_cause,
     output pc_t                     o_trap_pc,
     output logic [      WORD_W-1:0] o_trap_tval,
+
+    // Debug unit
+    output logic o_active,
+    output logic o_window,
+    output logic o_precise,
 
     // Coupling control
     input  logic                     i_seq_dec_trap_valid,
@@ -320,12 +327,22 @@ module mvd_csr
   logic       debug_start;
   logic       irq_start;
 
+  logic       debug_req;
+  logic       start_hold_r;
+
   // A request blocks issue from its first cycle, even when an older trap is
-  // taken at the end of that cycle and the window never opens.
-  assign debug_start = (i_halt_req || halt_pending_r) && state_r == ST_RUNNING && !window_active_r;
+  // taken at the end of that cycle and the window never opens. A watchpoint
+  // request whose own packet traps in that cycle is dropped.
+  assign debug_req = i_halt_req || (i_watch_req && !precise);
+  assign debug_start = (i_halt_req || i_watch_req || halt_pending_r) && state_r == ST_RUNNING
+      && !window_active_r;
   assign irq_start = i_irq_req && status_written[STATUS_IE] && state_r == ST_RUNNING
       && !window_active_r && !debug_start;
-  assign o_block = state_r != ST_RUNNING || window_active_r || debug_start || irq_start;
+
+  // Both streams are released together from the second running cycle, when
+  // the SU's first packet reaches DI
+  assign o_block = state_r != ST_RUNNING || start_hold_r || window_active_r || debug_start
+      || irq_start;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -373,7 +390,7 @@ module mvd_csr
   pc_t        halt_pc_r;
   logic       halt_pc_valid_r;
 
-  assign o_start = state_r == ST_HALTED && i_run_req;
+  assign o_start = state_r == ST_HALTED && (i_run_req || i_step_req);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -382,13 +399,15 @@ module mvd_csr
       halt_pc_r       <= '0;
       halt_pc_valid_r <= 1'b0;
       halt_pending_r  <= 1'b0;
+      start_hold_r    <= 1'b0;
     end else begin
       halt_pc_valid_r <= 1'b0;
-      if (i_halt_req && state_r == ST_RUNNING) halt_pending_r <= 1'b1;
+      start_hold_r    <= o_start;
+      if (debug_req && state_r == ST_RUNNING) halt_pending_r <= 1'b1;
       case (state_r)
         ST_HALTED: begin
           halt_pending_r <= 1'b0;
-          if (i_run_req) state_r <= ST_RUNNING;
+          if (o_start) state_r <= ST_RUNNING;
         end
         ST_RUNNING: begin
           if (trap_halt_now || halt_now) begin
@@ -415,6 +434,9 @@ module mvd_csr
   assign o_running       = state_r != ST_HALTED;
   assign o_halt_pc_valid = halt_pc_valid_r;
   assign o_halt_pc       = halt_pc_r;
+  assign o_active        = state_r == ST_RUNNING;
+  assign o_window        = window_active_r;
+  assign o_precise       = precise;
 
   // ===========================================================================
   // Fetch control
@@ -513,7 +535,8 @@ module mvd_csr
 
   a_issue_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_issue, i_dec_trap_valid, i_halt_op, i_run_req, i_halt_req, i_irq_req}
+      {i_issue, i_dec_trap_valid, i_halt_op, i_run_req, i_step_req, i_halt_req, i_watch_req,
+       i_irq_req}
   ) && (!i_issue || !$isunknown(
       i_issue_pc
   )));
@@ -525,6 +548,9 @@ module mvd_csr
 
   a_no_trap_when_halted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_HALTED |-> !take_trap);
+
+  a_released_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start |=> o_block);
 
   a_quiet_after_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_STOPPING |-> !precise);

@@ -28,6 +28,9 @@ module mvd_sagu
     output ls_size_e                   o_ld_size,
     output logic     [ SREG_IDX_W-1:0] o_ld_idx,
 
+    // Store of age 2, for the watchpoints
+    output logic o_st2_valid,
+
     // Store commit, age 4
     output logic                       o_st_valid,
     output logic     [DMEM_ADDR_W-1:0] o_st_addr,
@@ -255,6 +258,7 @@ module mvd_sagu
   assign o_ld_size    = ac_size_r;
   assign o_ld_idx     = ac_rd_r;
 
+  assign o_st2_valid  = ac_store_r;
   assign o_st_valid   = cm_store_r && !i_kill;
   assign o_st_addr    = cm_addr_r;
   assign o_st_size    = cm_size_r;

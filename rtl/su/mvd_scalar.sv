@@ -34,6 +34,9 @@ module mvd_scalar
     input  logic         i_kill,
     output trap_report_t o_trap,
 
+    // DMEM access of age 2, for the watchpoints
+    output dbg_access_t o_dbg_access,
+
     output logic              o_bpush_valid,
     output logic [WORD_W-1:0] o_bpush_data,
 
@@ -254,6 +257,22 @@ module mvd_scalar
       .o_res4_data (mac4_data)
   );
 
+  // Both access kinds carry the load address of age 2. Accesses are aligned,
+  // so the span is the size less one.
+  logic st2_valid;
+
+  always_comb begin
+    o_dbg_access       = '0;
+    o_dbg_access.valid = ld_valid || st2_valid;
+    o_dbg_access.write = st2_valid;
+    o_dbg_access.addr  = VMEM_ADDR_W'(ld_addr);
+    case (ld_size)
+      SIZE_H, SIZE_HU: o_dbg_access.span = DBG_SPAN_W'(1);
+      SIZE_W:          o_dbg_access.span = DBG_SPAN_W'(3);
+      default:         o_dbg_access.span = '0;
+    endcase
+  end
+
   mvd_sagu u_sagu (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -270,6 +289,7 @@ module mvd_scalar
       .o_ld_addr   (ld_addr),
       .o_ld_size   (ld_size),
       .o_ld_idx    (ld_idx),
+      .o_st2_valid (st2_valid),
       .o_st_valid  (st_valid),
       .o_st_addr   (st_addr),
       .o_st_size   (st_size),

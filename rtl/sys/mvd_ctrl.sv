@@ -24,6 +24,7 @@ module mvd_ctrl
     // Front end
     output logic                    o_run_req,
     output logic                    o_halt_req,
+    output logic                    o_step_req,
     output logic                    o_trap_halt,
     output pc_t                     o_start_pc,
     input  logic                    i_halted,
@@ -40,7 +41,10 @@ module mvd_ctrl
     // Vector memory
     output logic [63:0] o_parity_inject,
 
-    // Register windows of the DMA, the TIU and the debug counters
+    // Register windows of the debug group, the DMA, the TIU and the debug
+    // counters
+    output apb_win_req_t o_dbg_apb_req,
+    input  apb_win_rsp_t i_dbg_apb_rsp,
     output apb_win_req_t o_dma_apb_req,
     input  apb_win_rsp_t i_dma_apb_rsp,
     output apb_win_req_t o_tiu_apb_req,
@@ -65,6 +69,8 @@ module mvd_ctrl
   logic                    run_req_nxt;
   logic                    halt_req_r;
   logic                    halt_req_nxt;
+  logic                    step_req_r;
+  logic                    step_req_nxt;
   logic                    trap_halt_r;
   logic                    trap_halt_nxt;
   logic                    trapped_r;
@@ -113,6 +119,7 @@ module mvd_ctrl
   always_comb begin
     run_req_nxt         = 1'b0;
     halt_req_nxt        = 1'b0;
+    step_req_nxt        = 1'b0;
     trap_halt_nxt       = trap_halt_r;
     trapped_nxt         = trapped_r;
     start_pc_nxt        = start_pc_r;
@@ -130,6 +137,7 @@ module mvd_ctrl
           if (i_pstrb[0]) begin
             run_req_nxt   = i_pwdata[CTRL_RUN];
             halt_req_nxt  = i_pwdata[CTRL_HALT];
+            step_req_nxt  = i_pwdata[CTRL_STEP] && !i_pwdata[CTRL_RUN];
             trap_halt_nxt = i_pwdata[CTRL_TRAP_HALT];
           end
         end
@@ -146,8 +154,8 @@ module mvd_ctrl
       endcase
     end
 
-    // A RUN write clears the sticky trap flag
-    if (run_req_nxt) trapped_nxt = 1'b0;
+    // A RUN write, or a STEP write while halted, clears the sticky trap flag
+    if (run_req_nxt || (step_req_nxt && i_halted)) trapped_nxt = 1'b0;
 
     // Core events take precedence over a bus write in the same cycle
     if (i_halt_pc_valid) start_pc_nxt = i_halt_pc;
@@ -166,6 +174,7 @@ module mvd_ctrl
     if (!i_rst_n) begin
       run_req_r         <= 1'b0;
       halt_req_r        <= 1'b0;
+      step_req_r        <= 1'b0;
       trap_halt_r       <= 1'b1;
       trapped_r         <= 1'b0;
       start_pc_r        <= '0;
@@ -178,6 +187,7 @@ module mvd_ctrl
     end else begin
       run_req_r         <= run_req_nxt;
       halt_req_r        <= halt_req_nxt;
+      step_req_r        <= step_req_nxt;
       trap_halt_r       <= trap_halt_nxt;
       trapped_r         <= trapped_nxt;
       start_pc_r        <= start_pc_nxt;
@@ -192,6 +202,7 @@ module mvd_ctrl
 
   assign o_run_req       = run_req_r;
   assign o_halt_req      = halt_req_r;
+  assign o_step_req      = step_req_r;
   assign o_trap_halt     = trap_halt_r;
   assign o_start_pc      = start_pc_r;
   assign o_parity_inject = parity_inject_r;
@@ -200,12 +211,14 @@ module mvd_ctrl
   // Register windows
   // ===========================================================================
 
+  logic in_dbg;
   logic in_dma;
   logic in_tiu;
   logic in_cnt;
 
   // A window access is forwarded in its access phase, and the unit answers
   // in the same cycle
+  assign in_dbg = offset >= APB_BP_BASE && offset <= APB_DBG_CAUSE;
   assign in_dma = offset >= APB_DMA_BASE && offset <= APB_DMA_LAST;
   assign in_tiu = offset >= APB_IRQ_BASE && offset <= APB_IRQ_LAST;
   assign in_cnt = offset >= APB_CNT_BASE && offset <= APB_CNT_LAST;
@@ -226,10 +239,15 @@ module mvd_ctrl
     o_cnt_apb_req       = o_dma_apb_req;
     o_cnt_apb_req.sel   = access && in_cnt;
     o_cnt_apb_req.addr  = APB_WIN_ADDR_W'(offset - APB_CNT_BASE);
+
+    o_dbg_apb_req       = o_dma_apb_req;
+    o_dbg_apb_req.sel   = access && in_dbg;
+    o_dbg_apb_req.addr  = APB_WIN_ADDR_W'(offset - APB_BP_BASE);
   end
 
   always_comb begin
-    if (in_dma) o_pslverr = access && i_dma_apb_rsp.slverr;
+    if (in_dbg) o_pslverr = access && i_dbg_apb_rsp.slverr;
+    else if (in_dma) o_pslverr = access && i_dma_apb_rsp.slverr;
     else if (in_tiu) o_pslverr = access && i_tiu_apb_rsp.slverr;
     else if (in_cnt) o_pslverr = access && i_cnt_apb_rsp.slverr;
     else o_pslverr = access && !mapped;
@@ -277,7 +295,8 @@ module mvd_ctrl
   // Read data is driven only in a read access, so that it does not toggle
   // with the address bus
   always_comb begin
-    if (in_dma) window_rdata = i_dma_apb_rsp.rdata;
+    if (in_dbg) window_rdata = i_dbg_apb_rsp.rdata;
+    else if (in_dma) window_rdata = i_dma_apb_rsp.rdata;
     else if (in_tiu) window_rdata = i_tiu_apb_rsp.rdata;
     else if (in_cnt) window_rdata = i_cnt_apb_rsp.rdata;
     else window_rdata = rdata;
@@ -322,11 +341,20 @@ module mvd_ctrl
   a_halt_req_pulse :
   assert property (o_halt_req |=> !o_halt_req);
 
+  a_step_req_pulse :
+  assert property (o_step_req |=> !o_step_req);
+
+  a_run_or_step :
+  assert property (!(o_run_req && o_step_req));
+
   a_window_in_access :
-  assert property (o_dma_apb_req.sel || o_tiu_apb_req.sel || o_cnt_apb_req.sel |-> access && !mapped);
+  assert property (o_dbg_apb_req.sel || o_dma_apb_req.sel || o_tiu_apb_req.sel || o_cnt_apb_req.sel
+      |-> access && !mapped);
 
   a_one_window :
-  assert property ($onehot0({o_dma_apb_req.sel, o_tiu_apb_req.sel, o_cnt_apb_req.sel}));
+  assert property ($onehot0(
+      {o_dbg_apb_req.sel, o_dma_apb_req.sel, o_tiu_apb_req.sel, o_cnt_apb_req.sel}
+  ));
 
   a_run_req_from_write :
   assert property (o_run_req |-> $past(wr_access && offset == APB_CTRL));

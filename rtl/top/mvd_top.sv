@@ -307,6 +307,20 @@ module mvd_top
   logic         [ HOLD_CAUSES-1:0] hold_cause;
   logic         [             1:0] dma_beats;
 
+  // Debug unit
+  logic                            step_req;
+  logic                            dbg_halt_req;
+  logic                            watch_req;
+  logic                            core_active;
+  logic                            core_window;
+  logic                            precise_trap;
+  apb_win_req_t                    dbg_apb_req;
+  apb_win_rsp_t                    dbg_apb_rsp;
+  logic                            seq_head_valid;
+  pc_t                             seq_head_pc;
+  dbg_access_t                     dmem_access;
+  dbg_access_t                     vmem_access       [              2];
+
   // ===========================================================================
   // Front end
   // ===========================================================================
@@ -445,7 +459,9 @@ module mvd_top
       .i_trap_su       (trap_su),
       .i_trap_vmem     (trap_vmem),
       .i_run_req       (run_req),
-      .i_halt_req      (halt_req),
+      .i_step_req      (step_req),
+      .i_halt_req      (dbg_halt_req),
+      .i_watch_req     (watch_req),
       .i_trap_halt     (trap_halt),
       .o_halted        (o_halted),
       .o_running       (running),
@@ -455,6 +471,9 @@ module mvd_top
       .o_trap_cause    (trap_cause),
       .o_trap_pc       (trap_pc),
       .o_trap_tval     (trap_tval),
+      .o_active        (core_active),
+      .o_window        (core_window),
+      .o_precise       (precise_trap),
       .i_irq_req       (irq_req),
       .i_irq_line      (irq_line),
       .o_irq_ack       (irq_ack),
@@ -536,7 +555,9 @@ module mvd_top
       .o_trig_rsp          (trig_rsp),
       .i_trig_armed        (trig_armed),
       .i_trig_prefetch     (trig_prefetch),
-      .o_hold_cause        (couple_hold_cause)
+      .o_hold_cause        (couple_hold_cause),
+      .o_seq_head_valid    (seq_head_valid),
+      .o_seq_head_pc       (seq_head_pc)
   );
 
   // The debug-halt cause has no hold of its own in the coupling control, so
@@ -582,6 +603,7 @@ module mvd_top
       .i_v2s_data       (v2s_data),
       .i_kill           (kill),
       .o_trap           (trap_su),
+      .o_dbg_access     (dmem_access),
       .o_bpush_valid    (bpush_valid),
       .o_bpush_data     (bpush_data),
       .i_dmem_dma_req   (dmem_dma_req),
@@ -697,6 +719,7 @@ module mvd_top
       .i_kill           (kill),
       .o_trap           (trap_vmem),
       .o_va_half        (va_half),
+      .o_dbg_access     (vmem_access),
       .i_csr_rd_addr    (csr_rd_addr),
       .o_csr_rd_data    (csr_rd_data_vmem),
       .i_csr_wr_spec    (vmem_csr_wr_spec),
@@ -786,6 +809,7 @@ module mvd_top
       .o_pslverr      (o_pslverr),
       .o_run_req      (run_req),
       .o_halt_req     (halt_req),
+      .o_step_req     (step_req),
       .o_trap_halt    (trap_halt),
       .o_start_pc     (start_pc),
       .i_halted       (o_halted),
@@ -799,12 +823,46 @@ module mvd_top
       .i_trap_pc      (trap_pc),
       .i_trap_tval    (trap_tval),
       .o_parity_inject(parity_inject),
+      .o_dbg_apb_req  (dbg_apb_req),
+      .i_dbg_apb_rsp  (dbg_apb_rsp),
       .o_dma_apb_req  (dma_apb_req),
       .i_dma_apb_rsp  (dma_apb_rsp),
       .o_tiu_apb_req  (tiu_apb_req),
       .i_tiu_apb_rsp  (tiu_apb_rsp),
       .o_cnt_apb_req  (cnt_apb_req),
       .i_cnt_apb_rsp  (cnt_apb_rsp)
+  );
+
+  // ===========================================================================
+  // Debug unit
+  // ===========================================================================
+
+  mvd_dbg u_dbg (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_apb_req       (dbg_apb_req),
+      .o_apb_rsp       (dbg_apb_rsp),
+      .i_run_req       (run_req),
+      .i_halt_req      (halt_req),
+      .i_step_req      (step_req),
+      .i_start         (fetch_start),
+      .i_active        (core_active),
+      .i_halted        (o_halted),
+      .i_window        (core_window),
+      .i_entry         (entry_valid),
+      .i_kill          (kill),
+      .i_precise       (precise_trap),
+      .i_su_next_valid (di_valid),
+      .i_su_next_pc    (di_pc),
+      .i_su_issue      (issue),
+      .i_seq_busy      (seq_busy),
+      .i_seq_next_valid(seq_head_valid),
+      .i_seq_next_pc   (seq_head_pc),
+      .i_seq_issue     (seq_issue),
+      .i_dmem_access   (dmem_access),
+      .i_vmem_access   (vmem_access),
+      .o_halt_req      (dbg_halt_req),
+      .o_watch_req     (watch_req)
   );
 
   // ===========================================================================

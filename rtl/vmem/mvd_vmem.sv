@@ -29,6 +29,7 @@ module mvd_vmem
     input  logic                          i_kill,
     output trap_report_t                  o_trap,
     output logic         [  VA_COUNT-1:0] o_va_half,
+    output dbg_access_t                   o_dbg_access     [2],
     // CSR bus
     input  csr_addr_t                     i_csr_rd_addr,
     output logic         [          31:0] o_csr_rd_data,
@@ -102,6 +103,14 @@ module mvd_vmem
       default:  bytes = 4;
     endcase
     for (int k = 0; k < COLUMNS; k++) size_mask[k] = k < bytes;
+  endfunction
+
+  // Bytes less one of a size mask, which holds 4, 16, 32 or 64 bytes
+  function automatic logic [DBG_SPAN_W-1:0] span_of(cmask_t mask);
+    span_of = DBG_SPAN_W'(3);
+    for (int k = 15; k < COLUMNS; k = 2 * k + 1) begin
+      if (mask[k]) span_of = DBG_SPAN_W'(k);
+    end
   endfunction
 
   function automatic cdata_t byte_mask(cmask_t mask);
@@ -292,6 +301,15 @@ module mvd_vmem
     assign o_ld_vd[s]    = op6_r[s].vd;
     assign o_ld_mask[s]  = op6_r[s].size_mask;
     assign o_ld_data[s]  = data6_r[s];
+
+    // Age 2: access for the watchpoints
+    always_comb begin
+      o_dbg_access[s]       = '0;
+      o_dbg_access[s].valid = op2_r[s].valid;
+      o_dbg_access[s].write = !op2_r[s].load;
+      o_dbg_access[s].addr  = op2_r[s].ea;
+      o_dbg_access[s].span  = span_of(op2_r[s].size_mask);
+    end
 
     // Age 4: committed store trace
     always_comb begin

@@ -122,6 +122,54 @@ def main():
         checks.append(("MVD_" + name, defines.get("MVD_" + name), name, params.get(name)))
     checks.append(("MVD_DMA_CHANNELS", defines.get("MVD_DMA_CHANNELS"), "DMA_CHANNELS",
                    params.get("DMA_CHANNELS")))
+    for name in ("APB_IRQ_BASE", "APB_IRQ_LAST", "APB_CNT_BASE", "APB_CNT_LAST", "APB_DMA_LAST",
+                 "APB_DBG_CAUSE"):
+        checks.append(("MVD_" + name, defines.get("MVD_" + name), name, params.get(name)))
+
+    # Debug group: indexed offsets for the first and last instance, counts,
+    # and field bits
+    def indexed(macro, index):
+        found = re.search(r"#define\s+%s\(n\)\s+\((0x[0-9A-Fa-f]+)u \+ (0x[0-9A-Fa-f]+)u \* \(n\)\)"
+                          % macro, header)
+        return None if not found else int(found.group(1), 16) + int(found.group(2), 16) * index
+
+    for index in (0, 3):
+        checks.append(("MVD_APB_BP(%d)" % index, indexed("MVD_APB_BP", index),
+                       "APB_BP_BASE + 4 x %d" % index,
+                       None if params.get("APB_BP_BASE") is None
+                       else params["APB_BP_BASE"] + 4 * index))
+    for field in ("LO", "HI", "CFG"):
+        for index in (0, 1):
+            package_value = None
+            if None not in (params.get("APB_WP_BASE"), params.get("APB_WP_STRIDE"),
+                            params.get("APB_WP_" + field)):
+                package_value = (params["APB_WP_BASE"] + params["APB_WP_" + field]
+                                 + params["APB_WP_STRIDE"] * index)
+            checks.append(("MVD_APB_WP_%s(%d)" % (field, index),
+                           indexed("MVD_APB_WP_" + field, index),
+                           "APB_WP_BASE + APB_WP_%s + %d strides" % (field, index), package_value))
+    checks.append(("MVD_DBG_BREAKPOINTS", defines.get("MVD_DBG_BREAKPOINTS"), "DBG_BREAKPOINTS",
+                   params.get("DBG_BREAKPOINTS")))
+    checks.append(("MVD_DBG_WATCHPOINTS", defines.get("MVD_DBG_WATCHPOINTS"), "DBG_WATCHPOINTS",
+                   params.get("DBG_WATCHPOINTS")))
+    for header_name, package_name in (("MVD_BP_KERNEL", "BP_KERNEL"), ("MVD_BP_EN", "BP_EN"),
+                                      ("MVD_WP_READ", "WP_READ"), ("MVD_WP_WRITE", "WP_WRITE"),
+                                      ("MVD_WP_VMEM", "WP_VMEM"),
+                                      ("MVD_DBG_CAUSE_STEP", "DBG_CAUSE_STEP"),
+                                      ("MVD_DBG_CAUSE_HALT", "DBG_CAUSE_HALT")):
+        checks.append((header_name, shifts.get(header_name), package_name,
+                       None if params.get(package_name) is None else 1 << params[package_name]))
+    for field in ("BP", "WP"):
+        found = re.search(r"#define\s+MVD_DBG_CAUSE_%s\(n\)\s+\(1u << \((\d+) \+ \(n\)\)\)"
+                          % field, header)
+        header_value = None if not found else 1 << int(found.group(1))
+        checks.append(("MVD_DBG_CAUSE_%s(0)" % field, header_value, "DBG_CAUSE_" + field,
+                       None if params.get("DBG_CAUSE_" + field) is None
+                       else 1 << params["DBG_CAUSE_" + field]))
+    found = re.search(r"#define\s+MVD_BP_ADDR\(pc\)\s+\(\(pc\) & (0x[0-9A-Fa-f]+)u\)", header)
+    checks.append(("MVD_BP_ADDR mask", None if not found else int(found.group(1), 16),
+                   "PC_W ones", None if params.get("PC_W") is None else (1 << params["PC_W"]) - 1))
+
     checks.append(("MVD_CSR_VA_ADDR(0)", 0x040, "CSR_VA_ADDR", params.get("CSR_VA_ADDR")))
     checks.append(("MVD_CSR_VA_MODE(0)", 0x060, "CSR_VA_MODE", params.get("CSR_VA_MODE")))
 

@@ -44,6 +44,10 @@ module tb_ctrl;
   apb_win_rsp_t                    cnt_rsp;
   apb_win_req_t                    tiu_req;
   apb_win_rsp_t                    tiu_rsp;
+  apb_win_req_t                    dbg_req;
+  apb_win_rsp_t                    dbg_rsp;
+  logic                            step_req;
+  longint                          step_req_cycles[$];
   apb_win_req_t                    window_seen    [$];
   logic         [             1:0] window_unit    [$];
 
@@ -66,6 +70,7 @@ module tb_ctrl;
       .o_pslverr      (pslverr),
       .o_run_req      (run_req),
       .o_halt_req     (halt_req),
+      .o_step_req     (step_req),
       .o_trap_halt    (trap_halt),
       .o_start_pc     (start_pc),
       .i_halted       (halted),
@@ -79,6 +84,8 @@ module tb_ctrl;
       .i_trap_pc      (trap_pc),
       .i_trap_tval    (trap_tval),
       .o_parity_inject(parity_inject),
+      .o_dbg_apb_req  (dbg_req),
+      .i_dbg_apb_rsp  (dbg_rsp),
       .o_dma_apb_req  (dma_req),
       .i_dma_apb_rsp  (dma_rsp),
       .o_tiu_apb_req  (tiu_req),
@@ -96,6 +103,7 @@ module tb_ctrl;
   localparam logic [9:0] DMA_ERROR_OFFSET = 10'h3F8;
   localparam logic [9:0] TIU_ERROR_OFFSET = 10'h0F0;
   localparam logic [9:0] CNT_ERROR_OFFSET = 10'h004;
+  localparam logic [9:0] DBG_ERROR_OFFSET = 10'h01C;
 
   always_comb begin
     dma_rsp.rdata  = 32'hD000_0000 | 32'(dma_req.addr);
@@ -104,6 +112,8 @@ module tb_ctrl;
     tiu_rsp.slverr = tiu_req.sel && tiu_req.addr == TIU_ERROR_OFFSET;
     cnt_rsp.rdata  = 32'hC700_0000 | 32'(cnt_req.addr);
     cnt_rsp.slverr = cnt_req.sel && cnt_req.addr == CNT_ERROR_OFFSET;
+    dbg_rsp.rdata  = 32'hDB00_0000 | 32'(dbg_req.addr);
+    dbg_rsp.slverr = dbg_req.sel && dbg_req.addr == DBG_ERROR_OFFSET;
   end
 
   always @(posedge clk) begin
@@ -119,16 +129,31 @@ module tb_ctrl;
       window_seen.push_back(cnt_req);
       window_unit.push_back(2'd2);
     end
+    if (dbg_req.sel) begin
+      window_seen.push_back(dbg_req);
+      window_unit.push_back(2'd3);
+    end
   end
 
   // One access to a window: the request that reached the unit and the answer
-  // Window base and read data pattern of unit 0 (DMA), 1 (TIU) and 2 (counters)
+  // Window base and read data pattern of unit 0 (DMA), 1 (TIU), 2 (counters)
+  // and 3 (debug group)
   function automatic logic [11:0] window_base(logic [1:0] unit);
-    return (unit == 2'd0) ? 12'h400 : (unit == 2'd1 ? 12'h800 : 12'h900);
+    case (unit)
+      2'd0:    return 12'h400;
+      2'd1:    return 12'h800;
+      2'd2:    return 12'h900;
+      default: return 12'h040;
+    endcase
   endfunction
 
   function automatic logic [31:0] window_pattern(logic [1:0] unit);
-    return (unit == 2'd0) ? 32'hD000_0000 : (unit == 2'd1 ? 32'h7100_0000 : 32'hC700_0000);
+    case (unit)
+      2'd0:    return 32'hD000_0000;
+      2'd1:    return 32'h7100_0000;
+      2'd2:    return 32'hC700_0000;
+      default: return 32'hDB00_0000;
+    endcase
   endfunction
 
   // One access to a window: the request that reached the unit and the answer
@@ -169,6 +194,7 @@ module tb_ctrl;
   always @(posedge clk) begin
     if (run_req) run_req_cycles.push_back(cycle);
     if (halt_req) halt_req_cycles.push_back(cycle);
+    if (step_req) step_req_cycles.push_back(cycle);
   end
 
   function automatic void report(string text);
@@ -325,6 +351,23 @@ module tb_ctrl;
     expect_eq("trap_halt cleared", trap_halt, 0);
     check_reg(APB_CTRL, 32'h0000_0000);
 
+    // STEP pulse like RUN, and RUN with STEP is a RUN
+    write_reg(APB_CTRL, 32'h0000_000C);
+    repeat (3) @(posedge clk);
+    expect_eq("step pulses", step_req_cycles.size(), 1);
+    if (step_req_cycles.size() == 1)
+      expect_eq("step pulse cycle", step_req_cycles[0], last_access + 1);
+    expect_eq("trap_halt set with step", trap_halt, 1);
+    check_reg(APB_CTRL, 32'h0000_0008);
+    write_reg(APB_CTRL, 32'h0000_0005);
+    repeat (3) @(posedge clk);
+    expect_eq("no step pulse with run", step_req_cycles.size(), 1);
+    expect_eq("run pulse with step", run_req_cycles.size(), 2);
+    if (run_req_cycles.size() == 2)
+      expect_eq("run pulse with step cycle", run_req_cycles[1], last_access + 1);
+    run_req_cycles.pop_back();
+    expect_eq("trap_halt cleared with run", trap_halt, 0);
+
     // Status inputs
     @(negedge clk);
     running  = 1'b1;
@@ -393,8 +436,17 @@ module tb_ctrl;
 
     // Unmapped offsets
     check_error(12'h02C);
+    check_error(12'h03C);
+    check_error(12'h074);
     check_error(12'h3FC);
     check_error(12'h940);
+
+    // Debug group window
+    check_window(1'b0, 12'h040, '0, '0, 2'd3, 1'b0);
+    check_window(1'b1, 12'h054, 32'h0002_1234, 4'b0111, 2'd3, 1'b0);
+    check_window(1'b0, 12'h05C, '0, '0, 2'd3, 1'b1);
+    check_window(1'b1, 12'h05C, 32'h1, 4'hF, 2'd3, 1'b1);
+    check_window(1'b0, 12'h070, '0, '0, 2'd3, 1'b0);
 
     // Windows: every access reaches its unit alone, in its access cycle
     check_window(1'b0, 12'h400, '0, '0, 2'd0, 1'b0);
