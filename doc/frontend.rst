@@ -259,20 +259,22 @@ the trap is taken.
 ------------------
 
 The debug unit ``mvd_dbg`` (in ``rtl/sys``) holds the registers of the debug
-group and drives two request inputs of trap control. ``i_halt_req`` carries
-CTRL.HALT, the step request and the breakpoints, and opens a debug window
-whenever the core runs. ``i_watch_req`` carries the watchpoints. It blocks issue
-in its cycle like ``i_halt_req``, but no window opens and nothing stays pending
-when a precise trap is taken in the same cycle, because that trap belongs to the
-packet that matched. A request during an interrupt window, or during a decode
-trap window that a trap then closes, stays pending as in section 4.1.
+group and drives three request inputs of trap control, each of which blocks
+issue in its own cycle and opens a debug window while the core runs.
+``i_halt_req`` carries CTRL.HALT and the step request, ``i_break_req`` the
+breakpoints and ``i_watch_req`` the watchpoints. A HALT or step request, and a
+watchpoint request whose packet does not trap in that cycle, also set the
+pending flag of section 4.1, so that a request meeting an interrupt window or a
+trap is raised again after the entry. A breakpoint request never sets it and is
+dropped when a trap closes its window.
 
 A breakpoint compares the registered DI PC and the sequencer's registered SDI
 PC with the BP registers in the cycle of the request, so that the packet does
-not issue. It matches only while trap control runs with no window open
-(``o_active`` and not ``o_window``). After a start, the SU stream is exempt
-until its first issue or the next trap or interrupt entry. The kernel stream is
-exempt in the same way when the sequencer ran a kernel at the start.
+not issue. It matches only while trap control runs with no window open from an
+earlier cycle (``o_active`` and not ``o_window``). After a match, a stream
+matches no breakpoint until it issues or a trap or interrupt is taken. A START_PC
+write also ends this for the SU, and the end or suspension of the kernel
+(SEQ_BUSY low) for the sequencer.
 
 A watchpoint takes the DMEM access of the SAGU and the two VMEM slots at age 2
 (``dbg_access_t``: valid, store, 18-bit byte address, size less one), compares
@@ -283,7 +285,9 @@ registered hit is the request at age 3. A kill clears the hits of ages 2 and 3.
 
 The step request is armed by the start of a STEP and registered in the first
 cycle in which the SU or the sequencer issues, so it reaches trap control one
-cycle later. A halt before any issue disarms it.
+cycle later. A halt before any issue disarms it. DBG_CAUSE is cleared by
+``o_start_write`` of ``mvd_ctrl``, which decodes a RUN or STEP write that takes
+effect in its access cycle.
 
 5 Ports
 =======
@@ -401,7 +405,8 @@ Port                                Dir  Type               Description
 ``o_kill``                          out  logic              kill pulse in *t* + 4
 ``i_trap_su``, ``i_trap_vmem``      in   ``trap_report_t``  precise reports at age 3
 ``i_run_req``, ``i_step_req``       in   logic              run and step pulses from control
-``i_halt_req``                      in   logic              debug halt request
+``i_halt_req``                      in   logic              HALT or step request
+``i_break_req``                     in   logic              breakpoint request, never pending
 ``i_watch_req``                     in   logic              watchpoint request, dropped by a
                                                             precise trap in its cycle
 ``i_trap_halt``                     in   logic              CTRL.TRAP_HALT
@@ -437,18 +442,21 @@ Port                                      Dir  Type               Description
 ========================================  ===  =================  ==================================
 ``i_clk``, ``i_rst_n``                    in   logic              clock, reset
 ``i_apb_req``, ``o_apb_rsp``              --   ``apb_win_*_t``    debug group window from control
-``i_run_req``, ``i_halt_req``,            in   logic              CTRL pulses in *E* + 1
-``i_step_req``
+``i_start_write``                         in   logic              RUN or STEP taking effect, in *E*
+``i_start_pc_write``                      in   logic              START_PC write, in *E*
+``i_halt_req``, ``i_step_req``            in   logic              CTRL pulses in *E* + 1
 ``i_start``                               in   logic              start taken (``o_start``)
 ``i_active``, ``i_window``, ``i_halted``  in   logic              run state of trap control
-``i_entry``, ``i_kill``, ``i_precise``    in   logic              entry, kill pulse, precise trap
+``i_entry``, ``i_kill``, ``i_precise``    in   logic              trap or interrupt taken, kill
+                                                                     pulse, precise trap
 ``i_su_next_valid``, ``i_su_next_pc``     in   logic, ``pc_t``    DI packet
 ``i_su_issue``, ``i_seq_issue``           in   logic              issue of each stream
 ``i_seq_busy``                            in   logic              sequencer runs a kernel
 ``i_seq_next_valid``, ``i_seq_next_pc``   in   logic, ``pc_t``    SDI kernel packet
 ``i_dmem_access``                         in   ``dbg_access_t``   SAGU access at age 2
 ``i_vmem_access[2]``                      in   ``dbg_access_t``   VL0 and VL1 accesses at age 2
-``o_halt_req``, ``o_watch_req``           out  logic              requests to trap control
+``o_halt_req``, ``o_break_req``,          out  logic              requests to trap control
+``o_watch_req``
 ========================================  ===  =================  ==================================
 
 6 Known Limitations

@@ -39,6 +39,7 @@ module mvd_csr
     input  logic                    i_run_req,
     input  logic                    i_step_req,
     input  logic                    i_halt_req,
+    input  logic                    i_break_req,
     input  logic                    i_watch_req,
     input  logic                    i_trap_halt,
     output logic                    o_halted,
@@ -331,11 +332,13 @@ module mvd_csr
   logic       start_hold_r;
 
   // A request blocks issue from its first cycle, even when an older trap is
-  // taken at the end of that cycle and the window never opens. A watchpoint
-  // request whose own packet traps in that cycle is dropped.
+  // taken at the end of that cycle and the window never opens. HALT, STEP and
+  // watchpoint requests then stay pending for a window after the entry, while
+  // a breakpoint request is dropped, and so is a watchpoint request whose own
+  // packet traps in its cycle.
   assign debug_req = i_halt_req || (i_watch_req && !precise);
-  assign debug_start = (i_halt_req || i_watch_req || halt_pending_r) && state_r == ST_RUNNING
-      && !window_active_r;
+  assign debug_start = (i_halt_req || i_break_req || i_watch_req || halt_pending_r)
+      && state_r == ST_RUNNING && !window_active_r;
   assign irq_start = i_irq_req && status_written[STATUS_IE] && state_r == ST_RUNNING
       && !window_active_r && !debug_start;
 
@@ -535,8 +538,8 @@ module mvd_csr
 
   a_issue_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_issue, i_dec_trap_valid, i_halt_op, i_run_req, i_step_req, i_halt_req, i_watch_req,
-       i_irq_req}
+      {i_issue, i_dec_trap_valid, i_halt_op, i_run_req, i_step_req, i_halt_req, i_break_req,
+       i_watch_req, i_irq_req}
   ) && (!i_issue || !$isunknown(
       i_issue_pc
   )));

@@ -25,6 +25,8 @@ module mvd_ctrl
     output logic                    o_run_req,
     output logic                    o_halt_req,
     output logic                    o_step_req,
+    output logic                    o_start_write,
+    output logic                    o_start_pc_write,
     output logic                    o_trap_halt,
     output pc_t                     o_start_pc,
     input  logic                    i_halted,
@@ -134,10 +136,12 @@ module mvd_ctrl
     if (wr_access) begin
       unique case (offset)
         APB_CTRL: begin
+          // RUN and STEP act only on a halted core and HALT only on one
+          // that is not halted, as STATUS.HALTED reads in the access cycle
           if (i_pstrb[0]) begin
-            run_req_nxt   = i_pwdata[CTRL_RUN];
-            halt_req_nxt  = i_pwdata[CTRL_HALT];
-            step_req_nxt  = i_pwdata[CTRL_STEP] && !i_pwdata[CTRL_RUN];
+            run_req_nxt   = i_pwdata[CTRL_RUN] && i_halted;
+            halt_req_nxt  = i_pwdata[CTRL_HALT] && !i_halted;
+            step_req_nxt  = i_pwdata[CTRL_STEP] && !i_pwdata[CTRL_RUN] && i_halted;
             trap_halt_nxt = i_pwdata[CTRL_TRAP_HALT];
           end
         end
@@ -154,8 +158,8 @@ module mvd_ctrl
       endcase
     end
 
-    // A RUN write, or a STEP write while halted, clears the sticky trap flag
-    if (run_req_nxt || (step_req_nxt && i_halted)) trapped_nxt = 1'b0;
+    // A RUN or STEP that takes effect clears the sticky trap flag
+    if (run_req_nxt || step_req_nxt) trapped_nxt = 1'b0;
 
     // Core events take precedence over a bus write in the same cycle
     if (i_halt_pc_valid) start_pc_nxt = i_halt_pc;
@@ -200,12 +204,17 @@ module mvd_ctrl
     end
   end
 
-  assign o_run_req       = run_req_r;
-  assign o_halt_req      = halt_req_r;
-  assign o_step_req      = step_req_r;
-  assign o_trap_halt     = trap_halt_r;
-  assign o_start_pc      = start_pc_r;
-  assign o_parity_inject = parity_inject_r;
+  assign o_run_req        = run_req_r;
+  assign o_halt_req       = halt_req_r;
+  assign o_step_req       = step_req_r;
+
+  // The debug unit clears DBG_CAUSE and its SU breakpoint hold in the access
+  // cycle itself
+  assign o_start_write    = run_req_nxt || step_req_nxt;
+  assign o_start_pc_write = wr_access && offset == APB_START_PC;
+  assign o_trap_halt      = trap_halt_r;
+  assign o_start_pc       = start_pc_r;
+  assign o_parity_inject  = parity_inject_r;
 
   // ===========================================================================
   // Register windows

@@ -13,8 +13,10 @@ module mvd_dbg
     input  apb_win_req_t i_apb_req,
     output apb_win_rsp_t o_apb_rsp,
 
-    // Control register requests, one cycle after their write
-    input logic i_run_req,
+    // Control: RUN or STEP and START_PC writes in their access cycle, HALT and
+    // STEP requests one cycle later
+    input logic i_start_write,
+    input logic i_start_pc_write,
     input logic i_halt_req,
     input logic i_step_req,
 
@@ -42,6 +44,7 @@ module mvd_dbg
 
     // Debug halt requests to trap control
     output logic o_halt_req,
+    output logic o_break_req,
     output logic o_watch_req
 );
 
@@ -186,13 +189,9 @@ module mvd_dbg
   assign o_apb_rsp.slverr = i_apb_req.sel && !mapped;
 
   // ===========================================================================
-  // Run, step and exemption
+  // Step
   // ===========================================================================
 
-  // After a start, the packet that each stream resumes with may sit on a
-  // breakpoint. It is exempt until its stream issues or an entry leaves it.
-  logic su_exempt_r;
-  logic seq_exempt_r;
   logic step_armed_r;
   logic step_req_r;
   logic issue_any;
@@ -201,21 +200,12 @@ module mvd_dbg
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      su_exempt_r  <= 1'b0;
-      seq_exempt_r <= 1'b0;
       step_armed_r <= 1'b0;
       step_req_r   <= 1'b0;
     end else begin
       step_req_r <= step_armed_r && issue_any;
-      if (i_start) begin
-        su_exempt_r  <= 1'b1;
-        seq_exempt_r <= i_seq_busy;
-        step_armed_r <= i_step_req && !i_run_req;
-      end else begin
-        if (i_su_issue || i_entry) su_exempt_r <= 1'b0;
-        if (i_seq_issue || i_entry) seq_exempt_r <= 1'b0;
-        if (issue_any || i_halted) step_armed_r <= 1'b0;
-      end
+      if (i_start) step_armed_r <= i_step_req;
+      else if (issue_any || i_halted) step_armed_r <= 1'b0;
     end
   end
 
@@ -224,18 +214,38 @@ module mvd_dbg
   // ===========================================================================
 
   // A short compare of registered PCs, because it blocks issue in its own
-  // cycle
+  // cycle. After a match, a stream matches no breakpoint until it moves on,
+  // so the core resumes past the breakpoint that halted it.
   logic [BP_W-1:0] bp_match;
   logic            su_open;
   logic            seq_open;
+  logic            su_held_r;
+  logic            seq_held_r;
+  logic            su_match;
+  logic            seq_match;
 
-  assign su_open  = i_active && !i_window && i_su_next_valid && !su_exempt_r;
-  assign seq_open = i_active && !i_window && i_seq_next_valid && !seq_exempt_r;
+  assign su_open  = i_active && !i_window && i_su_next_valid && !su_held_r;
+  assign seq_open = i_active && !i_window && i_seq_next_valid && !seq_held_r;
 
   always_comb begin
     for (int i = 0; i < BP_W; i++) begin
       bp_match[i] = bp_en_r[i] && (bp_kernel_r[i] ?
           seq_open && i_seq_next_pc == bp_addr_r[i] : su_open && i_su_next_pc == bp_addr_r[i]);
+    end
+  end
+
+  assign su_match  = |(bp_match & ~bp_kernel_r);
+  assign seq_match = |(bp_match & bp_kernel_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      su_held_r  <= 1'b0;
+      seq_held_r <= 1'b0;
+    end else begin
+      if (su_match) su_held_r <= 1'b1;
+      else if (i_su_issue || i_entry || i_start_pc_write) su_held_r <= 1'b0;
+      if (seq_match) seq_held_r <= 1'b1;
+      else if (i_seq_issue || i_entry || !i_seq_busy) seq_held_r <= 1'b0;
     end
   end
 
@@ -328,9 +338,10 @@ module mvd_dbg
   logic            cause_clear;
 
   assign wp_req      = (i_active && !i_kill) ? wp_hit_r : '0;
-  assign o_halt_req  = i_active && (i_halt_req || step_req_r || |bp_match);
+  assign o_halt_req  = i_active && (i_halt_req || step_req_r);
+  assign o_break_req = |bp_match;
   assign o_watch_req = |wp_req;
-  assign cause_clear = i_run_req || (i_step_req && i_halted);
+  assign cause_clear = i_start_write;
 
   // A watchpoint whose own packet traps in its request cycle sets no bit
   always_ff @(posedge i_clk) begin
@@ -358,14 +369,17 @@ module mvd_dbg
 
   a_known :
   assert property (!$isunknown(
-      {o_halt_req, o_watch_req, i_start, i_active, i_window, i_kill, i_apb_req.sel}
+      {o_halt_req, o_break_req, o_watch_req, i_start, i_active, i_window, i_kill, i_apb_req.sel}
   ));
 
   a_no_request_unless_active :
-  assert property (o_halt_req || o_watch_req |-> i_active);
+  assert property (o_halt_req || o_break_req || o_watch_req |-> i_active);
 
   a_no_request_halted :
-  assert property (i_halted |-> !o_halt_req && !o_watch_req);
+  assert property (i_halted |-> !o_halt_req && !o_break_req && !o_watch_req);
+
+  a_one_match_per_stop :
+  assert property (su_held_r |-> !su_match);
 
   a_no_breakpoint_in_window :
   assert property (i_window |-> bp_match == '0);

@@ -310,6 +310,9 @@ module mvd_top
   // Debug unit
   logic                            step_req;
   logic                            dbg_halt_req;
+  logic                            break_req;
+  logic                            start_write;
+  logic                            start_pc_write;
   logic                            watch_req;
   logic                            core_active;
   logic                            core_window;
@@ -461,6 +464,7 @@ module mvd_top
       .i_run_req       (run_req),
       .i_step_req      (step_req),
       .i_halt_req      (dbg_halt_req),
+      .i_break_req     (break_req),
       .i_watch_req     (watch_req),
       .i_trap_halt     (trap_halt),
       .o_halted        (o_halted),
@@ -795,42 +799,44 @@ module mvd_top
   );
 
   mvd_ctrl u_ctrl (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_psel         (i_psel),
-      .i_penable      (i_penable),
-      .i_pwrite       (i_pwrite),
-      .i_paddr        (i_paddr),
-      .i_pwdata       (i_pwdata),
-      .i_pstrb        (i_pstrb),
-      .i_pprot        (i_pprot),
-      .o_prdata       (o_prdata),
-      .o_pready       (o_pready),
-      .o_pslverr      (o_pslverr),
-      .o_run_req      (run_req),
-      .o_halt_req     (halt_req),
-      .o_step_req     (step_req),
-      .o_trap_halt    (trap_halt),
-      .o_start_pc     (start_pc),
-      .i_halted       (o_halted),
-      .i_running      (running),
-      .i_mode         (core_mode),
-      .i_seq_busy     (seq_busy),
-      .i_halt_pc_valid(halt_pc_valid),
-      .i_halt_pc      (halt_pc),
-      .i_trap_valid   (trap_valid),
-      .i_trap_cause   (trap_cause),
-      .i_trap_pc      (trap_pc),
-      .i_trap_tval    (trap_tval),
-      .o_parity_inject(parity_inject),
-      .o_dbg_apb_req  (dbg_apb_req),
-      .i_dbg_apb_rsp  (dbg_apb_rsp),
-      .o_dma_apb_req  (dma_apb_req),
-      .i_dma_apb_rsp  (dma_apb_rsp),
-      .o_tiu_apb_req  (tiu_apb_req),
-      .i_tiu_apb_rsp  (tiu_apb_rsp),
-      .o_cnt_apb_req  (cnt_apb_req),
-      .i_cnt_apb_rsp  (cnt_apb_rsp)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_psel          (i_psel),
+      .i_penable       (i_penable),
+      .i_pwrite        (i_pwrite),
+      .i_paddr         (i_paddr),
+      .i_pwdata        (i_pwdata),
+      .i_pstrb         (i_pstrb),
+      .i_pprot         (i_pprot),
+      .o_prdata        (o_prdata),
+      .o_pready        (o_pready),
+      .o_pslverr       (o_pslverr),
+      .o_run_req       (run_req),
+      .o_halt_req      (halt_req),
+      .o_step_req      (step_req),
+      .o_start_write   (start_write),
+      .o_start_pc_write(start_pc_write),
+      .o_trap_halt     (trap_halt),
+      .o_start_pc      (start_pc),
+      .i_halted        (o_halted),
+      .i_running       (running),
+      .i_mode          (core_mode),
+      .i_seq_busy      (seq_busy),
+      .i_halt_pc_valid (halt_pc_valid),
+      .i_halt_pc       (halt_pc),
+      .i_trap_valid    (trap_valid),
+      .i_trap_cause    (trap_cause),
+      .i_trap_pc       (trap_pc),
+      .i_trap_tval     (trap_tval),
+      .o_parity_inject (parity_inject),
+      .o_dbg_apb_req   (dbg_apb_req),
+      .i_dbg_apb_rsp   (dbg_apb_rsp),
+      .o_dma_apb_req   (dma_apb_req),
+      .i_dma_apb_rsp   (dma_apb_rsp),
+      .o_tiu_apb_req   (tiu_apb_req),
+      .i_tiu_apb_rsp   (tiu_apb_rsp),
+      .o_cnt_apb_req   (cnt_apb_req),
+      .i_cnt_apb_rsp   (cnt_apb_rsp)
   );
 
   // ===========================================================================
@@ -842,14 +848,15 @@ module mvd_top
       .i_rst_n         (i_rst_n),
       .i_apb_req       (dbg_apb_req),
       .o_apb_rsp       (dbg_apb_rsp),
-      .i_run_req       (run_req),
+      .i_start_write   (start_write),
+      .i_start_pc_write(start_pc_write),
       .i_halt_req      (halt_req),
       .i_step_req      (step_req),
       .i_start         (fetch_start),
       .i_active        (core_active),
       .i_halted        (o_halted),
       .i_window        (core_window),
-      .i_entry         (entry_valid),
+      .i_entry         (flush || suspend),
       .i_kill          (kill),
       .i_precise       (precise_trap),
       .i_su_next_valid (di_valid),
@@ -862,6 +869,7 @@ module mvd_top
       .i_dmem_access   (dmem_access),
       .i_vmem_access   (vmem_access),
       .o_halt_req      (dbg_halt_req),
+      .o_break_req     (break_req),
       .o_watch_req     (watch_req)
   );
 

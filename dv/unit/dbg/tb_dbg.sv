@@ -19,7 +19,8 @@ module tb_dbg;
   logic         rst_n;
   apb_win_req_t apb_req;
   apb_win_rsp_t apb_rsp;
-  logic         run_req;
+  logic         start_write;
+  logic         start_pc_write;
   logic         halt_req;
   logic         step_req;
   logic         start;
@@ -39,6 +40,7 @@ module tb_dbg;
   dbg_access_t  dmem_access;
   dbg_access_t  vmem_access    [2];
   logic         dut_halt_req;
+  logic         dut_break_req;
   logic         dut_watch_req;
 
   mvd_dbg dut (
@@ -46,7 +48,8 @@ module tb_dbg;
       .i_rst_n         (rst_n),
       .i_apb_req       (apb_req),
       .o_apb_rsp       (apb_rsp),
-      .i_run_req       (run_req),
+      .i_start_write   (start_write),
+      .i_start_pc_write(start_pc_write),
       .i_halt_req      (halt_req),
       .i_step_req      (step_req),
       .i_start         (start),
@@ -66,6 +69,7 @@ module tb_dbg;
       .i_dmem_access   (dmem_access),
       .i_vmem_access   (vmem_access),
       .o_halt_req      (dut_halt_req),
+      .o_break_req     (dut_break_req),
       .o_watch_req     (dut_watch_req)
   );
 
@@ -86,8 +90,8 @@ module tb_dbg;
   logic   [31:0] ref_cause;
 
   // Run state of the streams
-  logic          ref_su_exempt;
-  logic          ref_seq_exempt;
+  logic          ref_su_held;
+  logic          ref_seq_held;
   logic          ref_step_armed;
   logic          ref_step_due;
   logic          ref_watch_due  [WP_COUNT];
@@ -100,7 +104,7 @@ module tb_dbg;
   int            cov_bp_su;
   int            cov_bp_kernel;
   int            cov_bp_two;
-  int            cov_bp_exempt;
+  int            cov_bp_held;
   int            cov_wp_dmem_read;
   int            cov_wp_dmem_write;
   int            cov_wp_vmem_read;
@@ -151,8 +155,8 @@ module tb_dbg;
     bit kernel;
     if (!ref_bp[i][31] || !active || window) return 1'b0;
     kernel = ref_bp[i][16];
-    if (kernel) return seq_next_valid && !ref_seq_exempt && seq_next_pc == ref_bp[i][10:0];
-    return su_next_valid && !ref_su_exempt && su_next_pc == ref_bp[i][10:0];
+    if (kernel) return seq_next_valid && !ref_seq_held && seq_next_pc == ref_bp[i][10:0];
+    return su_next_valid && !ref_su_held && su_next_pc == ref_bp[i][10:0];
   endfunction
 
   function automatic logic [31:0] read_value(int offset, output bit error);
@@ -205,9 +209,10 @@ module tb_dbg;
       exp_watch = 1'b0;
       for (int w = 0; w < WP_COUNT; w++) exp_watch |= ref_watch_due[w];
       exp_watch = exp_watch && active && !kill;
-      exp_halt  = active && (halt_req || ref_step_due || bp_now != '0);
+      exp_halt  = active && (halt_req || ref_step_due);
 
       expect_eq("halt request", dut_halt_req, exp_halt);
+      expect_eq("breakpoint request", dut_break_req, bp_now != '0);
       expect_eq("watch request", dut_watch_req, exp_watch);
 
       if (apb_req.sel) begin
@@ -224,9 +229,9 @@ module tb_dbg;
       end
       if (hits > 1) cov_bp_two++;
       for (int i = 0; i < BP_COUNT; i++) begin
-        if (ref_bp[i][31] && active && !window && !ref_bp[i][16] && ref_su_exempt
+        if (ref_bp[i][31] && active && !window && !ref_bp[i][16] && ref_su_held
             && su_next_valid && su_next_pc == ref_bp[i][10:0])
-          cov_bp_exempt++;
+          cov_bp_held++;
       end
       if (ref_step_due && active) cov_step++;
     end
@@ -243,8 +248,8 @@ module tb_dbg;
         ref_watch_due[w] = 1'b0;
       end
       ref_cause      = '0;
-      ref_su_exempt  = 1'b0;
-      ref_seq_exempt = 1'b0;
+      ref_su_held    = 1'b0;
+      ref_seq_held   = 1'b0;
       ref_step_armed = 1'b0;
       ref_step_due   = 1'b0;
     end else begin
@@ -253,8 +258,9 @@ module tb_dbg;
       bit          hit;
       int          offset;
 
-      // Cause: cleared by RUN or by STEP while halted, set by every request
-      clear      = run_req || (step_req && halted);
+      // Cause: cleared by a RUN or STEP write that takes effect, in its access
+      // cycle, and set by every request
+      clear      = start_write;
       next_cause = clear ? '0 : ref_cause;
       if (clear && ref_cause != '0) cov_cause_clear++;
       for (int i = 0; i < BP_COUNT; i++) if (bp_now[i]) next_cause[i] = 1'b1;
@@ -293,17 +299,20 @@ module tb_dbg;
         ref_watch_due[w] = hit && !kill && ref_lo[w][17:0] <= ref_hi[w][17:0];
       end
 
-      // Step and exemption
+      // Step
       ref_step_due = ref_step_armed && (su_issue || seq_issue);
-      if (start) begin
-        ref_su_exempt  = 1'b1;
-        ref_seq_exempt = seq_busy;
-        ref_step_armed = step_req && !run_req;
-      end else begin
-        if (su_issue || entry) ref_su_exempt = 1'b0;
-        if (seq_issue || entry) ref_seq_exempt = 1'b0;
-        if (su_issue || seq_issue || halted) ref_step_armed = 1'b0;
-      end
+      if (start) ref_step_armed = step_req;
+      else if (su_issue || seq_issue || halted) ref_step_armed = 1'b0;
+
+      // A stream that matched a breakpoint matches none until it moves on
+      hit = 1'b0;
+      for (int i = 0; i < BP_COUNT; i++) if (bp_now[i] && !ref_bp[i][16]) hit = 1'b1;
+      if (hit) ref_su_held = 1'b1;
+      else if (su_issue || entry || start_pc_write) ref_su_held = 1'b0;
+      hit = 1'b0;
+      for (int i = 0; i < BP_COUNT; i++) if (bp_now[i] && ref_bp[i][16]) hit = 1'b1;
+      if (hit) ref_seq_held = 1'b1;
+      else if (seq_issue || entry || !seq_busy) ref_seq_held = 1'b0;
 
       // Register writes
       if (apb_req.sel && apb_req.write) begin
@@ -334,7 +343,8 @@ module tb_dbg;
 
   task automatic idle_inputs();
     apb_req        = '0;
-    run_req        = 1'b0;
+    start_write    = 1'b0;
+    start_pc_write = 1'b0;
     halt_req       = 1'b0;
     step_req       = 1'b0;
     start          = 1'b0;
@@ -376,13 +386,14 @@ module tb_dbg;
     apb_read(OFS_CAUSE);
   endtask
 
-  // Run start from the halted state, one cycle long like the control pulse
+  // RUN or STEP write in E, start in E + 1
   task automatic start_core(bit step, bit kernel);
-    halted   = 1'b1;
-    active   = 1'b0;
-    seq_busy = kernel;
+    halted      = 1'b1;
+    active      = 1'b0;
+    seq_busy    = kernel;
+    start_write = 1'b1;
+    tick();
     start    = 1'b1;
-    run_req  = !step;
     step_req = step;
     tick();
     halted = 1'b0;
@@ -457,12 +468,13 @@ module tb_dbg;
     stop_core();
     cause_is(32'h0000_0002);
 
-    // RUN clears the cause, and the resumed packet is exempt until it issues
+    // RUN clears the cause, and the packet that matched is passed over until
+    // its stream issues
     start_core(1'b0, 1'b0);
     su_next_valid = 1'b1;
     su_next_pc    = 11'h040;
     cause_is(32'h0);
-    expect_eq("exempt SU packet", breakpoint(1), 0);
+    expect_eq("SU packet after its match", breakpoint(1), 0);
     su_issue = 1'b1;
     tick();
     su_next_pc = 11'h041;
@@ -473,21 +485,46 @@ module tb_dbg;
     su_next_valid = 1'b0;
     stop_core();
 
-    // Kernel breakpoint, exempt after a start inside a kernel, and two
-    // breakpoints in one cycle
+    // A START_PC write also ends the hold of the SU stream
+    su_next_valid = 1'b1;
+    su_next_pc    = 11'h040;
+    start_core(1'b0, 1'b0);
+    expect_eq("SU packet still passed over", breakpoint(1), 0);
+    tick();
+    su_next_valid = 1'b0;
+    stop_core();
+    start_pc_write = 1'b1;
+    tick();
+    su_next_valid = 1'b1;
+    start_core(1'b0, 1'b0);
+    expect_eq("SU breakpoint after START_PC write", breakpoint(1), 1);
+    tick();
+    su_next_valid = 1'b0;
+    stop_core();
+
+    // Kernel breakpoint, passed over after its match until the kernel issues
+    // or ends, and two breakpoints in one cycle
     apb_write(OFS_BP + 8, 32'h8001_0300);
     apb_write(OFS_BP + 12, 32'h8000_0041);
     start_core(1'b0, 1'b1);
     seq_next_valid = 1'b1;
     seq_next_pc    = 11'h300;
+    expect_eq("kernel breakpoint", breakpoint(2), 1);
     tick();
-    expect_eq("exempt kernel packet", breakpoint(2), 0);
+    expect_eq("kernel packet after its match", breakpoint(2), 0);
+    seq_busy = 1'b0;
+    tick();
+    seq_busy = 1'b1;
+    expect_eq("kernel breakpoint after the kernel ended", breakpoint(2), 1);
+    tick();
     seq_issue = 1'b1;
     tick();
-    su_next_valid = 1'b1;
-    su_next_pc    = 11'h041;
-    su_issue      = 1'b1;
+    seq_next_valid = 1'b0;
+    su_next_valid  = 1'b1;
+    su_next_pc     = 11'h041;
+    su_issue       = 1'b1;
     tick();
+    seq_next_valid = 1'b1;
     expect_eq("kernel breakpoint", breakpoint(2), 1);
     expect_eq("second breakpoint of the cycle", breakpoint(3), 1);
     tick();
@@ -608,7 +645,9 @@ module tb_dbg;
   task automatic random_phase(int cycles);
     int stop_left;
     bit started;
+    bit written;
     stop_left = 0;
+    written   = 1'b0;
     for (int k = 0; k < 4; k++) pc_pool[k] = 11'($urandom);
     for (int c = 0; c < cycles; c++) begin
       // Registers now and then
@@ -631,21 +670,18 @@ module tb_dbg;
       end
 
       // Run state
+      start_pc_write = $urandom_range(0, 30) == 0;
       if (halted) begin
-        if ($urandom_range(0, 7) == 0) begin
-          seq_busy = $urandom_range(0, 1);
+        if (written) begin
           start    = 1'b1;
-          case ($urandom_range(0, 2))
-            0:       run_req = 1'b1;
-            1:       step_req = 1'b1;
-            default: begin
-              run_req  = 1'b1;
-              step_req = 1'b1;
-            end
-          endcase
+          step_req = $urandom_range(0, 1);
+        end else if ($urandom_range(0, 7) == 0) begin
+          seq_busy    = $urandom_range(0, 1);
+          start_write = 1'b1;
         end
         if ($urandom_range(0, 9) == 0) halt_req = 1'b1;
       end else if (active) begin
+        if ($urandom_range(0, 30) == 0) seq_busy = !seq_busy;
         window         = $urandom_range(0, 5) == 0;
         su_next_valid  = $urandom_range(0, 2) != 0;
         su_next_pc     = pc_pool[$urandom_range(0, 3)];
@@ -669,6 +705,7 @@ module tb_dbg;
         halt_req = $urandom_range(0, 9) == 0;
       end
       started = start;
+      written = start_write;
       tick();
 
       // A start leaves the halted state at its edge
@@ -712,7 +749,7 @@ module tb_dbg;
     expect_eq("SU breakpoints seen", cov_bp_su > 0, 1);
     expect_eq("kernel breakpoints seen", cov_bp_kernel > 0, 1);
     expect_eq("two breakpoints in one cycle seen", cov_bp_two > 0, 1);
-    expect_eq("exempt packets seen", cov_bp_exempt > 0, 1);
+    expect_eq("packets passed over seen", cov_bp_held > 0, 1);
     expect_eq("DMEM read watchpoints seen", cov_wp_dmem_read > 0, 1);
     expect_eq("DMEM write watchpoints seen", cov_wp_dmem_write > 0, 1);
     expect_eq("VMEM read watchpoints seen", cov_wp_vmem_read > 0, 1);
@@ -725,8 +762,8 @@ module tb_dbg;
     expect_eq("steps seen", cov_step > 0, 1);
     expect_eq("cause clears seen", cov_cause_clear > 0, 1);
     expect_eq("reserved words seen", cov_slverr > 0, 1);
-    $display("coverage: bp su %0d kernel %0d two %0d exempt %0d, wp dmem r %0d w %0d",
-             cov_bp_su, cov_bp_kernel, cov_bp_two, cov_bp_exempt, cov_wp_dmem_read,
+    $display("coverage: bp su %0d kernel %0d two %0d held %0d, wp dmem r %0d w %0d",
+             cov_bp_su, cov_bp_kernel, cov_bp_two, cov_bp_held, cov_wp_dmem_read,
              cov_wp_dmem_write);
     $display("coverage: wp vmem r %0d w %0d wrap %0d lo %0d hi %0d killed %0d trapped %0d",
              cov_wp_vmem_read, cov_wp_vmem_write, cov_wp_wrap, cov_wp_edge_lo, cov_wp_edge_hi,

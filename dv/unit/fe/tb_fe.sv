@@ -237,6 +237,7 @@ module tb_fe;
       .i_run_req           (run_req),
       .i_step_req          (1'b0),
       .i_halt_req          (halt_req),
+      .i_break_req         (1'b0),
       .i_watch_req         (1'b0),
       .i_trap_halt         (trap_halt),
       .o_halted            (halted),

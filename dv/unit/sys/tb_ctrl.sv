@@ -340,7 +340,9 @@ module tb_ctrl;
       expect_eq("run pulse cycle", run_req_cycles[0], last_access + 1);
     expect_eq("halt pulses", halt_req_cycles.size(), 0);
 
-    // HALT pulse, and TRAP_HALT cleared
+    // HALT pulse while the core is not halted, and TRAP_HALT cleared
+    @(negedge clk);
+    halted = 1'b0;
     write_reg(APB_CTRL, 32'h0000_0002);
     repeat (3) @(posedge clk);
     expect_eq("halt pulses", halt_req_cycles.size(), 1);
@@ -350,6 +352,16 @@ module tb_ctrl;
     expect_eq("run pulses after halt", run_req_cycles.size(), 1);
     expect_eq("trap_halt cleared", trap_halt, 0);
     check_reg(APB_CTRL, 32'h0000_0000);
+
+    // RUN and STEP act only while halted, and HALT only while not halted
+    write_reg(APB_CTRL, 32'h0000_0005);
+    @(negedge clk);
+    halted = 1'b1;
+    write_reg(APB_CTRL, 32'h0000_0002);
+    repeat (3) @(posedge clk);
+    expect_eq("no run or step pulse while running", run_req_cycles.size() + step_req_cycles.size(),
+              1);
+    expect_eq("no halt pulse while halted", halt_req_cycles.size(), 1);
 
     // STEP pulse like RUN, and RUN with STEP is a RUN
     write_reg(APB_CTRL, 32'h0000_000C);
