@@ -491,7 +491,7 @@ Make target                 Content
 ``test-unit_fe_decode``     60,000 random packets through ``mvd_decode``
 ``test-unit_fe_decode_vl``  the same in Verilator
 ``test-unit_dbg_s1`` to     debug registers, every breakpoint and watchpoint kind, range
-``_s3``                     edges, the wrap in each half, exemption, step, kill, cause,
+``_s3``                     edges, the wrap in each half, passing over, step, kill, cause,
                             against a reference of the register map, in the simulator
 ``test-unit_dbg_vl``        the same in Verilator with assertions
 ==========================  ===========================================================

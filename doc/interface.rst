@@ -488,7 +488,9 @@ Meilen-VDSP Instruction Set gives, from EA to EA + size - 1 with the wrap inside
 the half, whatever its predicate. A scalar load or store whose predicate is
 false is no access and never matches. A packet cancelled by a precise trap,
 its own or an older one (Meilen-VDSP Coupling Control, section 6.2), raises no
-request. Packets issued in *t* + 1 and *t* + 2 complete unless they are held or
+request. A match of a packet that a precise trap of its own issue cycle cancels
+still blocks issue in *t* + 3, the cycle in which that trap is reported, and
+raises no request and sets no DBG_CAUSE bit. Packets issued in *t* + 1 and *t* + 2 complete unless they are held or
 blocked, so the core halts a fixed number of cycles after the matching packet
 issues. DMA and AXI subordinate accesses are never compared.
 

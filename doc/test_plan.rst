@@ -127,8 +127,9 @@ APB windows               every access in the debug, DMA, TIU and counter window
                           data and error, and the STEP pulse (``unit_sys_ctrl``)
 Debug unit                register file with strobes and reserved words, every breakpoint     built
                           and watchpoint kind, range edges, the wrap in each half, LO above
-                          HI, exemption, step, kill and trap, DBG_CAUSE, against a reference
-                          of the datasheet (``unit_dbg_s1`` to ``_s3``, ``unit_dbg_vl``)
+                          HI, a stream passing over its matched breakpoint, step, kill and
+                          trap, DBG_CAUSE, against a reference of the datasheet
+                          (``unit_dbg_s1`` to ``_s3``, ``unit_dbg_vl``)
 Debug counters unit       every counter against a reference with random events, RUN and       built
                           CLEAR from both ports in one cycle, reset in mid-run
                           (``unit_counters_s1``, ``unit_counters_vl``)
