@@ -240,6 +240,7 @@ module mvd_vmem_formal
   logic         [ VLEN_W-1:0] ld_data     [2];
   trap_report_t               trap;
   logic         [        7:0] va_half;
+  dbg_access_t                dbg_access  [2];
   logic         [       31:0] csr_rd_data;
   csr_wr_t                    csr_wr_spec;
   csr_wr_t                    csr_wr;
@@ -289,6 +290,7 @@ module mvd_vmem_formal
       .i_kill           (i_kill),
       .o_trap           (trap),
       .o_va_half        (va_half),
+      .o_dbg_access     (dbg_access),
       .i_csr_rd_addr    (CSR_VA_ADDR),
       .o_csr_rd_data    (csr_rd_data),
       .i_csr_wr_spec    (csr_wr_spec),

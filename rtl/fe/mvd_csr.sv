@@ -162,6 +162,7 @@ module mvd_csr
   pc_t                            trap_pc;
   logic        [      WORD_W-1:0] trap_tval;
   logic                           halt_now;
+  logic                           halt_late;
   logic                           irq_now;
   logic                           enter_trap;
   logic                           trap_halt_now;
@@ -183,10 +184,13 @@ module mvd_csr
   assign trap_halt_now = take_trap && i_trap_halt;
   assign enter_trap = take_trap && !i_trap_halt;
 
-  // A debug halt that meets an interrupt window takes its place
+  // A debug halt that meets an interrupt window takes its place, also when
+  // it arrives in the window's last cycle
+  assign halt_late = i_halt_req || i_watch_req;
   assign halt_now = !precise && decide && window_kind_r != WIN_DECODE
-      && (window_kind_r == WIN_HALT_OP || window_kind_r == WIN_DEBUG || halt_pending_r);
-  assign irq_now = !precise && decide && window_kind_r == WIN_IRQ && !halt_pending_r;
+      && (window_kind_r == WIN_HALT_OP || window_kind_r == WIN_DEBUG || halt_pending_r
+      || halt_late);
+  assign irq_now = !precise && decide && window_kind_r == WIN_IRQ && !halt_pending_r && !halt_late;
 
   // ===========================================================================
   // Registers

@@ -61,6 +61,10 @@ module tb_scalar;
   trace_srf_t                     trace_srf    [TRACE_SRF_PORTS];
   trace_pred_t                    trace_pred   [              2];
   trace_dmem_t                    trace_dmem;
+  // The watchpoint tap is checked in the debug unit's tests
+  /* verilator lint_off UNUSEDSIGNAL */
+  dbg_access_t                    dbg_access;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mvd_scalar u_dut (
       .i_clk            (clk),
@@ -81,6 +85,7 @@ module tb_scalar;
       .i_v2s_data       (v2s_data),
       .i_kill           (kill),
       .o_trap           (trap),
+      .o_dbg_access     (dbg_access),
       .o_bpush_valid    (bpush_valid),
       .o_bpush_data     (bpush_data),
       .i_dmem_dma_req   (dma_req),

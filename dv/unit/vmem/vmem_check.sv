@@ -57,6 +57,7 @@ module vmem_check
   trace_vmem_t                trace_vmem    [2];
   trace_csr_t                 trace_csr1;
   trace_csr_t                 trace_csr2;
+  dbg_access_t                dbg_access    [2];
 
   mvd_vmem #(
       .LANES(LANES),
@@ -76,6 +77,7 @@ module vmem_check
       .i_kill           (kill),
       .o_trap           (trap),
       .o_va_half        (va_half),
+      .o_dbg_access     (dbg_access),
       .i_csr_rd_addr    (csr_rd_addr),
       .o_csr_rd_data    (csr_rd_data),
       .i_csr_wr_spec    (csr_wr_spec),
