@@ -263,10 +263,12 @@ group and drives three request inputs of trap control, each of which blocks
 issue in its own cycle and opens a debug window while the core runs.
 ``i_halt_req`` carries CTRL.HALT and the step request, ``i_break_req`` the
 breakpoints and ``i_watch_req`` the watchpoints. A HALT or step request, and a
-watchpoint request whose packet does not trap in that cycle, also set the
-pending flag of section 4.1, so that a request meeting an interrupt window or a
-trap is raised again after the entry. A breakpoint request never sets it and is
-dropped when a trap closes its window.
+watchpoint request whose packet does not trap in that cycle, also set a pending
+flag. The flag turns an open interrupt window into a debug halt at the same
+boundary, and it opens a new debug window after a trap that closed or preceded
+the request. A request in the last cycle of an interrupt window acts on that
+window directly. A breakpoint request never sets the flag and is dropped when a
+trap closes its window.
 
 A breakpoint compares the registered DI PC and the sequencer's registered SDI
 PC with the BP registers in the cycle of the request, so that the packet does
