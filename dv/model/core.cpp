@@ -304,6 +304,7 @@ void Model::kill_younger() {
   errors_.swap(errors);
 
   system_kill(fault, precise);
+  debug_kill(fault, precise);
 
   std::vector<int64_t> issues;
   for (int64_t cycle : vector_issues_)
@@ -403,6 +404,7 @@ void Model::take_trap() {
     next_issue_ = trap_.cycle + 6;
   }
   trap_.active = false;
+  debug_after_trap();
 }
 
 int Model::run(int64_t max_cycles) {
@@ -426,15 +428,14 @@ int Model::run(int64_t max_cycles) {
     system_cycle();
     irq_confirm_entry();
 
-    if (cycle_ == halted_cycle_) {
-      log(cycle_, "H");
+    // Every halt is logged, and the APB view is read once the last one has
+    // come and every APB event has been performed
+    if (cycle_ == halted_cycle_) debug_halt_reached();
+    if (debug_finished()) {
       char text[48];
-      // A halt keeps the mode and the sequencer's kernel, and a trap ends both
-      uint32_t status = 1u | (apb_trapped_ ? 4u : 0u) | (loose_ ? 8u : 0u) |
-                        (seq_.busy && !seq_.suspended ? 16u : 0u);
-      std::snprintf(text, sizeof text, "S %02x %02x %03x %08x %03x", status, apb_trap_cause_,
-                    apb_trap_pc_, apb_trap_tval_, apb_start_pc_);
-      log(cycle_, text);
+      std::snprintf(text, sizeof text, "S %02x %02x %03x %08x %03x", halted_status(),
+                    apb_trap_cause_, apb_trap_pc_, apb_trap_tval_, start_pc_);
+      log(final_halt_, text);
       system_halt();
       break;
     }
@@ -442,10 +443,13 @@ int Model::run(int64_t max_cycles) {
     if (entry_.active && cycle_ == entry_.cycle + 3)
       pc_ = (com_.ivec + 4 * uint32_t(entry_.line)) & PC_MASK;
 
+    debug_begin();
+    if (fatal_) break;
     irq_sample();
     irq_decide();
     trigger_step();
     try_issue();
+    debug_end();
     fetch_step();
     trigger_prefetch_step();
     prefetch_step();
@@ -458,7 +462,7 @@ int Model::run(int64_t max_cycles) {
 }
 
 bool Model::stream_blocked() const {
-  if (halt_issued_ || stop_issue_ || entry_.active || irq_block_) return true;
+  if (halt_issued_ || stop_issue_ || entry_.active || irq_block_ || debug_window_) return true;
   if (!trap_.active) return false;
   return trap_.decode ? cycle_ > trap_.cycle : cycle_ > trap_.cycle + 3;
 }

@@ -363,6 +363,8 @@ void Model::sequencer_issue() {
   char text[16];
   std::snprintf(text, sizeof text, "I 1 %03x", pc);
   log(cycle_, text);
+  seq_issued_ = true;
+  seq_issued_pc_ = pc;
   if (slots[4] || slots[5] || slots[6] || slots[7]) vector_issues_.push_back(cycle_);
 
   precise_cause_ = 0;

@@ -171,7 +171,18 @@ bool Model::read_stim(const std::string &path) {
         messages.push_back(where + "bad apb event");
         return false;
       }
-      sys_.apb_events.push_back({cycle, uint32_t(offset), uint32_t(value)});
+      sys_.apb_events.push_back({cycle, uint32_t(offset), uint32_t(value), false});
+      continue;
+    } else if (event == "apbr") {
+      // APB read whose access phase is cycle c, logged as a B event
+      std::string offset_text, extra;
+      uint64_t offset = 0;
+      if (!(fields >> offset_text) || (fields >> extra) || !parse_hex(offset_text, offset) ||
+          cycle < 3 || (offset & 3) || offset > 0xFFF) {
+        messages.push_back(where + "bad apbr event");
+        return false;
+      }
+      sys_.apb_events.push_back({cycle, uint32_t(offset), 0, true});
       continue;
     } else if (event == "time") {
       std::string value;

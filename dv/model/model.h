@@ -207,6 +207,19 @@ struct Entry {
 };
 
 // =============================================================================
+// Debug
+// =============================================================================
+
+constexpr int DEBUG_BREAKPOINTS = 4;
+constexpr int DEBUG_WATCHPOINTS = 2;
+
+// Watchpoints matched by a packet, raised 3 cycles after its issue
+struct WatchHit {
+  int64_t issue = 0;
+  uint32_t bits = 0;
+};
+
+// =============================================================================
 // Model
 // =============================================================================
 
@@ -458,6 +471,53 @@ class Model {
   void dma_forget(const DmaChannel &channel);
   void dma_transfer(int number);
   bool dma_owns(uint32_t endpoint, uint64_t address, bool write) const;
+
+  // ---------------------------------------------------------------------------
+  // Run control from APB, breakpoints and watchpoints (debug.cpp)
+  // ---------------------------------------------------------------------------
+
+  bool debug_group(uint32_t offset) const;
+  bool debug_reserved(uint32_t offset) const;
+  void debug_register(uint32_t offset, uint32_t value);
+  bool debug_apb_write(uint32_t offset, uint32_t value, bool before_run, std::string &problem);
+  bool debug_apb_read(uint32_t offset, std::string &problem);
+  uint32_t halted_status() const;
+  void debug_prepare();
+  void debug_halt_reached();
+  bool debug_finished() const;
+  void debug_request(uint32_t cause);
+  void debug_after_trap();
+  bool breakpoint_hit(int index, uint32_t pc, bool kernel) const;
+  void debug_begin();
+  void debug_end();
+  void watch_access(bool vmem, bool store, const std::vector<uint32_t> &bytes);
+  void debug_kill(int64_t fault, bool precise);
+
+  uint32_t breakpoint_[DEBUG_BREAKPOINTS] = {};
+  uint32_t watch_low_[DEBUG_WATCHPOINTS] = {};
+  uint32_t watch_high_[DEBUG_WATCHPOINTS] = {};
+  uint32_t watch_config_[DEBUG_WATCHPOINTS] = {};
+  std::vector<ApbEvent> debug_writes_;
+  std::vector<WatchHit> watch_hits_;
+  uint32_t debug_cause_ = 0;
+  bool debug_window_ = false;
+  int64_t debug_cycle_ = -1;
+  bool halted_ = false;
+  int64_t last_halt_ = -1;
+  int64_t final_halt_ = -1;
+  int64_t last_start_ = 0;
+  int64_t last_event_ = 0;
+  int64_t restart_cycle_ = -1;
+  bool restart_step_ = false;
+  bool step_armed_ = false;
+  int64_t step_request_ = -1;
+  int64_t halt_write_request_ = -1;
+  bool su_exempt_ = false;
+  uint32_t su_exempt_pc_ = 0;
+  bool seq_exempt_ = false;
+  uint32_t seq_exempt_pc_ = 0;
+  bool seq_issued_ = false;
+  uint32_t seq_issued_pc_ = 0;
 
   // Loop program rules
   int64_t lp_csr_issue_[2] = {-100, -100};

@@ -29,6 +29,10 @@ bool in_background_dmem(uint32_t address) {
 bool in_background_ext(uint64_t address) { return address >= BG_EXT_BASE && address < BG_EXT_END; }
 
 void Model::dmem_access(uint32_t address, int size, bool store) {
+  std::vector<uint32_t> bytes;
+  for (int k = 0; k < size; ++k) bytes.push_back(address + uint32_t(k));
+  watch_access(false, store, bytes);
+
   for (int k = 0; k < size; ++k) {
     if (dma_owns(DMA_DMEM, address + uint32_t(k), store)) {
       char text[64];
@@ -55,6 +59,7 @@ void Model::vmem_access(bool store, uint32_t address, const std::vector<uint32_t
                         const std::vector<uint32_t> &written) {
   int half = (address >> 17) & 1;
   sys_.slots.push_back({issue_, half, store});
+  watch_access(true, store, bytes);
   for (uint32_t where : bytes) {
     if (dma_owns(DMA_VMEM, where, store)) {
       char text[64];
@@ -185,25 +190,11 @@ void Model::drain_buffers() {
 // =============================================================================
 
 bool Model::apb_write(uint32_t offset, uint32_t value, bool before_run, std::string &problem) {
+  // Run control and the debug group
+  if (offset == APB_CTRL || offset == APB_START_PC || debug_group(offset))
+    return debug_apb_write(offset, value, before_run, problem);
+
   switch (offset) {
-    case APB_CTRL:
-      if (!before_run) {
-        problem = "CTRL write during the run is not modelled";
-        return false;
-      }
-      if (value & 0x6) {
-        problem = "CTRL.HALT and CTRL.STEP before RUN are not modelled";
-        return false;
-      }
-      trap_halt_ = (value >> 3) & 1;
-      return true;
-    case APB_START_PC:
-      if (!before_run) {
-        problem = "START_PC write during the run is not modelled";
-        return false;
-      }
-      start_pc_ = value & PC_MASK;
-      return true;
     case APB_PARITY_INJECT:
       dma_.inject_changed |= !dma_.start_order.empty();
       sys_.parity_inject = (sys_.parity_inject & ~0xFFFFFFFFULL) | value;
@@ -233,7 +224,9 @@ void Model::apb_events() {
   for (const ApbEvent &event : sys_.apb_events) {
     if (event.cycle != cycle_) continue;
     std::string problem;
-    if (!apb_write(event.offset, event.value, false, problem)) fatal(problem);
+    bool done = event.read ? debug_apb_read(event.offset, problem)
+                           : apb_write(event.offset, event.value, false, problem);
+    if (!done) fatal(problem);
   }
 }
 

@@ -72,6 +72,7 @@ struct ApbEvent {
   int64_t cycle = 0;
   uint32_t offset = 0;
   uint32_t value = 0;
+  bool read = false;
 };
 
 // =============================================================================

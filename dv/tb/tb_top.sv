@@ -612,10 +612,14 @@ module tb_top;
     bit          level;
     logic [63:0] value;
     longint      step;
+    bit          read;
   } stim_event_t;
 
   stim_event_t        stim_events       [$];
   stim_event_t        apb_events        [$];
+  // Access cycle of the last stimulus write of RUN or STEP, after which the
+  // next halt ends the test
+  longint             last_start = 0;
   logic        [63:0] time_base = 64'd0;
   longint             time_step = 1;
   longint             time_start = 0;
@@ -881,10 +885,10 @@ module tb_top;
     if (apb_events.size() != 0 && cycle + 1 == run_cycle + apb_events[0].cycle - 1) begin
       psel         <= 1'b1;
       penable      <= 1'b0;
-      pwrite       <= 1'b1;
+      pwrite       <= !apb_events[0].read;
       paddr        <= 12'(apb_events[0].line);
       pwdata       <= apb_events[0].value[31:0];
-      pstrb        <= 4'hF;
+      pstrb        <= apb_events[0].read ? 4'h0 : 4'hF;
       pprot        <= 3'b000;
       runtime_stim <= 1'b1;
     end else if (background_on && !runtime_stop && cycle >= poll_due && !stim_near(cycle + 1))
@@ -919,11 +923,19 @@ module tb_top;
         end
         default: begin
           if (!pready || pslverr) begin
-            $error("run-time APB %s 0x%03h: PREADY %b PSLVERR %b",
-                   runtime_stim || runtime_write ? "write" : "read", paddr, pready, pslverr);
+            $error("run-time APB %s 0x%03h: PREADY %b PSLVERR %b", pwrite ? "write" : "read",
+                   paddr, pready, pslverr);
             error_count++;
           end
           if (runtime_stim) begin
+            if (apb_events[0].read) begin
+              if (rel_cycle() != apb_events[0].cycle) begin
+                $error("stimulus APB read of cycle %0d performed in cycle %0d",
+                       apb_events[0].cycle, rel_cycle());
+                error_count++;
+              end
+              $fwrite(log_file, "%08d B %03h %08h\n", apb_events[0].cycle, paddr, prdata);
+            end
             void'(apb_events.pop_front());
           end else if (runtime_write) begin
             rearm_count++;
@@ -1050,8 +1062,10 @@ module tb_top;
 
       if (run_known && cycle >= run_cycle && halted && !halted_prev) begin
         $fwrite(log_file, "%08d H\n", rel_cycle());
-        halt_cycle = rel_cycle();
-        halted_seen = 1'b1;
+        if (rel_cycle() > last_start && !halted_seen) begin
+          halt_cycle  = rel_cycle();
+          halted_seen = 1'b1;
+        end
       end
     end
     halted_prev <= rst_n ? halted : 1'b1;
@@ -1316,7 +1330,7 @@ module tb_top;
         error_count++;
         continue;
       end
-      item = '{cycle: event_cycle, is_time: 0, line: 0, level: 0, value: 0, step: 0};
+      item = '{cycle: event_cycle, is_time: 0, line: 0, level: 0, value: 0, step: 0, read: 0};
       if (kind == "irq" && $sscanf(
               line, "%d %s %d %d", event_cycle, kind, first, second
           ) == 4 && first >= 0 && first < 32) begin
@@ -1338,6 +1352,15 @@ module tb_top;
           ) == 4 && event_cycle >= 3 && first >= 0 && first < 4096 && first % 4 == 0) begin
         item.line  = first;
         item.value = value;
+        apb_events.push_back(item);
+        if (first == APB_CTRL && (value[CTRL_RUN] || value[CTRL_STEP]) && event_cycle > last_start)
+          last_start = event_cycle;
+        continue;
+      end else if (kind == "apbr" && $sscanf(
+              line, "%d %s %h", event_cycle, kind, first
+          ) == 3 && event_cycle >= 3 && first >= 0 && first < 4096 && first % 4 == 0) begin
+        item.line = first;
+        item.read = 1'b1;
         apb_events.push_back(item);
         continue;
       end else begin
@@ -1542,7 +1565,8 @@ module tb_top;
     end
     runtime_bus = 1'b1;
 
-    wait (halted_seen);
+    // Stimulus APB accesses may follow the last halt
+    wait (halted_seen && apb_events.size() == 0);
     wait (axi_stim.size() == 0 && axi_stim_busy == 0);
     runtime_stop = 1'b1;
     repeat (DRAIN_CYCLES) @(posedge clk);
