@@ -82,21 +82,22 @@ bool Model::debug_apb_write(uint32_t offset, uint32_t value, bool before_run,
     if (before_run)
       debug_register(offset, value);
     else
-      debug_writes_.push_back({cycle_, offset, value});
+      debug_writes_.push_back({cycle_, offset, value, false});
     return true;
   }
 
   if (offset == APB_START_PC) {
-    if (!before_run && !halted_) {
+    if (!before_run && !(halted_ && cycle_ > last_halt_)) {
       problem = "START_PC write while the core runs is not modelled";
       return false;
     }
     start_pc_ = value & PC_MASK;
     apb_start_pc_ = start_pc_;
+    breakpoint_masked_[0] = false;
     return true;
   }
 
-  // CTRL: TRAP_HALT takes the written value, and RUN wins over STEP
+  // CTRL: TRAP_HALT takes every written value, and RUN wins over STEP
   if (before_run) {
     if (value & (CTRL_HALT | CTRL_STEP)) {
       problem = "CTRL.HALT and CTRL.STEP before RUN are not modelled";
@@ -106,22 +107,22 @@ bool Model::debug_apb_write(uint32_t offset, uint32_t value, bool before_run,
     return true;
   }
   trap_halt_ = value & CTRL_TRAP_HALT;
-  bool start = value & (CTRL_RUN | CTRL_STEP);
-  bool halt = value & CTRL_HALT;
-  if (!start && !halt) return true;
-  if (halted_) {
-    if (start) {
-      restart_cycle_ = cycle_ + 1;
-      restart_step_ = !(value & CTRL_RUN);
-    }
+
+  // STATUS.HALTED of the access cycle decides which bits take effect
+  bool halted = halted_ || cycle_ == halted_cycle_;
+  if (halted) {
+    if (!(value & (CTRL_RUN | CTRL_STEP))) return true;
+    restart_cycle_ = cycle_ + 1;
+    restart_step_ = !(value & CTRL_RUN);
+    debug_cause_ = 0;
     return true;
   }
-  if (stop_issue_ || halt_issued_ || debug_window_ || entry_.active ||
-      (trap_.active && trap_halt_)) {
-    problem = "CTRL write of RUN, HALT or STEP while the core stops is not modelled";
+  if (!(value & CTRL_HALT)) return true;
+  if (stop_issue_) {
+    problem = "CTRL.HALT between a halt boundary and the rise of o_halted is not modelled";
     return false;
   }
-  if (halt && !start) halt_write_request_ = cycle_ + 1;
+  halt_write_request_ = cycle_ + 1;
   return true;
 }
 
@@ -129,10 +130,13 @@ bool Model::debug_apb_write(uint32_t offset, uint32_t value, bool before_run,
 // APB reads
 // =============================================================================
 
+// The control group is read only while the core is halted, from the cycle
+// after the rise of o_halted, because the cycle in which START_PC and STATUS
+// change at a halt is not architected
 bool Model::debug_apb_read(uint32_t offset, std::string &problem) {
-  bool state = offset != APB_ID && offset != APB_PARITY_INJECT && offset != APB_PARITY_INJ_HI &&
-               !(debug_group(offset) && offset != APB_DBG_CAUSE);
-  if (state && !(halted_ && cycle_ > last_halt_)) {
+  bool any_time = offset == APB_ID || offset == APB_PARITY_INJECT ||
+                  offset == APB_PARITY_INJ_HI || debug_group(offset);
+  if (!any_time && !(halted_ && cycle_ > last_halt_)) {
     problem = "APB read of a control register while the core runs is not modelled";
     return false;
   }
@@ -206,41 +210,92 @@ void Model::debug_prepare() {
     if (!event.read && event.offset == APB_CTRL && (event.value & (CTRL_RUN | CTRL_STEP)))
       last_start_ = std::max(last_start_, event.cycle);
   }
-  su_exempt_ = true;
-  su_exempt_pc_ = pc_ & PC_MASK;
 }
+
+// No trigger start in a debug window or up to E + 2 of a RUN or STEP. An
+// interrupt pending at RUN or STEP is taken as if its line rose in E + 1, so
+// its window starts in E + 2.
+bool Model::debug_blocks() const { return debug_window_ || cycle_ <= run_release_; }
+
+bool Model::debug_blocks_entry() const { return debug_window_ || cycle_ < run_release_; }
 
 // =============================================================================
 // Requests
 // =============================================================================
 
-void Model::debug_request(uint32_t cause) {
-  debug_cause_ |= cause;
-  if (debug_window_) return;
-  if (entry_.active) {
-    fatal("debug halt request in an interrupt window is not modelled");
-    return;
-  }
-  if (stop_issue_ || halt_issued_) {
-    fatal("debug halt request while the core stops is not modelled");
-    return;
-  }
+void Model::debug_open(int64_t cycle, bool again) {
   debug_window_ = true;
-  debug_cycle_ = cycle_;
-  halted_cycle_ = cycle_ + 6;
+  debug_again_ = again;
+  debug_cycle_ = cycle;
+  halted_cycle_ = cycle + 6;
 }
 
-// A trap taken inside the window closes it. With TRAP_HALT the trap halts the
-// core, and otherwise a new window opens after the entry, so the core halts at
-// the handler's first packet.
-void Model::debug_after_trap() {
-  if (!debug_window_) return;
-  if (trap_halt_) {
-    debug_window_ = false;
+void Model::debug_request(uint32_t cause) {
+  debug_cause_ |= cause;
+  bool again = cause & ~0xFu;
+
+  // A request joins an open halt or debug window
+  if (debug_window_) {
+    debug_again_ |= again;
     return;
   }
-  debug_cycle_ = cycle_;
-  halted_cycle_ = cycle_ + 6;
+  if (halt_issued_) return;
+  if (stop_issue_) {
+    fatal("debug halt request between a halt boundary and the rise of o_halted");
+    return;
+  }
+
+  // A request in a decode-trap window is raised again after the entry
+  if (trap_.active && trap_.decode && cycle_ > trap_.cycle) {
+    debug_deferred_ |= again;
+    return;
+  }
+
+  // An interrupt window becomes a debug halt with the same boundary, and the
+  // line stays pending
+  if (entry_.active) {
+    irq_pending_ |= 1u << entry_.line;
+    if (entry_.suspended_kernel) seq_.suspended = false;
+    if (entry_.was_loose) {
+      loose_ = true;
+      if (!mode_changes_.empty() && mode_changes_.back().first == entry_.cycle)
+        mode_changes_.pop_back();
+    }
+    if (cycle_ >= entry_.cycle + 2) {
+      char text[32];
+      std::snprintf(text, sizeof text, "T %02x %03x %08x", 0x20 + entry_.line, entry_.epc,
+                    entry_.eseq);
+      std::string logged = text;
+      for (auto it = log_.rbegin(); it != log_.rend(); ++it) {
+        if (it->size() > 9 && it->substr(9) == logged) {
+          log_.erase(std::next(it).base());
+          break;
+        }
+      }
+    }
+    entry_.active = false;
+    debug_open(entry_.cycle, again);
+    return;
+  }
+  debug_open(cycle_, again);
+}
+
+// A trap taken in or before the window closes it. A HALT, step or watchpoint
+// request opens a new window in the next cycle, so the core halts at the
+// handler's first packet, and a breakpoint request is dropped. With TRAP_HALT
+// the trap halts the core.
+void Model::debug_after_trap() {
+  bool again = debug_deferred_ || (debug_window_ && debug_again_);
+  debug_window_ = false;
+  debug_deferred_ = false;
+  breakpoint_masked_[0] = false;
+  breakpoint_masked_[1] = false;
+  if (again && !trap_halt_) debug_open(cycle_, true);
+}
+
+void Model::debug_entry_taken() {
+  breakpoint_masked_[0] = false;
+  breakpoint_masked_[1] = false;
 }
 
 bool Model::breakpoint_hit(int index, uint32_t pc, bool kernel) const {
@@ -261,14 +316,10 @@ void Model::debug_begin() {
     stop_issue_ = false;
     halt_issued_ = false;
     apb_trapped_ = false;
-    debug_cause_ = 0;
     pc_ = start_pc_ & PC_MASK;
     next_issue_ = cycle_ + 2;
-    su_exempt_ = true;
-    su_exempt_pc_ = pc_;
-    seq_exempt_ = seq_.busy && !seq_.suspended;
-    seq_exempt_pc_ = seq_.pc & PC_MASK;
-    if (seq_exempt_) seq_.next_issue = std::max(seq_.next_issue, cycle_ + 2);
+    run_release_ = cycle_ + 1;
+    if (seq_.busy && !seq_.suspended) seq_.next_issue = std::max(seq_.next_issue, cycle_ + 2);
     step_armed_ = restart_step_;
     restart_cycle_ = -1;
   }
@@ -279,18 +330,33 @@ void Model::debug_begin() {
     stop_issue_ = true;
     apb_start_pc_ = pc_ & PC_MASK;
   }
+
+  // Watchpoints compare with the registers of t + 2
+  for (WatchHit &hit : watch_hits_) {
+    if (hit.issue + 2 != cycle_) continue;
+    for (int index = 0; index < DEBUG_WATCHPOINTS; ++index) {
+      uint32_t config = watch_config_[index];
+      if (bool(config & WP_VMEM) != hit.vmem) continue;
+      if (!(config & (hit.store ? WP_WRITE : WP_READ))) continue;
+      for (uint32_t where : hit.bytes) {
+        if (where >= watch_low_[index] && where <= watch_high_[index]) {
+          hit.bits |= 1u << index;
+          break;
+        }
+      }
+    }
+  }
   if (halted_ || stop_issue_) return;
 
-  // A window opened in this cycle does not stop a breakpoint of this cycle
-  bool open = stream_blocked();
   uint32_t cause = 0;
   if (cycle_ == halt_write_request_) cause |= CAUSE_HALT;
   if (cycle_ == step_request_) cause |= CAUSE_STEP;
 
+  // A packet that a precise trap cancels raises nothing
   std::vector<WatchHit> waiting;
-  for (const WatchHit &hit : watch_hits_) {
+  for (WatchHit &hit : watch_hits_) {
     if (hit.issue + 3 > cycle_) {
-      waiting.push_back(hit);
+      waiting.push_back(std::move(hit));
       continue;
     }
     bool cancelled = trap_.active && !trap_.decode && trap_.cycle <= hit.issue;
@@ -298,23 +364,32 @@ void Model::debug_begin() {
   }
   watch_hits_.swap(waiting);
 
-  if (!open && cycle_ >= next_issue_ && !(su_exempt_ && (pc_ & PC_MASK) == su_exempt_pc_))
+  // Breakpoints see only windows opened in earlier cycles
+  bool open = stream_blocked();
+  uint32_t breakpoints = 0;
+  if (!open && cycle_ >= next_issue_ && !breakpoint_masked_[0]) {
     for (int index = 0; index < DEBUG_BREAKPOINTS; ++index)
-      if (breakpoint_hit(index, pc_ & PC_MASK, false)) cause |= 1u << (CAUSE_BP + index);
+      if (breakpoint_hit(index, pc_ & PC_MASK, false)) breakpoints |= 1u << index;
+    breakpoint_masked_[0] = breakpoints != 0;
+  }
   uint32_t kernel_pc = seq_.pc & PC_MASK;
-  if (!open && seq_.busy && !seq_.suspended && cycle_ >= seq_.next_issue &&
-      !(seq_exempt_ && kernel_pc == seq_exempt_pc_))
+  if (!open && seq_.busy && !seq_.suspended && !seq_.refetch && cycle_ >= seq_.next_issue &&
+      !breakpoint_masked_[1]) {
+    uint32_t kernel = 0;
     for (int index = 0; index < DEBUG_BREAKPOINTS; ++index)
-      if (breakpoint_hit(index, kernel_pc, true)) cause |= 1u << (CAUSE_BP + index);
+      if (breakpoint_hit(index, kernel_pc, true)) kernel |= 1u << index;
+    breakpoint_masked_[1] = kernel != 0;
+    breakpoints |= kernel;
+  }
+  cause |= breakpoints << CAUSE_BP;
 
   if (cause) debug_request(cause);
 }
 
-// Issue of this cycle ends an exemption and arms the request of a step
+// Issue of this cycle ends a breakpoint's mask and arms the request of a step
 void Model::debug_end() {
-  if (su_issued_ && su_exempt_ && !su_issues_.empty() && su_issues_.back().second == su_exempt_pc_)
-    su_exempt_ = false;
-  if (seq_issued_ && seq_exempt_ && seq_issued_pc_ == seq_exempt_pc_) seq_exempt_ = false;
+  if (su_issued_) breakpoint_masked_[0] = false;
+  if (seq_issued_ || !seq_.busy || seq_.suspended) breakpoint_masked_[1] = false;
   if (step_armed_ && (su_issued_ || seq_issued_)) {
     step_armed_ = false;
     step_request_ = cycle_ + 1;
@@ -326,21 +401,14 @@ void Model::debug_end() {
 // Watchpoints
 // =============================================================================
 
-// Every byte of the access counts, whatever the predicate
+// Every byte of a vector access counts, whatever its predicate
 void Model::watch_access(bool vmem, bool store, const std::vector<uint32_t> &bytes) {
-  uint32_t hits = 0;
-  for (int index = 0; index < DEBUG_WATCHPOINTS; ++index) {
-    uint32_t config = watch_config_[index];
-    if (bool(config & WP_VMEM) != vmem) continue;
-    if (!(config & (store ? WP_WRITE : WP_READ))) continue;
-    for (uint32_t where : bytes) {
-      if (where >= watch_low_[index] && where <= watch_high_[index]) {
-        hits |= 1u << index;
-        break;
-      }
-    }
-  }
-  if (hits) watch_hits_.push_back({issue_, hits});
+  WatchHit hit;
+  hit.issue = issue_;
+  hit.vmem = vmem;
+  hit.store = store;
+  hit.bytes = bytes;
+  watch_hits_.push_back(std::move(hit));
 }
 
 void Model::debug_kill(int64_t fault, bool precise) {

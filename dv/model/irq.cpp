@@ -60,7 +60,7 @@ void Model::irq_sample() {
 // The streams stop in the cycle after the line is sampled, and the entry
 // state is written once every older CSR write has committed
 void Model::irq_decide() {
-  if (entry_.active || halt_issued_ || stop_issue_ || debug_window_) return;
+  if (entry_.active || halt_issued_ || stop_issue_ || debug_blocks_entry()) return;
   if (!(com_.status & 1u)) return;
   uint32_t ready = irq_pending_ & irq_enable_;
   if (!ready) return;
@@ -135,6 +135,7 @@ void Model::irq_finish_entry() {
   pc_ = (com_.ivec + 4 * uint32_t(entry_.line)) & PC_MASK;
   next_issue_ = entry_.cycle + 5;
   entry_.active = false;
+  debug_entry_taken();
 }
 
 // =============================================================================
@@ -311,7 +312,7 @@ void Model::trigger_cancel() {
     trigger_claim_ = -1;
     return;
   }
-  bool cancel = entry_.active || halt_issued_ || stop_issue_ || debug_window_;
+  bool cancel = entry_.active || halt_issued_ || stop_issue_ || debug_blocks();
   if (trap_.active) {
     cancel |= trap_.cycle + 3 <= trigger_first_ - 1;
     cancel |= trap_.decode && cycle_ == trigger_first_;
@@ -353,7 +354,7 @@ void Model::trigger_step() {
   bool trap_now = trap_.active && (trap_.decode || trap_.cycle + 3 == cycle_);
   bool start_ok = loose_ && !seq_.busy && !seq_.suspended && !in_flight &&
                   !(vis_.status & 4u) && resident(kernel) && !entry_.active &&
-                  !halt_issued_ && !stop_issue_ && !debug_window_ && !trap_now;
+                  !halt_issued_ && !stop_issue_ && !debug_blocks() && !trap_now;
   for (int index = 0; index < TRIGGERS; ++index) {
     if (!((due >> index) & 1u)) continue;
     if (index == first && start_ok) {

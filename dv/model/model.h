@@ -213,9 +213,13 @@ struct Entry {
 constexpr int DEBUG_BREAKPOINTS = 4;
 constexpr int DEBUG_WATCHPOINTS = 2;
 
-// Watchpoints matched by a packet, raised 3 cycles after its issue
+// An access of a packet issued in t, compared with the watchpoints of t + 2
+// and raised in t + 3
 struct WatchHit {
   int64_t issue = 0;
+  bool vmem = false;
+  bool store = false;
+  std::vector<uint32_t> bytes;
   uint32_t bits = 0;
 };
 
@@ -485,8 +489,12 @@ class Model {
   void debug_prepare();
   void debug_halt_reached();
   bool debug_finished() const;
+  bool debug_blocks() const;
+  bool debug_blocks_entry() const;
   void debug_request(uint32_t cause);
+  void debug_open(int64_t cycle, bool again);
   void debug_after_trap();
+  void debug_entry_taken();
   bool breakpoint_hit(int index, uint32_t pc, bool kernel) const;
   void debug_begin();
   void debug_end();
@@ -501,6 +509,8 @@ class Model {
   std::vector<WatchHit> watch_hits_;
   uint32_t debug_cause_ = 0;
   bool debug_window_ = false;
+  bool debug_again_ = false;
+  bool debug_deferred_ = false;
   int64_t debug_cycle_ = -1;
   bool halted_ = false;
   int64_t last_halt_ = -1;
@@ -508,14 +518,12 @@ class Model {
   int64_t last_start_ = 0;
   int64_t last_event_ = 0;
   int64_t restart_cycle_ = -1;
+  int64_t run_release_ = -1;
   bool restart_step_ = false;
   bool step_armed_ = false;
   int64_t step_request_ = -1;
   int64_t halt_write_request_ = -1;
-  bool su_exempt_ = false;
-  uint32_t su_exempt_pc_ = 0;
-  bool seq_exempt_ = false;
-  uint32_t seq_exempt_pc_ = 0;
+  bool breakpoint_masked_[2] = {};
   bool seq_issued_ = false;
   uint32_t seq_issued_pc_ = 0;
 
