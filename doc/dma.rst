@@ -229,11 +229,17 @@ two beats give one burst per row.
 6 Completion and Errors
 =======================
 
+6.1 Completion
+--------------
+
 A channel is BUSY from START until its last burst has completed. A burst to AXI
 completes with its B response, and a burst to a local memory with the grant of
 its last line write. When the last burst completes, the channel sets DONE, and
 the done event pulses in the same cycle if CFG.DONE_IE is set. A program that
 reads DONE as 1 therefore finds every byte of the transfer in its destination.
+
+6.2 Errors
+----------
 
 A channel stops on the first error of the following table. It issues no more
 bursts, and its bursts in flight run to their end, but no burst of the channel
@@ -255,6 +261,62 @@ Cause  Name             Event
 The first error of a channel sets its cause. Of errors in one cycle, an R
 response is kept ahead of a B response, and a B response ahead of a parity
 error. An error is kept ahead of STOP.
+
+Every end with ERROR pulses the error event when CFG.ERR_IE is set, including
+an invalid descriptor and a STOP. A STOP reaches only a busy channel, and a
+STOP of a channel that has already ended has no effect.
+
+6.3 Waiting for a Channel
+-------------------------
+
+A program learns that a channel has ended by reading its STATUS or SUMMARY, or
+by taking interrupt line 29 or 30, and the SoC learns it from ``o_irq``. The
+cycle in which a transfer ends depends on the memory cycles that the core
+leaves idle and on the AXI latency, so a program waits in a loop or in a
+handler and never for a fixed number of cycles. What each observation
+guarantees is listed in the following table.
+
+======================================  ========================================================
+Observation                             Guarantee
+======================================  ========================================================
+STATUS.DONE, or its SUMMARY bit,        every byte of the transfer is in its destination, so a
+reads 1                                 core access issued after the read, or a transfer
+                                        started after it, finds the new bytes
+STATUS.ERROR, or its SUMMARY bit,       CAUSE holds the first error, no burst of the channel
+reads 1                                 writes its destination any more, and the destination
+                                        bytes of the transfer are undefined
+DONE and ERROR read 0                   nothing, because the transfer can end in any later cycle
+pending bit 29 set, or entry of line    a channel with CFG.DONE_IE set has set DONE since the
+29                                      bit was last cleared
+pending bit 30 set, or entry of line    a channel with CFG.ERR_IE set has set ERROR since the
+30                                      bit was last cleared
+``o_irq`` high                          a pending bit of line 29, 30 or 31 is set and enabled in
+                                        IRQ_OUT_EN
+======================================  ========================================================
+
+After DONE or ERROR has been read as 1, the channel is idle, and its
+descriptor registers, CTRL.START and the W1C bits of STATUS may be written.
+A program waits for DONE or ERROR rather than for BUSY to fall, because BUSY
+reads 0 until the cycle after the START.
+
+Only a read of STATUS or SUMMARY names the channel. The events of several
+channels that end before pending bit 29 is cleared set it once and give one
+interrupt entry, so a handler reads SUMMARY or the STATUS of every channel it
+started, and it clears DONE or ERROR of each channel that it has seen end. A
+done or error event acts on the interrupt unit like the rising edge of its line
+in the cycle of the event, with the priority, enables and entry timing of the
+Meilen-VDSP Trigger and Interrupt Unit datasheet, section 3. IRQ_OUT_EN is
+independent of IRQ_ENABLE, so ``o_irq`` follows the pending bit whether or not
+the core takes the line, and it falls after the bit is cleared by a W1C write or
+by the entry of the line.
+
+A program knows the outcome of a STOP only when the channel cannot have ended
+before the STOP takes effect. No endpoint takes more than 64 bytes in a cycle,
+so a transfer of *N* bytes without an error, started by a START that takes
+effect at the end of cycle *S*, reads DONE as 1 no earlier than cycle
+*S* + 1 + *N* / 64, rounded up. A STOP in an earlier cycle ends the channel
+with ERROR and cause 5. The bytes written before the STOP are undefined, as
+after any error.
 
 7 Register Access
 =================

@@ -111,6 +111,8 @@ S      STATUS (2), TRAP_CAUSE (2), TRAP_PC (3),     APB registers read after the
 G      channel (1), STATUS (2)                      DMA channel status read once every channel
                                                     is idle after the halt, logged at the
                                                     cycle of H
+O      level (1)                                    ``o_irq`` changed, logged only in a test
+                                                    compared by final state (section 7.4)
 =====  ===========================================  ==========================================
 
 An interrupt entry is logged as a T event whose cause is 0x20 plus the line,
@@ -149,6 +151,7 @@ Option                          Meaning
 ``;! background off``           run without the background DMA of section 6
 ``;! plusargs <plusargs>``      add simulator plusargs, ahead of those of the runner
 ``;! reference dma <args>``     check the DMA results with ``dv/dma_reference.py``
+``;! compare final``            compare by final state (section 7.4)
 ==============================  ==========================================================
 
 2.9 Parity in the model
@@ -306,9 +309,10 @@ and on the AXI latency. The architected results are the register values read
 back, the final contents of every destination, the final status of every
 channel, and the packet timing of the core, which DMA traffic never changes.
 A test therefore compares the commit log, the memory image and the G lines of
-the channel status, and never the cycle of a poll. A program that reads
-STATUS, CTRL or SUMMARY of a channel that may still run, writes a register of
-such a channel, or writes STOP is reported as a program error by the model.
+the channel status, and never the cycle of a poll. Unless the test is
+compared by final state (section 7.4), a program that reads STATUS, CTRL or
+SUMMARY of a channel that may still run, writes a register of such a channel,
+or writes STOP is reported as a program error by the model.
 
 7.2 Model
 ---------
@@ -340,12 +344,49 @@ the simulation's memory image, and it fails when it compared nothing. Sources
 written by the program before the START are outside its reach, so the
 programs that it checks take their sources from the load image.
 
-7.4 Limits of the comparison
+7.4 Final-state comparison
+--------------------------
+
+A program that polls a channel or takes line 29 or 30 issues a number of
+packets that depends on the cycle in which its transfers end, so its commit
+log cannot match the model's. Such a program carries ``;! compare final``. The
+runner then passes ``--final 1`` to the model and ``+final=1`` to the
+testbench, and it compares only results that do not depend on that cycle:
+
+* the memory image, which holds the program's own result words (the STATUS
+  values that it read once a channel had ended, copies of destinations made
+  after DONE read 1, counts kept by its handlers) beside the destinations;
+* the H, S and G events;
+* every T event, reduced to its cause, so an interrupt entry counts by its line;
+* the O events, which give every change of ``o_irq`` from cycle *E* on.
+
+These events are compared as sorted lists without their cycle. A missing,
+doubled or misplaced interrupt entry, a wrong final STATUS and a wrong number
+of rises of ``o_irq`` therefore fail the test, and so does a copy that the
+program made after reading DONE if DONE read 1 before the data were in place.
+The test also fails when the model's log holds no H or G event or the check
+list is empty. The rest of the commit log is not compared.
+
+In this mode the model ends each transfer in the first cycle in which the
+Meilen-VDSP DMA Engine datasheet, section 6.3, allows it to end: an invalid
+descriptor in the cycle after its START, and a valid transfer of *N* bytes in
+cycle *S* + 1 + *N* / 64, rounded up. In that cycle the model moves the data,
+sets STATUS, and pulses the done or error event when CFG enables it. Until the
+program reads the channel's STATUS or SUMMARY with DONE or ERROR set, the
+channel keeps its bytes and registers under the rules of section 7.2, and the
+bytes are released for the packets that issue after that read. A STOP that takes
+effect in a cycle after the START and before the channel could end is modelled,
+and it ends the channel with cause 5 and unknown destination bytes. A STOP after
+the program has read DONE or ERROR has no effect. Any other STOP is a program
+error, because its outcome depends on timing, and so is a STOP of a channel that
+meets an AXI or parity error. SUMMARY bits of the background channels read 0 in
+the model, so a program masks them before it stores a SUMMARY value.
+
+7.5 Limits of the comparison
 ----------------------------
 
-A program cannot poll DONE, because the model does not know when a channel
-ends. The rule that the data are in place once DONE reads 1, the done and
-error events and interrupt lines 29 and 30 are therefore not checked by the
-program tests. STOP is not modelled. The background channels share the
-manager port with the program's channels, so plusargs that slow the manager
-port slow both.
+Outside the final-state comparison a program cannot poll DONE, because the
+model does not know when a channel ends. A test compared by final state checks
+the data rule, the events and ``o_irq`` by their results, and never by the
+cycle in which DONE, an event or ``o_irq`` rises. The background channels share the manager port with the
+program's channels, so plusargs that slow the manager port slow both.
