@@ -1085,6 +1085,25 @@ module tb_top;
   end
 
   // ===========================================================================
+  // Interrupt request to the SoC
+  // ===========================================================================
+
+  // Logged only in a test compared by final state, where every change of
+  // o_irq from the run cycle on is compared without its cycle
+  bit   final_state = 1'b0;
+  logic irq_out_logged = 1'b0;
+
+  initial void'($value$plusargs("final=%d", final_state));
+
+  always @(posedge clk) begin
+    if (final_state && log_file != 0 && rst_n && run_known && cycle >= run_cycle &&
+        irq_out !== irq_out_logged) begin
+      $fwrite(log_file, "%08d O %01h\n", rel_cycle(), irq_out);
+      irq_out_logged <= irq_out;
+    end
+  end
+
+  // ===========================================================================
   // AXI template accesses during the run
   // ===========================================================================
 
