@@ -232,8 +232,17 @@ void Model::tiu_write(uint32_t number, uint32_t value, int64_t commit) {
 void Model::tiu_end_cycle() {
   for (auto &change : tiu_writes_) change();
   tiu_writes_.clear();
-  irq_pending_ |= irq_rising_;
+  irq_pending_ |= irq_rising_ | dma_event_lines();
   irq_level_previous_ = irq_level_;
+  irq_out_update(cycle_ + 1);
+}
+
+// o_irq is logged only in a test compared by final state
+void Model::irq_out_update(int64_t cycle) {
+  bool level = (irq_pending_ & irq_out_enable_) != 0;
+  if (!dma_.final_state || level == irq_out_level_) return;
+  irq_out_level_ = level;
+  log(cycle, level ? "O 1" : "O 0");
 }
 
 // =============================================================================

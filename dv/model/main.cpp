@@ -89,7 +89,7 @@ void usage() {
   std::fprintf(stderr,
                "usage: mvd_model --lanes N --load F.load --check F.check [--apb F.apb]\n"
                "                 [--stim F.stim] --log OUT.log --image OUT.img [--max-cycles N]\n"
-               "                 [--background 0|1]\n"
+               "                 [--background 0|1] [--final 0|1]\n"
                "       mvd_model --self-test < operations\n");
 }
 
@@ -104,6 +104,7 @@ int main(int argc, char **argv) {
   long long max_cycles = 100000;
   std::string load, check, apb, stim, log, image;
   bool background = false;
+  bool final_state = false;
 
   for (int index = 1; index < argc; ++index) {
     std::string option = argv[index];
@@ -122,6 +123,7 @@ int main(int argc, char **argv) {
     else if (option == "--image") image = value;
     else if (option == "--max-cycles") max_cycles = std::atoll(value.c_str());
     else if (option == "--background") background = std::atoi(value.c_str()) != 0;
+    else if (option == "--final") final_state = std::atoi(value.c_str()) != 0;
     else {
       usage();
       return 1;
@@ -135,6 +137,7 @@ int main(int argc, char **argv) {
 
   mvd::Model model(lanes);
   model.set_background(background);
+  model.set_final(final_state);
   bool ready = model.read_load(load) && model.read_check(check) &&
                (apb.empty() || model.read_apb(apb)) && (stim.empty() || model.read_stim(stim));
   int status = mvd::EXIT_PROGRAM_ERROR;

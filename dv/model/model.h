@@ -229,6 +229,9 @@ class Model {
   // The testbench runs its background DMA on channels 4 to 7
   void set_background(bool on) { sys_.background = on; }
 
+  // Compared by final state: DMA transfers end during the run
+  void set_final(bool on) { dma_.final_state = on; }
+
  private:
   // Run control
   void kill_younger();
@@ -451,13 +454,24 @@ class Model {
   void dma_finish();
   void dma_error(const DmaWrite &write, const std::string &text);
   void dma_apply(const DmaWrite &write);
-  void dma_start(int number);
+  void dma_start(int number, int64_t cycle);
   uint32_t dma_status(int number) const;
   uint8_t dma_read(uint32_t endpoint, uint64_t address, bool &defined);
   void dma_write(uint32_t endpoint, uint64_t address, uint8_t value, bool defined);
   void dma_forget(const DmaChannel &channel);
   void dma_transfer(int number);
   bool dma_owns(uint32_t endpoint, uint64_t address, bool write) const;
+
+  // Final-state mode (dma.cpp, irq.cpp)
+  uint32_t dma_first_error(const DmaChannel &channel, bool &timing);
+  void dma_stop(const DmaWrite &write, int number);
+  void dma_progress();
+  void dma_release();
+  void dma_kill(int64_t fault, bool precise);
+  uint32_t dma_read_status(int number, bool &released);
+  uint32_t dma_event_lines();
+  void irq_out_update(int64_t cycle);
+  bool irq_out_level_ = false;
 
   // Loop program rules
   int64_t lp_csr_issue_[2] = {-100, -100};

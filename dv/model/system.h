@@ -128,6 +128,20 @@ struct DmaChannel {
   uint32_t cause = 0;
   std::vector<uint64_t> source_bytes;
   std::vector<uint64_t> destination_bytes;
+
+  // Final-state mode: the transfer ends in the model's own cycle, and the
+  // program owns the bytes again once it has read DONE or ERROR
+  int64_t start_cycle = -1;
+  int64_t end_cycle = -1;
+  bool ended = false;
+  bool stopped = false;
+  uint32_t previous_status = 0;
+};
+
+// A read of STATUS or SUMMARY that saw a channel end
+struct DmaRelease {
+  int64_t issue = 0;
+  int channel = 0;
 };
 
 struct Dma {
@@ -136,6 +150,10 @@ struct Dma {
   std::vector<int> start_order;
   uint64_t inject_at_start = 0;
   bool inject_changed = false;
+
+  bool final_state = false;
+  uint32_t event_lines = 0;
+  std::vector<DmaRelease> releases;
 };
 
 struct System {
