@@ -107,7 +107,16 @@ DMA control               SU and APB write one register in one cycle, ``wait`` w
                           DMA writes the other half, reset with bursts in flight and an
                           access in the first cycle after it (``dma_su_apb_same_cycle``,
                           ``dma_wait_other_half``, ``bus_dma_reset``)
-DMA interrupts            lines 29 and 30 from DONE_IE and ERR_IE at the top level            planned
+DMA completion            DONE and SUMMARY polled and the destination copied out for VMEM,    built
+                          DMEM and AXI destinations, an AXI destination read back by a
+                          second transfer, two channels ending close together, polling in
+                          loose mode beside a kernel, STOP in the cycle after START,
+                          compared by final state (``dma_poll_*``)
+DMA interrupts            line 29 from DONE_IE with the destination copied by the handler,    built
+                          line 30 from SLVERR, DECERR, an invalid descriptor and STOP, two
+                          done events with one entry, line 29 while a kernel runs,
+                          ``o_irq`` through IRQ_OUT_EN with the line enabled in the core and
+                          not, compared by final state (``dma_irq_*``)
 Background DMA            channels 4 to 7 move data between the AXI memory and both halves    built
                           of the VMEM and DMEM beside every program test, checked at the
                           end
