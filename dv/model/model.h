@@ -436,6 +436,17 @@ class Model {
   // VMEM ports, parity injection, APB events and DMA (system.cpp, dma.cpp)
   System sys_;
   Dma dma_;
+  // Final-state mode (dma.cpp, irq.cpp)
+  uint32_t dma_first_error(const DmaChannel &channel, bool &timing);
+  void dma_stop(const DmaWrite &write, int number);
+  void dma_progress();
+  void dma_release();
+  void dma_kill(int64_t fault, bool precise);
+  uint32_t dma_read_status(int number, bool &released);
+  uint32_t dma_event_lines();
+  void irq_out_update(int64_t cycle);
+  bool irq_out_level_ = false;
+
   void vmem_access(bool store, uint32_t address, const std::vector<uint32_t> &bytes,
                    const std::vector<uint32_t> &written);
   void dmem_access(uint32_t address, int size, bool store);
@@ -461,17 +472,6 @@ class Model {
   void dma_forget(const DmaChannel &channel);
   void dma_transfer(int number);
   bool dma_owns(uint32_t endpoint, uint64_t address, bool write) const;
-
-  // Final-state mode (dma.cpp, irq.cpp)
-  uint32_t dma_first_error(const DmaChannel &channel, bool &timing);
-  void dma_stop(const DmaWrite &write, int number);
-  void dma_progress();
-  void dma_release();
-  void dma_kill(int64_t fault, bool precise);
-  uint32_t dma_read_status(int number, bool &released);
-  uint32_t dma_event_lines();
-  void irq_out_update(int64_t cycle);
-  bool irq_out_level_ = false;
 
   // Loop program rules
   int64_t lp_csr_issue_[2] = {-100, -100};
