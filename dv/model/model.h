@@ -449,6 +449,7 @@ class Model {
   // VMEM ports, parity injection, APB events and DMA (system.cpp, dma.cpp)
   System sys_;
   Dma dma_;
+
   // Final-state mode (dma.cpp, irq.cpp)
   uint32_t dma_first_error(const DmaChannel &channel, bool &timing);
   void dma_stop(const DmaWrite &write, int number);
