@@ -297,7 +297,10 @@ pending bit 30 set, or entry of line    a channel with CFG.ERR_IE set has set ER
 After DONE or ERROR has been read as 1, the channel is idle, and its
 descriptor registers, CTRL.START and the W1C bits of STATUS may be written.
 A program waits for DONE or ERROR rather than for BUSY to fall, because BUSY
-reads 0 until the cycle after the START.
+reads 0 until the cycle after the START. A ``csrw`` of CTRL.START takes effect
+at its commit, 4 cycles after its issue, and a read before then still returns
+the DONE or ERROR of the previous transfer, so a program that starts a channel
+again issues its first poll 5 or more cycles after the ``csrw``.
 
 Only a read of STATUS or SUMMARY names the channel. The events of several
 channels that end before pending bit 29 is cleared set it once and give one
