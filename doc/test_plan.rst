@@ -110,8 +110,10 @@ DMA control               SU and APB write one register in one cycle, ``wait`` w
 DMA completion            DONE and SUMMARY polled and the destination copied out for VMEM,    built
                           DMEM and AXI destinations, an AXI destination read back by a
                           second transfer, two channels ending close together, polling in
-                          loose mode beside a kernel, STOP in the cycle after START,
-                          compared by final state (``dma_poll_*``)
+                          loose mode beside a kernel, a channel started again once DONE
+                          reads 1 and polled too soon after (a program error), STOP in the
+                          cycle after START, random AXI delays and reordering, compared by
+                          final state (``dma_poll_*``)
 DMA interrupts            line 29 from DONE_IE with the destination copied by the handler,    built
                           line 30 from SLVERR, DECERR, an invalid descriptor and STOP, two
                           done events with one entry, line 29 while a kernel runs,

@@ -189,6 +189,8 @@ class Program:
 
 FINAL = "compare final"
 REFERENCE = "reference dma"
+SLOW = "plusargs +axi_delay=4 +axi_reorder=1"
+LATE = "plusargs +axi_latency=24"
 
 
 # =============================================================================
@@ -280,6 +282,44 @@ def poll_two(program):
     program.check(AXI_VMEM + 0x08000, 0x200)
     program.check(AXI_DMEM + 0x4000, 0x400)
     program.check(AXI_DMEM + 0x3800, 0x400)
+
+
+def poll_restart(program):
+    first = Transfer(0, AXI, VMEM, 0x800C0000, 0x12000, 0x200)
+    program.blank("the channel started again as soon as DONE reads 1, with a new descriptor")
+    program.descriptors(first)
+    program.start(first)
+    program.poll(0, "poll_first")
+    program.store(10, 0)
+    program.text("    movi r1, 0x200", "    movhi r1, 0x800c", "    csrw 0x100, r1",
+                 "    movi r2, 0x2200", "    movhi r2, 0x1", "    csrw 0x101, r2",
+                 "    csrw 0x10a, r5", "    nop", "    nop", "    nop", "    nop")
+    program.poll(0, "poll_second")
+    program.store(10, 4)
+    program.vector_copy(0x12000, 0x13000, 8)
+    program.vector_copy(0x12200, 0x13200, 8)
+    program.text("    halt")
+    program.fill(0x800C0000, 0x400)
+    program.fill(AXI_VMEM + 0x12000, 0x400)
+    program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
+    program.check(AXI_VMEM + 0x12000, 0x400)
+    program.check(AXI_VMEM + 0x13000, 0x400)
+
+
+def poll_early(program):
+    first = Transfer(0, AXI, DMEM, 0x800C0400, 0x7C00, 0x40)
+    program.blank("a poll in the cycle after a second START still sees the first DONE")
+    program.text("; expect error: access to DMEM byte 0x7c40 of a running DMA channel")
+    program.descriptors(first)
+    program.start(first)
+    program.poll(0, "poll_first")
+    program.text("    movi r2, 0x7c40", "    movhi r2, 0x0", "    csrw 0x101, r2",
+                 "    csrw 0x10a, r5")
+    program.poll(0, "poll_second")
+    program.text("    movi r21, 0x7c40", "    ldw r20, [r21+0]", "    nop", "    nop",
+                 "    stw r20, [r0+0x%x]" % RESULTS, "    halt")
+    program.fill(0x800C0400, 0x40)
+    program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
 
 
 def kernel(program, iterations):
@@ -621,19 +661,23 @@ TESTS = [
     ("dma_poll_dmem", "SUMMARY polled, then the DMEM destination copied", poll_dmem,
      [FINAL, REFERENCE]),
     ("dma_poll_axi", "an AXI destination read back by a second transfer", poll_axi,
-     [FINAL, REFERENCE]),
+     [FINAL, REFERENCE, SLOW]),
     ("dma_poll_two", "two channels ending close together, polled", poll_two,
+     [FINAL, REFERENCE, SLOW]),
+    ("dma_poll_restart", "a channel started again once DONE reads 1", poll_restart,
      [FINAL, REFERENCE]),
     ("dma_poll_loose", "polling in loose mode beside a kernel", poll_loose,
      [FINAL, REFERENCE]),
+    ("dma_poll_early", "a poll too soon after START, a program error", poll_early,
+     [FINAL]),
     ("dma_poll_stop_next", "STOP one cycle after START", poll_stop_next, [FINAL]),
-    ("dma_irq_done", "the done interrupt", irq_done, [FINAL]),
+    ("dma_irq_done", "the done interrupt", irq_done, [FINAL, LATE]),
     ("dma_irq_axi_error", "the error interrupt from SLVERR and DECERR", irq_axi_error,
      [FINAL]),
     ("dma_irq_invalid", "the error interrupt from an invalid descriptor", irq_invalid,
      [FINAL]),
     ("dma_irq_stop", "the error interrupt from STOP", irq_stop, [FINAL]),
-    ("dma_irq_two", "two done events and one interrupt entry", irq_two, [FINAL]),
+    ("dma_irq_two", "two done events and one interrupt entry", irq_two, [FINAL, SLOW]),
     ("dma_irq_out", "o_irq through IRQ_OUT_EN", irq_out, [FINAL]),
     ("dma_irq_loose", "the done interrupt while a kernel runs", irq_loose, [FINAL]),
 ]

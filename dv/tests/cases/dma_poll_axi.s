@@ -5,6 +5,7 @@
 
 ;! compare final
 ;! reference dma
+;! plusargs +axi_delay=4 +axi_reorder=1
 
 ; DMEM to AXI, then the AXI destination read back into the VMEM
     movi r1, 0x2000

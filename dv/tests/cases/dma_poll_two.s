@@ -5,6 +5,7 @@
 
 ;! compare final
 ;! reference dma
+;! plusargs +axi_delay=4 +axi_reorder=1
 
 ; two channels of one size started one cycle apart
     movi r1, 0x0
