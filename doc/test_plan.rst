@@ -116,9 +116,11 @@ DMA completion            DONE and SUMMARY polled and the destination copied out
                           final state (``dma_poll_*``)
 DMA interrupts            line 29 from DONE_IE with the destination copied by the handler,    built
                           line 30 from SLVERR, DECERR, an invalid descriptor and STOP, two
-                          done events with one entry, line 29 while a kernel runs,
-                          ``o_irq`` through IRQ_OUT_EN with the line enabled in the core and
-                          not, compared by final state (``dma_irq_*``)
+                          done events with one entry, lines 29 and 30 entered once each,
+                          both enables on one channel, a second event with DONE still set,
+                          STOP of an idle channel, line 29 while a kernel runs, ``o_irq``
+                          through IRQ_OUT_EN with the line enabled in the core and not,
+                          compared by final state (``dma_irq_*``)
 Background DMA            channels 4 to 7 move data between the AXI memory and both halves    built
                           of the VMEM and DMEM beside every program test, checked at the
                           end

@@ -6,6 +6,7 @@
 import argparse
 import os
 import sys
+import zlib
 
 from dma_directed import lcg, register_writes
 
@@ -619,6 +620,71 @@ def irq_out(program):
     program.check(AXI_VMEM + 0x11000, 0x200)
 
 
+def irq_enables(program):
+    both = DONE_IE | ERR_IE
+    clean = Transfer(0, AXI, DMEM, 0x800D0000, 0x7400, 0x100, events=both)
+    failing = Transfer(1, AXI, DMEM, 0x90010000, 0x7600, 0x100, events=both)
+    clear = ["    movi r15, 0", "    movhi r15, 0x6000", "    csrw IRQ_PENDING, r15",
+             "    nop", "    nop", "    nop", "    nop", "    nop"]
+    program.blank("both enables set: a clean end raises only line 29, an error only line 30")
+    program.descriptors(clean)
+    program.start(clean)
+    program.poll(0, "poll_clean")
+    program.store(10, 0)
+    program.read_store(0x200, 4)
+    program.text(*clear)
+
+    program.blank("started again with DONE still set, which gives a second event")
+    program.text("    csrw 0x10a, r5", "    nop", "    nop", "    nop", "    nop")
+    program.poll(0, "poll_again")
+    program.store(10, 8)
+    program.read_store(0x200, 12)
+    program.text(*clear)
+
+    program.blank("STOP of the idle channel changes nothing")
+    program.text("    movi r6, 2", "    csrw 0x10a, r6", "    nop", "    nop", "    nop", "    nop",
+                 "    nop")
+    program.read_store(csr(0, STATUS), 16)
+    program.read_store(0x200, 20)
+
+    program.descriptors(failing)
+    program.start(failing)
+    program.poll(1, "poll_error")
+    program.store(10, 24)
+    program.read_store(0x200, 28)
+    program.text("    halt")
+    program.fill(0x800D0000, 0x100)
+    program.fill(AXI_DMEM + 0x7400, 0x100)
+    program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
+    program.check(AXI_DMEM + 0x7400, 0x100)
+
+
+def irq_lines(program):
+    invalid = Transfer(0, AXI, DMEM, 0x800D1000, 0x7600, 0x100, 1, 0, events=ERR_IE)
+    clean = Transfer(1, AXI, VMEM, 0x800D1000, 0x13800, 0x100, events=DONE_IE)
+    program.blank("lines 29 and 30 from two channels, each entered once on its own line")
+    program.interrupts([LINE_DONE, LINE_ERROR])
+    program.descriptors(invalid, clean)
+    program.start(invalid, clean)
+    program.wait_count(2, "spin")
+    program.read_store(0x200, 0)
+    program.text("    halt")
+    for line, label, channel, offset in ((LINE_DONE, "on_done", 1, 4),
+                                         (LINE_ERROR, "on_error", 0, 8)):
+        program.vector(line, label)
+        body = program.lines
+        program.lines = ["", ".org 0x%x" % (0x500 + 0x40 * (line - LINE_DONE)), "%s:" % label]
+        program.read_store(csr(channel, STATUS), offset, 12)
+        program.count_and_flag()
+        program.text("    rti")
+        program.tail += program.lines
+        program.lines = body
+    program.fill(0x800D1000, 0x100)
+    program.fill(AXI_VMEM + 0x13800, 0x100)
+    program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
+    program.check(AXI_VMEM + 0x13800, 0x100)
+
+
 def irq_loose(program):
     transfer = Transfer(0, AXI, DMEM, 0x800B0000, 0x6800, 0x400, events=DONE_IE)
     program.blank("line 29 suspends a counting kernel, and rti resumes it")
@@ -679,6 +745,9 @@ TESTS = [
     ("dma_irq_stop", "the error interrupt from STOP", irq_stop, [FINAL]),
     ("dma_irq_two", "two done events and one interrupt entry", irq_two, [FINAL, SLOW]),
     ("dma_irq_out", "o_irq through IRQ_OUT_EN", irq_out, [FINAL]),
+    ("dma_irq_enables", "both event enables, a second event and STOP of an idle channel",
+     irq_enables, [FINAL]),
+    ("dma_irq_lines", "lines 29 and 30 entered once each", irq_lines, [FINAL]),
     ("dma_irq_loose", "the done interrupt while a kernel runs", irq_loose, [FINAL]),
 ]
 
@@ -688,8 +757,10 @@ def main():
     parser.add_argument("--out", default=os.path.join(os.path.dirname(__file__), "..", "tests",
                                                       "cases"))
     args = parser.parse_args()
-    for seed, (name, title, builder, options) in enumerate(TESTS, 100):
-        program = Program(name, title, options, seed)
+    # Each program's data depend on its name alone, so a new test leaves the
+    # others unchanged
+    for name, title, builder, options in TESTS:
+        program = Program(name, title, options, zlib.crc32(name.encode()) & 0xFFFF)
         builder(program)
         with open(os.path.join(args.out, name + ".s"), "w") as out:
             out.write(program.render())
