@@ -195,6 +195,7 @@ void Model::debug_halt_reached() {
   halted_ = true;
   stop_issue_ = true;
   halted_cycle_ = -1;
+  step_armed_ = false;
   last_halt_ = cycle_;
   start_pc_ = apb_start_pc_ & PC_MASK;
   if (cycle_ > last_start_) final_halt_ = cycle_;
