@@ -10,8 +10,8 @@ a load image, a check list and an optional stimulus file. The reference model
 runs the program from these files and writes a commit log and a memory image.
 The testbench loads the same image through the AXI subordinate, starts the core
 through APB, drives the stimulus, writes its own commit log from the trace nets,
-and after ``o_halted`` reads the checked regions back through the AXI
-subordinate. A test passes when both logs and both images are identical and
+and after the last halt (section 2.4) reads the checked regions back through the
+AXI subordinate. A test passes when both logs and both images are identical and
 neither side reported an error.
 
 2 Files
@@ -62,12 +62,24 @@ Event                           Meaning
                                 after cycle c (hexadecimal address, decimal beats)
 ``<c> apb <offset> <value>``    APB write whose access phase is cycle c (hexadecimal
                                 offset and value without a prefix)
+``<c> apbr <offset>``           APB read whose access phase is cycle c, logged as a B
+                                event (hexadecimal offset)
 ==============================  ==========================================================
 
 Without a ``time`` event ``i_sys_time`` is 0 in cycle *E* and counts up by 1.
-An ``apb`` event needs c of 3 or more, and two of them must lie at least 2
-cycles apart. The model follows such writes to PARITY_INJECT, PARITY_INJ_HI
-and the DMA window, and any other offset is a program error.
+An ``apb`` or ``apbr`` event needs c of 3 or more, and two of them must lie at
+least 2 cycles apart. The model follows writes to CTRL, START_PC,
+PARITY_INJECT, PARITY_INJ_HI, the debug group and the DMA window, and any other
+offset is a program error. It answers reads of ID, CTRL, STATUS, TRAP_CAUSE,
+TRAP_PC, START_PC, TRAP_TVAL, PARITY_INJECT, PARITY_INJ_HI and the debug group.
+
+A run can halt several times, because a stimulus write of RUN or STEP starts the
+core again. Every rise of ``o_halted`` is logged as an H event. The test ends at
+the first H after the last stimulus write to CTRL with RUN or STEP set, once
+every ``apb`` and ``apbr`` event has been performed, so a program may read and
+write registers after its last halt. A program without such writes ends at its
+first halt, as before. The testbench then reads the S and G lines and the
+checked regions, and logs S and G at the cycle of that final H.
 
 An AXI event has no fixed cycle at the memory, so it owns a window of 64 cycles
 from c. The testbench starts each event after its cycle, with an ID of its own,
@@ -105,9 +117,11 @@ W      template (2), data (96)                      template write by ``vtm.wr``
 Y      address (8), data (16)                       AXI read beat of an ``axir`` event, logged
                                                     at the event's cycle
 T      cause (2), PC (3), TVAL (8)                  trap taken, or interrupt entry
-H      (none)                                       ``o_halted`` rises
-S      STATUS (2), TRAP_CAUSE (2), TRAP_PC (3),     APB registers read after the halt, logged
-       TRAP_TVAL (8), START_PC (3)                  at the cycle of H
+H      (none)                                       ``o_halted`` rises, at every halt
+S      STATUS (2), TRAP_CAUSE (2), TRAP_PC (3),     APB registers read after the final halt,
+       TRAP_TVAL (8), START_PC (3)                  logged at the cycle of the final H
+B      offset (3), data (8)                         APB read of an ``apbr`` event, logged at
+                                                    the event's cycle
 G      channel (1), STATUS (2)                      DMA channel status read once every channel
                                                     is idle after the halt, logged at the
                                                     cycle of H
@@ -165,6 +179,34 @@ byte of an older entry leaves that entry empty, and an empty entry is dropped.
 The model takes a vector load's parity trap when a byte of its access size
 comes from the RAM with bad parity. A checked byte with bad parity is a program
 error, because its read-back would be answered with SLVERR.
+
+2.10 Debug in the model
+-----------------------
+
+The model follows run, halt, step, breakpoints and watchpoints as the
+Meilen-VDSP Interface, sections 2.3 and 2.8, gives them. A write of RUN or STEP
+takes effect when the core is halted in its access cycle, from the cycle of H
+on, and a write of HALT when it is not. A debug register write takes effect in
+the cycle after its access cycle. Watchpoints compare the bytes of every access
+that reaches its memory with the registers of cycle *t* + 2, and a match raises
+its request in *t* + 3 unless a precise trap of *t* or older is pending or has
+cancelled the packet.
+
+The model does not follow the cases of the following table, which the
+specification leaves open or which the testbench cannot time. It reports each
+as a program error, so a test must keep them out.
+
+=================================================  ===========================================
+Case                                               Reason
+=================================================  ===========================================
+``apbr`` of CTRL, STATUS, TRAP_CAUSE, TRAP_PC,     the cycle in which these change at a halt
+TRAP_TVAL or START_PC before the cycle after H,    or a start is not architected
+or while the core runs
+START_PC written while the core runs               the halt PC load has no top-level cycle
+CTRL.HALT written between a halt boundary and H    no boundary left for the request to join
+CTRL.HALT or CTRL.STEP in the APB set-up           the set-up precedes the first RUN
+a write to DBG_CAUSE or to a reserved debug word   read-only, or answered with ``o_pslverr``
+=================================================  ===========================================
 
 3 Test Programs
 ===============

@@ -318,6 +318,12 @@ def main():
         if bus:
             plusargs = ["+seed=%d" % args.seed, "+max_cycles=%d" % BUS_TEST_CYCLES,
                         "+bus_test=" + bus.group(1)]
+            # A bus test that runs a program finds its source among the cases
+            program = os.path.join(CASES_DIR, args.test + ".s")
+            if os.path.exists(program):
+                prefix = os.path.join(work, args.test)
+                assemble(program, prefix, work)
+                plusargs.append("+load=" + prefix + ".load")
             run_simulation(args.run_cmd, plusargs, work, sim_name)
         else:
             source = source_of(args.test, work)

@@ -393,8 +393,122 @@ task automatic bus_test_dma_reset();
   dma_read_back_expect(DMA_TEST_SOURCE + 32'(DMA_TEST_BYTES), DMA_TEST_TARGET, DMA_TEST_BYTES);
 endtask
 
+// ===========================================================================
+// Reset in the middle of a triggered kernel
+// ===========================================================================
+
+localparam logic [31:0] RESET_KERNEL = (32'h100 << 7) | 32'd7;
+localparam logic [31:0] RESET_TRIGGER_TIME = 32'd60;
+localparam int RESET_KERNEL_WAIT = 2000;
+
+// Arms entry 0 for the program's kernel and starts the core, with the run
+// cycle of the stimulus, so that i_sys_time counts from it
+task automatic dbg_reset_start();
+  logic [31:0] rdata;
+  logic        error;
+  apb_write(APB_TRIG_TIME_LO, RESET_TRIGGER_TIME);
+  apb_write(APB_TRIG_TIME_HI, 32'h0);
+  apb_write(APB_TRIG_DESC, RESET_KERNEL);
+  apb_write(APB_TRIG_ARM, 32'h1);
+  apb_access(1'b1, APB_CTRL, (32'h1 << CTRL_RUN) | (32'h1 << CTRL_TRAP_HALT), 1'b1, rdata, error);
+  if (error !== 1'b0) bus_fail("RUN write answered PSLVERR");
+endtask
+
+task automatic dbg_wait_kernel(input int packets);
+  int seen;
+  int waited;
+  seen   = 0;
+  waited = 0;
+  while (seen < packets && waited < RESET_KERNEL_WAIT) begin
+    @(posedge clk);
+    if (dut.trace_issue[1].valid) seen++;
+    waited++;
+  end
+  if (seen < packets) bus_fail($sformatf("%0d kernel packets issued, expected %0d", seen, packets));
+endtask
+
+task automatic dbg_expect(input logic [11:0] offset, input logic [31:0] expected, input string what);
+  logic [31:0] value;
+  apb_read(offset, value);
+  if (value !== expected)
+    bus_fail($sformatf("%s read 0x%08h, expected 0x%08h", what, value, expected));
+endtask
+
+task automatic dbg_wait_halted();
+  int waited;
+  waited = 0;
+  while (!halted && waited < RESET_KERNEL_WAIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!halted) bus_fail("o_halted did not rise");
+endtask
+
+task automatic bus_test_dbg_reset();
+  string path;
+  int    issued;
+
+  if (!$value$plusargs("load=%s", path)) begin
+    bus_fail("+load is required");
+    return;
+  end
+  load_image(path);
+
+  // Reset lands while the triggered kernel runs
+  dbg_reset_start();
+  dbg_wait_kernel(20);
+  reset_dut(3);
+
+  // Setup phase in the first cycle after reset, then read back
+  apb_write(APB_BP_BASE, 32'h8001_0104);
+  if (psel_at_exit !== 1'b1) bus_fail("APB setup phase not in the first cycle after reset");
+  dbg_expect(APB_BP_BASE, 32'h8001_0104, "BP0");
+
+  // Reset values of the run state and of the debug and trigger registers
+  dbg_expect(APB_STATUS, 32'h1, "STATUS");
+  dbg_expect(APB_CTRL, 32'h1 << CTRL_TRAP_HALT, "CTRL");
+  dbg_expect(APB_START_PC, 32'h0, "START_PC");
+  dbg_expect(APB_DBG_CAUSE, 32'h0, "DBG_CAUSE");
+  for (int index = 1; index < DBG_BREAKPOINTS; index++)
+    dbg_expect(APB_BP_BASE + 12'(4 * index), 32'h0, $sformatf("BP%0d", index));
+  for (int index = 0; index < DBG_WATCHPOINTS; index++) begin
+    dbg_expect(APB_WP_BASE + 12'(APB_WP_STRIDE * index + APB_WP_LO), 32'h0,
+               $sformatf("WP_LO%0d", index));
+    dbg_expect(APB_WP_BASE + 12'(APB_WP_STRIDE * index + APB_WP_HI), 32'h0,
+               $sformatf("WP_HI%0d", index));
+    dbg_expect(APB_WP_BASE + 12'(APB_WP_STRIDE * index + APB_WP_CFG), 32'h0,
+               $sformatf("WP_CFG%0d", index));
+  end
+  dbg_expect(APB_TRIG_ARMED, 32'h0, "TRIG_ARMED");
+
+  // Nothing of the kernel or the SU issues after reset
+  issued = 0;
+  repeat (300) begin
+    @(posedge clk);
+    if (dut.trace_issue[0].valid || dut.trace_issue[1].valid) issued++;
+  end
+  if (issued != 0) bus_fail($sformatf("%0d packets issued after reset without RUN", issued));
+
+  // The program runs again, and BP0 stops the new kernel at packet 0x104
+  dbg_reset_start();
+  dbg_wait_halted();
+  dbg_expect(APB_DBG_CAUSE, 32'h1, "DBG_CAUSE at the breakpoint");
+  dbg_expect(APB_STATUS, 32'h19, "STATUS at the breakpoint");
+
+  // RUN resumes the kernel past BP0, and HALT stops the spin after its end
+  apb_write(APB_BP_BASE, 32'h0);
+  apb_write(APB_CTRL, (32'h1 << CTRL_RUN) | (32'h1 << CTRL_TRAP_HALT));
+  dbg_wait_kernel(200);
+  repeat (100) @(posedge clk);
+  apb_write(APB_CTRL, (32'h1 << CTRL_HALT) | (32'h1 << CTRL_TRAP_HALT));
+  dbg_wait_halted();
+  dbg_expect(APB_DBG_CAUSE, 32'h1 << DBG_CAUSE_HALT, "DBG_CAUSE after HALT");
+  dbg_expect(APB_STATUS, 32'h9, "STATUS after HALT");
+endtask
+
 task automatic run_bus_test(input string name);
   case (name)
+    "dbg_reset": bus_test_dbg_reset();
     "dma_reset": bus_test_dma_reset();
     "reset_axi": bus_test_reset_axi();
     "reset_apb": bus_test_reset_apb();
