@@ -401,17 +401,18 @@ localparam logic [31:0] RESET_KERNEL = (32'h100 << 7) | 32'd7;
 localparam logic [31:0] RESET_TRIGGER_TIME = 32'd60;
 localparam int RESET_KERNEL_WAIT = 2000;
 
-// Arms entry 0 for the program's kernel and starts the core, with the run
-// cycle of the stimulus, so that i_sys_time counts from it
+// Starts the core with the run cycle of the stimulus, so that i_sys_time
+// counts from it, and then arms entry 0 for the program's kernel. Arming
+// before RUN would compare against the time of the previous run.
 task automatic dbg_reset_start();
   logic [31:0] rdata;
   logic        error;
+  apb_access(1'b1, APB_CTRL, (32'h1 << CTRL_RUN) | (32'h1 << CTRL_TRAP_HALT), 1'b1, rdata, error);
+  if (error !== 1'b0) bus_fail("RUN write answered PSLVERR");
   apb_write(APB_TRIG_TIME_LO, RESET_TRIGGER_TIME);
   apb_write(APB_TRIG_TIME_HI, 32'h0);
   apb_write(APB_TRIG_DESC, RESET_KERNEL);
   apb_write(APB_TRIG_ARM, 32'h1);
-  apb_access(1'b1, APB_CTRL, (32'h1 << CTRL_RUN) | (32'h1 << CTRL_TRAP_HALT), 1'b1, rdata, error);
-  if (error !== 1'b0) bus_fail("RUN write answered PSLVERR");
 endtask
 
 task automatic dbg_wait_kernel(input int packets);
@@ -434,9 +435,15 @@ task automatic dbg_expect(input logic [11:0] offset, input logic [31:0] expected
     bus_fail($sformatf("%s read 0x%08h, expected 0x%08h", what, value, expected));
 endtask
 
+// o_halted stays high for two cycles after RUN, so a halt is a rise seen after
+// the core has left the halted state
 task automatic dbg_wait_halted();
   int waited;
   waited = 0;
+  while (halted && waited < RESET_KERNEL_WAIT) begin
+    @(posedge clk);
+    waited++;
+  end
   while (!halted && waited < RESET_KERNEL_WAIT) begin
     @(posedge clk);
     waited++;
