@@ -307,8 +307,15 @@ bool Model::breakpoint_hit(int index, uint32_t pc, bool kernel) const {
 void Model::debug_begin() {
   if (cycle_ == 0) debug_prepare();
 
-  for (const ApbEvent &write : debug_writes_) debug_register(write.offset, write.value);
-  debug_writes_.clear();
+  // Register writes of earlier access cycles
+  std::vector<ApbEvent> later;
+  for (const ApbEvent &write : debug_writes_) {
+    if (write.cycle < cycle_)
+      debug_register(write.offset, write.value);
+    else
+      later.push_back(write);
+  }
+  debug_writes_.swap(later);
 
   // RUN or STEP reaches the front end, and both streams may issue two cycles
   // later
