@@ -145,7 +145,20 @@ Debug unit                register file with strobes and reserved words, every b
 Debug counters unit       every counter against a reference with random events, RUN and       built
                           CLEAR from both ports in one cycle, reset in mid-run
                           (``unit_counters_s1``, ``unit_counters_vl``)
-Debug                     halt, step, breakpoints, watchpoints, counters                      planned
+Debug                     CTRL.HALT and RUN in tight mode, in loose mode with a kernel        built
+                          running and with the SU held on ``wait``, in a handler, in an
+                          interrupt window and with a line pending at RUN, steps in both
+                          modes, with the SU held, into a pending interrupt, a decode trap
+                          and a precise trap with and without TRAP_HALT, SU and kernel
+                          breakpoints on loops, a branch target, a held ``wait``, START_PC
+                          and two streams in one cycle, resumed past, and one dropped by a
+                          trap, DMEM and VMEM watchpoints for loads, stores and both at
+                          their edges, a wrapping access, a predicated store, ``vld.m``, a
+                          kernel packet, trapping and cancelled accesses, register writes
+                          in *t* + 1 and *t* + 2, DBG_CAUSE and START_PC after every halt,
+                          HALT and a breakpoint before a trigger's first packet, reset in a
+                          triggered kernel with an access in the first cycle after reset
+                          (``dbg_*``, ``bus_dbg_reset``)
 Benchmarks                ``fft4096`` cycles and SQNR over 30 seeds, chained demap            planned
 ========================  ==================================================================  ========
 

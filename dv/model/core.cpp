@@ -462,7 +462,7 @@ int Model::run(int64_t max_cycles) {
 }
 
 bool Model::stream_blocked() const {
-  if (halt_issued_ || stop_issue_ || entry_.active || irq_block_ || debug_window_) return true;
+  if (halt_issued_ || stop_issue_ || entry_.active || irq_block_ || debug_issue_block()) return true;
   if (!trap_.active) return false;
   return trap_.decode ? cycle_ > trap_.cycle : cycle_ > trap_.cycle + 3;
 }

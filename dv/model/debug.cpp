@@ -213,6 +213,8 @@ void Model::debug_prepare() {
   }
 }
 
+bool Model::debug_issue_block() const { return debug_window_ || cycle_ == watch_block_; }
+
 // No trigger start in a debug window or up to E + 2 of a RUN or STEP. An
 // interrupt pending at RUN or STEP is taken as if its line rose in E + 1, so
 // its window starts in E + 2.
@@ -253,8 +255,9 @@ void Model::debug_request(uint32_t cause) {
   }
 
   // An interrupt window becomes a debug halt with the same boundary, and the
-  // line stays pending
-  if (entry_.active) {
+  // line stays pending. Once the entry is taken the request opens its own
+  // window, which stops the handler's first packet.
+  if (entry_.active && cycle_ <= entry_.cycle + 2) {
     irq_pending_ |= 1u << entry_.line;
     if (entry_.suspended_kernel) seq_.suspended = false;
     if (entry_.was_loose) {
@@ -360,7 +363,12 @@ void Model::debug_begin() {
   if (cycle_ == halt_write_request_) cause |= CAUSE_HALT;
   if (cycle_ == step_request_) cause |= CAUSE_STEP;
 
-  // A packet that a precise trap cancels raises nothing
+  // Breakpoints see only windows opened in earlier cycles
+  bool open = stream_blocked();
+
+  // A packet that a precise trap cancels raises nothing. When that trap is of
+  // the packet's own cycle, it is reported only now, so the match still
+  // blocks issue in this cycle.
   std::vector<WatchHit> waiting;
   for (WatchHit &hit : watch_hits_) {
     if (hit.issue + 3 > cycle_) {
@@ -369,11 +377,10 @@ void Model::debug_begin() {
     }
     bool cancelled = trap_.active && !trap_.decode && trap_.cycle <= hit.issue;
     if (!cancelled) cause |= hit.bits << CAUSE_WP;
+    if (cancelled && hit.bits && trap_.cycle == hit.issue) watch_block_ = cycle_;
   }
   watch_hits_.swap(waiting);
 
-  // Breakpoints see only windows opened in earlier cycles
-  bool open = stream_blocked();
   uint32_t breakpoints = 0;
   if (!open && cycle_ >= next_issue_ && !breakpoint_masked_[0]) {
     for (int index = 0; index < DEBUG_BREAKPOINTS; ++index)

@@ -506,6 +506,7 @@ class Model {
   bool debug_finished() const;
   bool debug_blocks() const;
   bool debug_blocks_entry() const;
+  bool debug_issue_block() const;
   void debug_request(uint32_t cause);
   void debug_open(int64_t cycle, bool again);
   void debug_after_trap();
@@ -527,6 +528,7 @@ class Model {
   bool debug_again_ = false;
   bool debug_deferred_ = false;
   int64_t debug_cycle_ = -1;
+  int64_t watch_block_ = -1;
   bool halted_ = false;
   int64_t last_halt_ = -1;
   int64_t final_halt_ = -1;
