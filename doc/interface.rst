@@ -451,7 +451,8 @@ raised during the window of a decode trap, or whose window a precise trap
 closes, is raised again in the cycle after the trap is taken. The core then
 halts at the first packet of the handler without issuing it, or, with
 TRAP_HALT set, halts with the trap. A breakpoint request in that case is
-dropped.
+dropped. A HALT that reaches the front end after a boundary has been
+taken, while the core is stopping, has no effect and sets no bit.
 
 **Breakpoints.** A breakpoint with EN set and KERNEL clear matches the SU packet
 at packet address ADDR, and one with KERNEL set matches the kernel packet at
@@ -487,7 +488,9 @@ Meilen-VDSP Instruction Set gives, from EA to EA + size - 1 with the wrap inside
 the half, whatever its predicate. A scalar load or store whose predicate is
 false is no access and never matches. A packet cancelled by a precise trap,
 its own or an older one (Meilen-VDSP Coupling Control, section 6.2), raises no
-request. Packets issued in *t* + 1 and *t* + 2 complete unless they are held or
+request. A match of a packet that a precise trap of its own issue cycle cancels
+still blocks issue in *t* + 3, the cycle in which that trap is reported, and
+raises no request and sets no DBG_CAUSE bit. Packets issued in *t* + 1 and *t* + 2 complete unless they are held or
 blocked, so the core halts a fixed number of cycles after the matching packet
 issues. DMA and AXI subordinate accesses are never compared.
 
