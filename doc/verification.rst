@@ -203,7 +203,6 @@ Case                                               Reason
 TRAP_TVAL or START_PC before the cycle after H,    or a start is not architected
 or while the core runs
 START_PC written while the core runs               the halt PC load has no top-level cycle
-CTRL.HALT written between a halt boundary and H    no boundary left for the request to join
 CTRL.HALT or CTRL.STEP in the APB set-up           the set-up precedes the first RUN
 a write to DBG_CAUSE or to a reserved debug word   read-only, or answered with ``o_pslverr``
 =================================================  ===========================================

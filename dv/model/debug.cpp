@@ -117,12 +117,7 @@ bool Model::debug_apb_write(uint32_t offset, uint32_t value, bool before_run,
     debug_cause_ = 0;
     return true;
   }
-  if (!(value & CTRL_HALT)) return true;
-  if (stop_issue_) {
-    problem = "CTRL.HALT between a halt boundary and the rise of o_halted is not modelled";
-    return false;
-  }
-  halt_write_request_ = cycle_ + 1;
+  if (value & CTRL_HALT) halt_write_request_ = cycle_ + 1;
   return true;
 }
 
@@ -234,17 +229,17 @@ void Model::debug_open(int64_t cycle, bool again) {
 }
 
 void Model::debug_request(uint32_t cause) {
-  debug_cause_ |= cause;
   bool again = cause & ~0xFu;
 
-  // A request joins an open halt or debug window
-  if (debug_window_) {
-    debug_again_ |= again;
+  // A request joins an open halt or debug window, and one that comes after
+  // the boundary of a halt operation has no effect
+  if (halt_issued_) {
+    if (cycle_ <= halted_cycle_ - 4) debug_cause_ |= cause;
     return;
   }
-  if (halt_issued_) return;
-  if (stop_issue_) {
-    fatal("debug halt request between a halt boundary and the rise of o_halted");
+  debug_cause_ |= cause;
+  if (debug_window_) {
+    debug_again_ |= again;
     return;
   }
 
