@@ -208,7 +208,9 @@ void Model::debug_prepare() {
   }
 }
 
-bool Model::debug_issue_block() const { return debug_window_ || cycle_ == watch_block_; }
+bool Model::debug_issue_block() const {
+  return debug_window_ || cycle_ == watch_block_ || cycle_ <= run_release_;
+}
 
 // No trigger start in a debug window or up to E + 2 of a RUN or STEP. An
 // interrupt pending at RUN or STEP is taken as if its line rose in E + 1, so
@@ -325,7 +327,7 @@ void Model::debug_begin() {
     pc_ = start_pc_ & PC_MASK;
     next_issue_ = cycle_ + 2;
     run_release_ = cycle_ + 1;
-    if (seq_.busy && !seq_.suspended) seq_.next_issue = std::max(seq_.next_issue, cycle_ + 2);
+    if (seq_.busy && !seq_.suspended) seq_.next_issue = std::max(seq_.next_issue, cycle_ + 1);
     step_armed_ = restart_step_;
     restart_cycle_ = -1;
   }
@@ -358,8 +360,13 @@ void Model::debug_begin() {
   if (cycle_ == halt_write_request_) cause |= CAUSE_HALT;
   if (cycle_ == step_request_) cause |= CAUSE_STEP;
 
-  // Breakpoints see only windows opened in earlier cycles
+  // Breakpoints see only windows opened in earlier cycles. The block up to
+  // E + 2 of a RUN is no window, so a kernel packet stopped in the sequencer is
+  // next to issue in E + 2, the first cycle in which the core runs.
+  int64_t release = run_release_;
+  run_release_ = -1;
   bool open = stream_blocked();
+  run_release_ = release;
 
   // A packet that a precise trap cancels raises nothing. When that trap is of
   // the packet's own cycle, it is reported only now, so the match still
