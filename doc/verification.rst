@@ -204,7 +204,8 @@ TRAP_TVAL or START_PC before the cycle after H,    or a start is not architected
 or while the core runs
 START_PC written while the core runs               the halt PC load has no top-level cycle
 CTRL.HALT or CTRL.STEP in the APB set-up           the set-up precedes the first RUN
-a write to DBG_CAUSE or to a reserved debug word   read-only, or answered with ``o_pslverr``
+an access to a reserved word of the debug group    answered with ``o_pslverr``, which the
+                                                   testbench counts as an error
 =================================================  ===========================================
 
 The random programs ``rand_dbg_<seed>`` take a program of the ``rand_couple``

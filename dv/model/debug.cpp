@@ -65,7 +65,7 @@ void Model::debug_register(uint32_t offset, uint32_t value) {
 }
 
 bool Model::debug_reserved(uint32_t offset) const {
-  return offset == 0x05C || offset == 0x06C || (offset > 0x06C && offset < APB_DBG_CAUSE);
+  return offset == 0x05C || offset == 0x06C;
 }
 
 // =============================================================================
@@ -75,10 +75,11 @@ bool Model::debug_reserved(uint32_t offset) const {
 bool Model::debug_apb_write(uint32_t offset, uint32_t value, bool before_run,
                             std::string &problem) {
   if (debug_group(offset)) {
-    if (debug_reserved(offset) || offset == APB_DBG_CAUSE) {
-      problem = "APB write to a reserved or read-only word of the debug group";
+    if (debug_reserved(offset)) {
+      problem = "APB write to a reserved word of the debug group";
       return false;
     }
+    if (offset == APB_DBG_CAUSE) return true;
     if (before_run)
       debug_register(offset, value);
     else
