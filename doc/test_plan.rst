@@ -151,15 +151,17 @@ Debug                     CTRL.HALT and RUN in tight mode, in loose mode with a 
                           interrupt window and with a line pending at RUN, steps in both
                           modes, with the SU held, into a pending interrupt, a decode trap
                           and a precise trap with and without TRAP_HALT, SU and kernel
-                          breakpoints on loops, a branch target, a held ``wait``, START_PC
-                          and two streams in one cycle, resumed past, and one dropped by a
-                          trap, DMEM and VMEM watchpoints for loads, stores and both at
-                          their edges, a wrapping access, a predicated store, ``vld.m``, a
-                          kernel packet, trapping and cancelled accesses, register writes
-                          in *t* + 1 and *t* + 2, DBG_CAUSE and START_PC after every halt,
-                          HALT and a breakpoint before a trigger's first packet, reset in a
-                          triggered kernel with an access in the first cycle after reset
-                          (``dbg_*``, ``bus_dbg_reset``)
+                          breakpoints on loops, a branch target, a held ``wait``, a pop of
+                          the empty queue, START_PC and two streams in one cycle, resumed
+                          past, and one dropped by a trap, DMEM and VMEM watchpoints for
+                          loads, stores and both at their edges, a wrapping access, a
+                          predicated store, ``vld.m``, a kernel packet, trapping and
+                          cancelled accesses, register writes in *t* + 1 and *t* + 2,
+                          DBG_CAUSE and START_PC after every halt, HALT and a breakpoint
+                          before a trigger's first packet, reset in a triggered kernel with
+                          an access in the first cycle after reset, CTRL writes without
+                          effect, random halts, steps and breakpoints on coupling programs
+                          (``dbg_*``, ``bus_dbg_reset``, ``rand_dbg``)
 Benchmarks                ``fft4096`` cycles and SQNR over 30 seeds, chained demap            planned
 ========================  ==================================================================  ========
 
