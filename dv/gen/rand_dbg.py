@@ -18,6 +18,8 @@ ASSEMBLER = os.path.join(ROOT, "dv", "asm", "mvdasm.py")
 CTRL = 0x004
 START_PC = 0x014
 BP_BASE = 0x040
+WP_BASE = 0x050
+WP_STRIDE = 0x10
 DBG_CAUSE = 0x070
 RUN = 0x9
 HALT = 0xA
@@ -37,6 +39,7 @@ class Timeline:
         self.base = [line for line in text.splitlines() if line.startswith(".stim")]
         self.body = [line for line in text.splitlines() if not line.startswith(".stim")]
         self.events = []
+        self.message = []
 
     def run(self, events):
         """Returns the model's exit status and its log lines."""
@@ -46,15 +49,16 @@ class Timeline:
             for cycle, event in events:
                 out.write(".stim %d %s\n" % (cycle, event))
         subprocess.run([sys.executable, ASSEMBLER, source, "-o", self.prefix], check=True)
-        status = subprocess.run(
+        result = subprocess.run(
             [self.model, "--lanes", "16", "--load", self.prefix + ".load", "--check",
              self.prefix + ".check", "--apb", self.prefix + ".apb", "--stim",
              self.prefix + ".stim", "--log", self.prefix + ".log", "--image",
              self.prefix + ".img", "--max-cycles", str(LIMIT), "--background", "1"],
-            stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL).returncode
+            stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True)
+        self.message = result.stderr.strip().splitlines()[:1]
         with open(self.prefix + ".log") as log:
             lines = [line.split() for line in log]
-        return status, lines
+        return result.returncode, lines
 
     def last_start(self, events):
         starts = [cycle for cycle, event in events
@@ -71,30 +75,36 @@ class Timeline:
                 return int(fields[3], 16)
         return None
 
-    def place(self, events, breakpoints):
+    def place(self, events, breakpoints, end_pc):
         rng = self.rng
         halts = 0
         while True:
             status, lines = self.run(events)
             halt = self.end_halt(lines, self.last_start(events))
             if status != 0 or halt is None:
-                raise RuntimeError("the model stops at %d events with status %d"
-                                   % (len(events), status))
+                raise RuntimeError("the model stops at %d events with status %d %s"
+                                   % (len(events), status, " ".join(self.message)))
 
-            # The halt of the program itself, or a trap, reports no debug cause
-            # A HALT that came after that halt has no effect and is dropped
+            # The halt of the program itself, or a trap, reports no debug cause,
+            # and a request that joins the program's halt leaves START_PC past it.
+            # A HALT that came after that halt has no effect and is dropped.
             events = [item for item in events if item[0] <= halt]
-            probe = events + [(halt + 1, "apbr %03x" % DBG_CAUSE)]
+            probe = events + [(halt + 1, "apbr %03x" % DBG_CAUSE),
+                              (halt + 3, "apbr %03x" % START_PC)]
             status, lines = self.run(probe)
-            if status != 0 or not self.read(lines, halt + 1, DBG_CAUSE):
+            if (status != 0 or not self.read(lines, halt + 1, DBG_CAUSE) or
+                    self.read(lines, halt + 3, START_PC) == end_pc):
                 return events
 
-            events = probe + [(halt + 3, "apbr %03x" % START_PC)]
+            events = probe
             next_cycle = halt + 5
             halts += 1
             if halts >= MAX_HALTS:
                 for index in breakpoints:
                     events.append((next_cycle, "apb %03x 0" % (BP_BASE + 4 * index)))
+                    next_cycle += 2
+                for index in range(2):
+                    events.append((next_cycle, "apb %03x 0" % (WP_BASE + WP_STRIDE * index + 8)))
                     next_cycle += 2
                 events.append((next_cycle, "apb %03x %x" % (CTRL, RUN)))
                 return events
@@ -141,6 +151,17 @@ def main():
     kernel = rand_couple.KERNEL_BASE + rand_couple.KERNEL_SPACING * rng.randrange(4)
     setup = [".apb 0x%03x 0x%08x" % (BP_BASE, 0x80000000 | rng.randint(40, main_packets - 8)),
              ".apb 0x%03x 0x%08x" % (BP_BASE + 4, 0x80010000 | (kernel + rng.randint(0, 3)))]
+
+    # Watchpoints on the stores that end the program: SU words from DMEM 0x100
+    # and vector lines from VMEM 0x800
+    word = 0x100 + 4 * rng.randrange(11)
+    line = 0x800 + rng.randrange(0x600)
+    setup += [".apb 0x%03x 0x%05x" % (WP_BASE, word),
+              ".apb 0x%03x 0x%05x" % (WP_BASE + 4, word + 3),
+              ".apb 0x%03x 0x%x" % (WP_BASE + 8, rng.choice([2, 3])),
+              ".apb 0x%03x 0x%05x" % (WP_BASE + WP_STRIDE, line),
+              ".apb 0x%03x 0x%05x" % (WP_BASE + WP_STRIDE + 4, line + rng.randrange(4)),
+              ".apb 0x%03x 0x%x" % (WP_BASE + WP_STRIDE + 8, rng.choice([6, 7]))]
     text = "\n".join(setup) + "\n" + text
 
     # The first halt is a HALT write, placed like every later one
@@ -156,7 +177,7 @@ def main():
             sys.stderr.write("rand_dbg.py: no first HALT cycle found\n")
             return 1
         try:
-            events = timeline.place([first], [0, 1])
+            events = timeline.place([first], [0, 1], main_packets)
         except RuntimeError as problem:
             sys.stderr.write("rand_dbg.py: %s\n" % problem)
             return 1
