@@ -210,12 +210,14 @@ an access to a reserved word of the debug group    answered with ``o_pslverr``, 
 
 The random programs ``rand_dbg_<seed>`` take a program of the ``rand_couple``
 generator with the same seed, with its interrupts, and add a breakpoint on one
-packet of the main program and one on a kernel packet. A HALT write at a random cycle stops the
-core first. After every debug halt the program reads DBG_CAUSE and START_PC and
-then writes STEP or RUN, and after a RUN usually a HALT at a random later cycle.
-The generator places each halt on the model's timeline, so it needs the model
-built, and it retries a HALT that the model cannot follow. After 14 halts it
-clears both breakpoints and lets the program run to its end.
+packet of the main program and one on a kernel packet, and watchpoints on one
+word and one line of the stores that end the program. A HALT write at a random
+cycle stops the core first. After every debug halt the program reads DBG_CAUSE
+and START_PC and then writes STEP or RUN, and after a RUN usually a HALT at a
+random later cycle. The generator places each halt on the model's timeline, so
+it needs the model built, and it retries a HALT that the model cannot follow.
+After 14 halts it clears the breakpoints and watchpoints and lets the program
+run to its end.
 
 3 Test Programs
 ===============
