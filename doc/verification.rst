@@ -41,7 +41,9 @@ back directly from it.
 The APB set-up file (``.apb``) has one write per line, as a register offset and
 a value in hexadecimal. The testbench performs the writes in order before it
 writes CTRL.RUN, and the model applies them at the start. It is used to clear
-CTRL.TRAP_HALT and to set START_PC.
+CTRL.TRAP_HALT and to set START_PC. A set-up write to the counter window has no
+lasting effect, because the testbench clears the counters after the set-up
+(section 2.10).
 
 2.4 Stimulus
 ------------
@@ -66,8 +68,8 @@ Event                           Meaning
 
 Without a ``time`` event ``i_sys_time`` is 0 in cycle *E* and counts up by 1.
 An ``apb`` event needs c of 3 or more, and two of them must lie at least 2
-cycles apart. The model follows such writes to PARITY_INJECT, PARITY_INJ_HI
-and the DMA window, and any other offset is a program error.
+cycles apart. The model follows such writes to PARITY_INJECT, PARITY_INJ_HI,
+the DMA window and CNT_CTRL, and any other offset is a program error.
 
 An AXI event has no fixed cycle at the memory, so it owns a window of 64 cycles
 from c. The testbench starts each event after its cycle, with an ID of its own,
@@ -111,6 +113,8 @@ S      STATUS (2), TRAP_CAUSE (2), TRAP_PC (3),     APB registers read after the
 G      channel (1), STATUS (2)                      DMA channel status read once every channel
                                                     is idle after the halt, logged at the
                                                     cycle of H
+K      CSR number (3), value (8)                    debug counter read after the halt, logged
+                                                    at the cycle of H (section 2.10)
 =====  ===========================================  ==========================================
 
 An interrupt entry is logged as a T event whose cause is 0x20 plus the line,
@@ -162,6 +166,74 @@ byte of an older entry leaves that entry empty, and an empty entry is dropped.
 The model takes a vector load's parity trap when a byte of its access size
 comes from the RAM with bad parity. A checked byte with bad parity is a program
 error, because its read-back would be answered with SLVERR.
+
+2.10 Debug counters
+-------------------
+
+The testbench writes CNT_CTRL with RUN and CLEAR set in an APB access whose
+access phase is cycle *E* - 3, after the set-up writes and just before the RUN
+write, and it fails the test when the two are not exactly 3 cycles apart. Every
+counter therefore starts from zero at a cycle that the model knows. The model
+takes ``o_halted`` as high up to cycle *E* + 1, so CNT_HOLD_DEBUG reads 5 from
+*E* + 3 on.
+
+After the halt, and before it waits for the DMA, the testbench reads CNT_CTRL,
+CNT_CYCLE_LO, CNT_CYCLE_HI and CNT_ISSUE_SU to CNT_LATE_TRIG through APB and
+logs one K event for each, with the value that the register holds in cycle
+H + 1. From H + 1 on, while RUN is set, CNT_CYCLE and CNT_HOLD_DEBUG of the
+halted core gain exactly one a cycle and no other counter moves. A read whose
+access phase is in cycle *r* is therefore logged less *r* - H - 1 for these
+two counters and as read for the others. The model counts the events of the
+following table, applies the counting rules of the Meilen-VDSP Interface,
+section 2.6, and logs the values that it holds at the end of H.
+
+==================  ==============================================================
+Counter             Event of cycle *t* in the model
+==================  ==============================================================
+CNT_ISSUE_SU        an SU packet issues (an I event of stream 0)
+CNT_ISSUE_SEQ       a kernel packet issues (an I event of stream 1)
+CNT_HOLD_WAIT       the SU packet could issue but for the hold of ``wait``
+CNT_HOLD_START      the SU packet could issue but for the hold of ``start_l``
+CNT_HOLD_PUSH       the SU packet could issue but for a push to a full queue
+CNT_HOLD_DEBUG      ``o_halted`` is high
+CNT_HOLD_POP        the kernel packet could issue but for an empty pop
+CNT_HOLD_REFILL     *t* follows the issue of an ``rti`` that resumes a kernel, and
+                    the kernel is not yet resident
+CNT_LATE_TRIG       one event for each trigger entry with a late event
+==================  ==============================================================
+
+An event of cycle *t* is counted at the end of *t* + 1 when RUN is set in
+*t* + 1 and no CLEAR takes effect at the end of *t* + 1, and CNT_CYCLE counts
+cycle *t* at the end of *t* when RUN is set in *t*. A packet "could issue" when
+trap control does not block issue and no decode trap is reported, so the cycle
+that raises COUPLING is not a hold. The specification leaves these cycle rules
+open, and the model follows the readings given here.
+
+A ``csrr`` of a counter returns the value held in its issue cycle and is
+compared through its R event. A ``csrw`` of CNT_CTRL takes effect at the end of
+its commit cycle and wins over an APB write of the same cycle. A stimulus
+``apb`` write of CNT_CTRL takes effect at the end of its access cycle.
+
+CNT_DMA_BEATS counts the background DMA, whose timing is not architected, so
+no model value exists for it while the background runs. Once every channel is
+idle after the halt, the testbench reads it and requires it to equal the beats
+that it saw on the manager port since reset, counted with the same rules for
+RUN, CLEAR and the delay of one cycle. This compares the counter with the port
+in every program test, but not with the model. In a program that runs without
+the background DMA the total is fixed by the program's transfers, so the
+testbench also logs it as a K event and the model gives ACNT / 32 x BCNT x
+CCNT beats for each AXI side of every transfer that ended with DONE (none for
+an invalid descriptor). The model reports a program error when such a total is
+not fixed: a transfer that ends with an AXI or parity error, a channel started
+in the APB set-up, or a CNT_CTRL write while a program channel may run. A
+``csrr`` of CNT_DMA_BEATS is a program error while any channel may move beats,
+which includes every program with the background DMA.
+
+The following are not compared. The carry of CNT_CYCLE into its upper word and
+the wrap of the 32-bit counters need 2^32 cycles, and they are checked by the
+counter unit test only. A late trigger event between H and the reads would be
+counted by the RTL but not by the model, so a program must not leave an entry
+armed at the halt whose time is reached before the reads.
 
 3 Test Programs
 ===============

@@ -407,6 +407,7 @@ void Model::take_trap() {
 
 int Model::run(int64_t max_cycles) {
   pc_ = start_pc_ & PC_MASK;
+  counters_begin();
   for (cycle_ = 0;; ++cycle_) {
     if (cycle_ > max_cycles) {
       char text[96];
@@ -436,6 +437,7 @@ int Model::run(int64_t max_cycles) {
                     apb_trap_pc_, apb_trap_tval_, apb_start_pc_);
       log(cycle_, text);
       system_halt();
+      counters_halt();
       break;
     }
 
@@ -450,6 +452,7 @@ int Model::run(int64_t max_cycles) {
     trigger_prefetch_step();
     prefetch_step();
     tiu_end_cycle();
+    counters_end_cycle();
     if (fatal_) break;
   }
 
@@ -483,11 +486,19 @@ void Model::try_issue() {
   armed |= trigger_claim_ >= 0;
   bool idle = !seq_busy_at_start_;
   deadlock |= su_held && reason == 3 && (idle || seq_.suspended) && !(loose_ && idle && armed);
-  if (deadlock && !trap_.active) {
+  bool coupling_trap = deadlock && !trap_.active;
+  if (coupling_trap) {
     issue_ = cycle_;
     issue_pc_ = held_pc;
     stream_ = 0;
     raise_trap(true, TRAP_COUPLING, held_pc, 0);
+  }
+
+  // Debug counters: the cycle that raises COUPLING reports a decode trap
+  // instead of a hold
+  if (su_held && !coupling_trap) {
+    static const int hold_counter[4] = {-1, CNT_HOLD_WAIT, CNT_HOLD_START, CNT_HOLD_PUSH};
+    if (reason >= 1 && reason <= 3) counters_.now[hold_counter[reason]] = 1;
   }
 }
 
@@ -529,6 +540,7 @@ void Model::su_issue(bool &held, int &reason) {
   char text[16];
   std::snprintf(text, sizeof text, "I 0 %03x", pc_);
   log(cycle_, text);
+  counters_.now[CNT_ISSUE_SU] = 1;
   su_issued_ = true;
   su_issues_.push_back({cycle_, pc_ & PC_MASK});
   if (su_issues_.size() > 8) su_issues_.erase(su_issues_.begin());

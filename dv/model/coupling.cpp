@@ -323,6 +323,7 @@ void Model::sequencer_issue() {
     if (cycle_ <= seq_.claim) return;
     if (!resident(seq_.kernel)) {
       if (!queued(seq_.kernel)) request_prefetch(seq_.kernel);
+      counters_.now[CNT_HOLD_REFILL] = 1;
       return;
     }
     seq_.refetch = false;
@@ -356,6 +357,7 @@ void Model::sequencer_issue() {
   if (size_t(packet_pops(slots)) > vis_.bcq.size()) {
     while (!errors_.empty() && errors_.back().issue == issue_) errors_.pop_back();
     seq_held_on_pop_ = size_t(packet_pops(slots)) > bcq_fill();
+    counters_.now[CNT_HOLD_POP] = 1;
     stream_ = 0;
     return;
   }
@@ -363,6 +365,7 @@ void Model::sequencer_issue() {
   char text[16];
   std::snprintf(text, sizeof text, "I 1 %03x", pc);
   log(cycle_, text);
+  counters_.now[CNT_ISSUE_SEQ] = 1;
   if (slots[4] || slots[5] || slots[6] || slots[7]) vector_issues_.push_back(cycle_);
 
   precise_cause_ = 0;

@@ -193,6 +193,7 @@ void Model::dma_start(int number) {
   channel.destination_bytes.clear();
   if (dma_.start_order.empty()) dma_.inject_at_start = sys_.parity_inject;
   dma_.start_order.push_back(number);
+  counters_dma_start(number);
   if (!descriptor_valid(channel.reg)) return;
 
   uint32_t source_endpoint = channel.reg[DMA_CFG] & 3;

@@ -302,6 +302,7 @@ void Model::trigger_late(int index) {
   entry.late_time = entry.time;
   trigger_late_ |= 1u << index;
   irq_rising_ |= 1u << 31;
+  ++counters_.now[CNT_LATE_TRIG];
 }
 
 // A claimed start that an interrupt, halt or trap overtakes is late

@@ -207,6 +207,52 @@ struct Entry {
 };
 
 // =============================================================================
+// Debug counters
+// =============================================================================
+
+// Event counters in the order of their CSR numbers, from CNT_ISSUE_SU (0x304)
+enum CounterIndex {
+  CNT_ISSUE_SU = 0,
+  CNT_ISSUE_SEQ,
+  CNT_HOLD_WAIT,
+  CNT_HOLD_START,
+  CNT_HOLD_PUSH,
+  CNT_HOLD_DEBUG,
+  CNT_HOLD_POP,
+  CNT_HOLD_REFILL,
+  CNT_LATE_TRIG,
+  CNT_DMA_BEATS,
+  COUNTERS
+};
+
+constexpr uint32_t CSR_CNT_CTRL = 0x300;
+constexpr uint32_t CSR_CNT_CYCLE_LO = 0x302;
+constexpr uint32_t CSR_CNT_CYCLE_HI = 0x303;
+constexpr uint32_t CSR_CNT_FIRST = 0x304;
+constexpr uint32_t CSR_CNT_END = 0x310;
+constexpr uint32_t APB_CNT_BASE = 0x900;
+constexpr uint32_t APB_CNT_END = 0x940;
+
+struct Counters {
+  bool run = true;
+  uint64_t cycle = 0;
+  uint32_t count[COUNTERS] = {};
+  uint32_t previous[COUNTERS] = {};
+  uint32_t now[COUNTERS] = {};
+
+  // CNT_CTRL writes that take effect at the end of this cycle
+  bool core_write = false;
+  uint32_t core_value = 0;
+  bool apb_write = false;
+  uint32_t apb_value = 0;
+
+  // Program DMA channels in start order, and why their beats are not known
+  std::vector<int> dma_channels;
+  std::string beats_unknown;
+  bool running = false;
+};
+
+// =============================================================================
 // Model
 // =============================================================================
 
@@ -458,6 +504,23 @@ class Model {
   void dma_forget(const DmaChannel &channel);
   void dma_transfer(int number);
   bool dma_owns(uint32_t endpoint, uint64_t address, bool write) const;
+
+  // ---------------------------------------------------------------------------
+  // Debug counters (counters.cpp)
+  // ---------------------------------------------------------------------------
+
+  void counters_begin();
+  void counters_end_cycle();
+  void counters_halt();
+  bool counters_halted() const;
+  uint32_t counters_read(uint32_t number);
+  void counters_csr_write(uint32_t number, uint32_t value);
+  bool counters_apb_write(uint32_t offset, uint32_t value, bool before_run,
+                          std::string &problem);
+  void counters_dma_start(int number);
+  bool counters_dma_beats(uint32_t &beats);
+
+  Counters counters_;
 
   // Loop program rules
   int64_t lp_csr_issue_[2] = {-100, -100};

@@ -165,6 +165,7 @@ uint32_t Model::read_csr(uint32_t number) {
   if (number >= 0x008 && number <= 0x00A && issue_ <= bfp_csr_commit_[number - 0x008])
     error("csrr of " + key_name(K_CSR + int(number)) + " within 5 cycles of its write");
   const Arch &s = vis_;
+  if (number >= CSR_CNT_CTRL && number < CSR_CNT_END) return counters_read(number);
   if (dma_csr(number)) return dma_csr_read(number);
   if (number >= 0x200 && number < 0x300) return read_irq_csr(number);
   if (number >= 0x040 && number < 0x068) {
@@ -208,6 +209,10 @@ void Model::write_csr(uint32_t number, uint32_t value) {
   if (dma_csr(number)) dma_csr_write(number, value);
   if (number >= 0x200 && number < 0x300) {
     write_irq_csr(number, value);
+    return;
+  }
+  if (number >= CSR_CNT_CTRL && number < CSR_CNT_END) {
+    counters_csr_write(number, value);
     return;
   }
   if (number == 0x00D) {

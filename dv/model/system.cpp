@@ -215,6 +215,8 @@ bool Model::apb_write(uint32_t offset, uint32_t value, bool before_run, std::str
     default:
       if (offset >= APB_DMA_BASE && offset < APB_DMA_END)
         return dma_apb_write(offset, value, before_run, problem);
+      if (offset >= APB_CNT_BASE && offset < APB_CNT_END)
+        return counters_apb_write(offset, value, before_run, problem);
       // IRQ window: set-up writes land well before the run cycle
       if (offset >= 0x800 && offset < 0x900 && before_run) {
         tiu_write(0x200 + (offset - 0x800) / 4, value, -10);

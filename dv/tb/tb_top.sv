@@ -1187,6 +1187,132 @@ module tb_top;
   end
 
   // ===========================================================================
+  // Debug counters
+  // ===========================================================================
+
+  // The clear ahead of RUN has its access phase this many cycles before E
+  localparam int COUNTER_CLEAR_LEAD = 3;
+  localparam logic [31:0] COUNTER_RUN_CLEAR = 32'h3;
+
+  longint counter_clear_cycle = 0;
+
+  // Zero-wait-state access that also gives the cycle of its access phase
+  task automatic counter_access(input logic write, input logic [11:0] addr,
+                                input logic [31:0] wdata, output logic [31:0] rdata,
+                                output longint access_cycle);
+    @(posedge clk);
+    psel         <= 1'b1;
+    penable      <= 1'b0;
+    pwrite       <= write;
+    paddr        <= addr;
+    pwdata       <= wdata;
+    pstrb        <= write ? 4'hF : 4'h0;
+    pprot        <= 3'b000;
+    access_cycle = cycle + 2;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    rdata = prdata;
+    if (pready !== 1'b1 || pslverr !== 1'b0) begin
+      $error("counter APB %s 0x%03h: PREADY %b PSLVERR %b", write ? "write" : "read", addr,
+             pready, pslverr);
+      error_count++;
+    end
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic counters_clear();
+    logic [31:0] rdata;
+    counter_access(1'b1, APB_CNT_CTRL, COUNTER_RUN_CLEAR, rdata, counter_clear_cycle);
+  endtask
+
+  function automatic void counters_check_clear();
+    if (run_cycle - counter_clear_cycle != COUNTER_CLEAR_LEAD) begin
+      $error("counter clear in cycle %0d, RUN in cycle %0d", counter_clear_cycle, run_cycle);
+      error_count++;
+    end
+  endfunction
+
+  function automatic void log_counter(input logic [11:0] addr, input logic [31:0] value);
+    $fwrite(log_file, "%08d K %03h %08h\n", halt_cycle, CSR_CNT_BASE + 12'((addr - APB_CNT_BASE) / 4),
+            value);
+  endfunction
+
+  // Values are logged as held in H + 1. While RUN is set, CNT_CYCLE and
+  // CNT_HOLD_DEBUG of the halted core gain one a cycle, so a later read is
+  // taken back by the cycles since H + 1.
+  task automatic counters_log();
+    logic [31:0] control;
+    logic [31:0] value;
+    logic [63:0] cycles;
+    longint      access;
+    longint      since;
+    counter_access(1'b0, APB_CNT_CTRL, 32'h0, control, access);
+    log_counter(APB_CNT_CTRL, control);
+
+    counter_access(1'b0, APB_CNT_CYCLE_LO, 32'h0, value, access);
+    since = control[CNT_CTRL_RUN] ? access - run_cycle - halt_cycle - 1 : 0;
+    cycles[31:0] = value;
+    counter_access(1'b0, APB_CNT_CYCLE_HI, 32'h0, value, access);
+    cycles[63:32] = value;
+    cycles -= 64'(since);
+    log_counter(APB_CNT_CYCLE_LO, cycles[31:0]);
+    log_counter(APB_CNT_CYCLE_HI, cycles[63:32]);
+
+    for (logic [11:0] addr = APB_CNT_ISSUE_SU; addr <= APB_CNT_LATE_TRIG; addr += 12'h4) begin
+      counter_access(1'b0, addr, 32'h0, value, access);
+      if (addr == APB_CNT_HOLD_DEBUG && control[CNT_CTRL_RUN])
+        value -= 32'(access - run_cycle - halt_cycle - 1);
+      log_counter(addr, value);
+    end
+  endtask
+
+  // Manager-port beats under the counter rules, as seen on the port. An event
+  // counts at the end of the next cycle, and the core's CNT_CTRL write wins.
+  logic [31:0] port_beats;
+  logic [ 1:0] port_beats_previous;
+  logic        port_beats_run;
+
+  always @(posedge clk) begin
+    logic        core_write;
+    logic        apb_write;
+    logic [31:0] value;
+    if (!rst_n) begin
+      port_beats          <= '0;
+      port_beats_previous <= '0;
+      port_beats_run      <= 1'b1;
+    end else begin
+      core_write = 1'b0;
+      value      = pwdata;
+      for (int port = 0; port < TRACE_CSR_PORTS; port++) begin
+        if (dut.trace_csr[port].valid && dut.trace_csr[port].addr == CSR_CNT_BASE) begin
+          core_write = 1'b1;
+          value      = dut.trace_csr[port].data;
+        end
+      end
+      apb_write = psel && penable && pwrite && paddr == APB_CNT_CTRL && pstrb[0];
+      if ((core_write || apb_write) && value[CNT_CTRL_CLEAR]) port_beats <= '0;
+      else if (port_beats_run) port_beats <= port_beats + 32'(port_beats_previous);
+      if (core_write || apb_write) port_beats_run <= value[CNT_CTRL_RUN];
+      port_beats_previous <= 2'(m_rvalid && m_rready) + 2'(m_wvalid && m_wready);
+    end
+  end
+
+  // Once every channel is idle the count must match the port. Without the
+  // background DMA the total is fixed by the program's transfers and logged.
+  task automatic counters_dma_check();
+    logic [31:0] value;
+    longint      access;
+    counter_access(1'b0, APB_CNT_DMA_BEATS, 32'h0, value, access);
+    if (value !== port_beats) begin
+      $error("CNT_DMA_BEATS 0x%08h, manager port moved 0x%08h beats", value, port_beats);
+      error_count++;
+    end
+    if (!background_on) log_counter(APB_CNT_DMA_BEATS, value);
+  endtask
+
+  // ===========================================================================
   // Cycle watchdog
   // ===========================================================================
 
@@ -1534,6 +1660,7 @@ module tb_top;
 
     // RUN keeps the TRAP_HALT value that the set-up left in CTRL
     apb_read(APB_CTRL, control);
+    counters_clear();
     apb_access(1'b1, APB_CTRL, (control & (32'h1 << CTRL_TRAP_HALT)) | (32'h1 << CTRL_RUN), 1'b1,
                status, error);
     if (error !== 1'b0) begin
@@ -1541,6 +1668,7 @@ module tb_top;
       error_count++;
     end
     runtime_bus = 1'b1;
+    counters_check_clear();
 
     wait (halted_seen);
     wait (axi_stim.size() == 0 && axi_stim_busy == 0);
@@ -1554,9 +1682,11 @@ module tb_top;
       error_count++;
     end
     log_apb_status();
+    counters_log();
     if (DMA_BUILT) begin
       dma_wait_idle();
       log_dma_status();
+      counters_dma_check();
       if (background_on) background_check();
     end else if (background_on) begin
       $error("+background=1 needs the DMA");

@@ -1,0 +1,188 @@
+// -----------------------------------------------------------------------------
+// counters.cpp : debug counters and their end-of-test values
+// -----------------------------------------------------------------------------
+
+#include <cstdio>
+
+#include "keys.h"
+#include "model.h"
+#include "units.h"
+
+namespace mvd {
+
+namespace {
+
+// The testbench writes CNT_CTRL with RUN and CLEAR in this cycle before E
+constexpr int64_t CLEAR_LEAD = 3;
+
+// o_halted stays high until this cycle after E
+constexpr int64_t RUN_HALTED_END = 2;
+
+constexpr uint32_t CTRL_RUN = 1u << 0;
+constexpr uint32_t CTRL_CLEAR = 1u << 1;
+
+}  // namespace
+
+// =============================================================================
+// Cycle steps
+// =============================================================================
+
+bool Model::counters_halted() const {
+  return cycle_ < RUN_HALTED_END || (halted_cycle_ >= 0 && cycle_ >= halted_cycle_);
+}
+
+// The state left by the testbench's clear at the end of E - 3, stepped over
+// the halted cycles up to E
+void Model::counters_begin() {
+  counters_.run = true;
+  counters_.previous[CNT_HOLD_DEBUG] = 1;
+  int64_t first = cycle_;
+  for (cycle_ = -CLEAR_LEAD + 1; cycle_ < 0; ++cycle_) counters_end_cycle();
+  cycle_ = first;
+  counters_.running = true;
+}
+
+// An event is counted at the end of the cycle after it. A CLEAR written in
+// this cycle drops the events of the cycle before, and RUN changes from the
+// next cycle.
+void Model::counters_end_cycle() {
+  Counters &state = counters_;
+  if (counters_halted()) state.now[CNT_HOLD_DEBUG] = 1;
+
+  bool write = state.core_write || state.apb_write;
+  uint32_t value = state.core_write ? state.core_value : state.apb_value;
+  if (write && (value & CTRL_CLEAR)) {
+    state.cycle = 0;
+    for (uint32_t &count : state.count) count = 0;
+  } else if (state.run) {
+    ++state.cycle;
+    for (int index = 0; index < COUNTERS; ++index) state.count[index] += state.previous[index];
+  }
+  if (write) {
+    state.run = value & CTRL_RUN;
+    if (!state.dma_channels.empty() && state.beats_unknown.empty())
+      state.beats_unknown = "CNT_CTRL written while a program DMA channel may move beats";
+  }
+
+  for (int index = 0; index < COUNTERS; ++index) {
+    state.previous[index] = state.now[index];
+    state.now[index] = 0;
+  }
+  state.core_write = false;
+  state.apb_write = false;
+}
+
+// =============================================================================
+// Reads and writes
+// =============================================================================
+
+uint32_t Model::counters_read(uint32_t number) {
+  const Counters &state = counters_;
+  if (number == CSR_CNT_CTRL) return state.run ? CTRL_RUN : 0;
+  if (number == CSR_CNT_CYCLE_LO) return uint32_t(state.cycle);
+  if (number == CSR_CNT_CYCLE_HI) return uint32_t(state.cycle >> 32);
+  if (number < CSR_CNT_FIRST || number >= CSR_CNT_FIRST + COUNTERS) return 0;
+
+  int index = int(number - CSR_CNT_FIRST);
+  if (index == CNT_DMA_BEATS && (sys_.background || !state.dma_channels.empty()))
+    error("csrr of CNT_DMA_BEATS while DMA channels may move beats");
+  return state.count[index];
+}
+
+// A csrw takes effect at the end of its commit cycle and wins over an APB
+// write of the same cycle
+void Model::counters_csr_write(uint32_t number, uint32_t value) {
+  Write write;
+  write.vis = issue_ + 4;
+  write.commit = issue_ + 4;
+  write.keys = {K_CSR + int(number)};
+  write.apply = [this, number, value](Arch &state) {
+    if (&state != &com_ || number != CSR_CNT_CTRL) return;
+    counters_.core_write = true;
+    counters_.core_value = value;
+  };
+  char text[32];
+  std::snprintf(text, sizeof text, "C %03x %08x", number, value);
+  write.event = text;
+  emit(std::move(write));
+}
+
+// Set-up writes come before the testbench's clear, so only their order matters
+bool Model::counters_apb_write(uint32_t offset, uint32_t value, bool before_run,
+                               std::string &problem) {
+  uint32_t word = (offset - APB_CNT_BASE) / 4;
+  if (word == 1 || word >= CSR_CNT_FIRST - CSR_CNT_CTRL + COUNTERS) {
+    problem = "APB write to a reserved word of the counter window";
+    return false;
+  }
+  if (before_run || offset != APB_CNT_BASE) return true;
+  counters_.apb_write = true;
+  counters_.apb_value = value;
+  return true;
+}
+
+// =============================================================================
+// DMA beats
+// =============================================================================
+
+void Model::counters_dma_start(int number) {
+  counters_.dma_channels.push_back(number);
+  if (!counters_.running && counters_.beats_unknown.empty())
+    counters_.beats_unknown = "a DMA channel started in the APB set-up, before the clear";
+}
+
+// Beats of the program's transfers once every channel is idle. A transfer that
+// ends with an AXI or parity error stops at a point that depends on timing.
+bool Model::counters_dma_beats(uint32_t &beats) {
+  beats = counters_.count[CNT_DMA_BEATS];
+  if (!counters_.beats_unknown.empty()) return false;
+  uint32_t moved = 0;
+  for (int number : counters_.dma_channels) {
+    const DmaChannel &channel = dma_.channel[number];
+    if (channel.failed && channel.cause == DMA_CAUSE_INVALID) continue;
+    if (!channel.done) {
+      char text[64];
+      std::snprintf(text, sizeof text, "DMA channel %d ended with an error", number);
+      counters_.beats_unknown = text;
+      return false;
+    }
+    uint32_t chunks = channel.reg[DMA_ACNT] / 32 * channel.reg[DMA_BCNT] * channel.reg[DMA_CCNT];
+    if ((channel.reg[DMA_CFG] & 3) == DMA_AXI) moved += chunks;
+    if (((channel.reg[DMA_CFG] >> 2) & 3) == DMA_AXI) moved += chunks;
+  }
+  if (counters_.run) beats += moved;
+  return true;
+}
+
+// =============================================================================
+// Halt
+// =============================================================================
+
+// K events carry the values held in H + 1. CNT_DMA_BEATS is known only
+// without the background DMA, whose beats depend on timing.
+void Model::counters_halt() {
+  counters_end_cycle();
+  const Counters &state = counters_;
+  char text[32];
+  auto emit_value = [&](uint32_t number, uint32_t value) {
+    std::snprintf(text, sizeof text, "K %03x %08x", number, value);
+    log(cycle_, text);
+  };
+  emit_value(CSR_CNT_CTRL, state.run ? CTRL_RUN : 0);
+  emit_value(CSR_CNT_CYCLE_LO, uint32_t(state.cycle));
+  emit_value(CSR_CNT_CYCLE_HI, uint32_t(state.cycle >> 32));
+  for (int index = 0; index < CNT_DMA_BEATS; ++index)
+    emit_value(CSR_CNT_FIRST + uint32_t(index), state.count[index]);
+
+  if (sys_.background) return;
+  uint32_t beats = 0;
+  if (!counters_dma_beats(beats)) {
+    messages.push_back("CNT_DMA_BEATS is not fixed without the background DMA: " +
+                       counters_.beats_unknown);
+    fatal_ = true;
+    return;
+  }
+  emit_value(CSR_CNT_FIRST + CNT_DMA_BEATS, beats);
+}
+
+}  // namespace mvd
