@@ -128,6 +128,14 @@ APB windows               every access in the DMA, TIU and counter windows reach
 Debug counters unit       every counter against a reference with random events, RUN and       built
                           CLEAR from both ports in one cycle, reset in mid-run
                           (``unit_counters_s1``, ``unit_counters_vl``)
+Debug counters            every counter compared with the model at the end of every program   built
+                          test, CNT_DMA_BEATS with the manager port in every test and with
+                          the model without the background DMA, ``csrr`` of every word of
+                          the window, each hold cause (``wait`` in both modes, ``start_l``,
+                          full push, empty pop, refill after ``rti`` of a resident and an
+                          absent kernel), late triggers, RUN and CLEAR by ``csrw`` and APB,
+                          a ``csrw`` and an APB write in one cycle, the model's program
+                          errors (``cnt_*``)
 Debug                     halt, step, breakpoints, watchpoints, counters                      planned
 Benchmarks                ``fft4096`` cycles and SQNR over 30 seeds, chained demap            planned
 ========================  ==================================================================  ========
