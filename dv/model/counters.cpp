@@ -27,14 +27,16 @@ constexpr uint32_t CTRL_CLEAR = 1u << 1;
 // Cycle steps
 // =============================================================================
 
+// o_halted rises with H and falls two cycles after a RUN write, as it does
+// after the first RUN
 bool Model::counters_halted() const {
-  return cycle_ < RUN_HALTED_END || (halted_cycle_ >= 0 && cycle_ >= halted_cycle_);
+  return cycle_ < RUN_HALTED_END || halted_ || counters_.halted_before;
 }
 
 // The state left by the testbench's clear at the end of E - 3, stepped over
 // the halted cycles up to E
 void Model::counters_begin() {
-  counters_.run = true;
+  counters_.held = CounterValues();
   counters_.previous[CNT_HOLD_DEBUG] = 1;
   int64_t first = cycle_;
   for (cycle_ = -CLEAR_LEAD + 1; cycle_ < 0; ++cycle_) counters_end_cycle();
@@ -47,19 +49,20 @@ void Model::counters_begin() {
 // next cycle.
 void Model::counters_end_cycle() {
   Counters &state = counters_;
+  CounterValues &held = state.held;
   if (counters_halted()) state.now[CNT_HOLD_DEBUG] = 1;
 
   bool write = state.core_write || state.apb_write;
   uint32_t value = state.core_write ? state.core_value : state.apb_value;
   if (write && (value & CTRL_CLEAR)) {
-    state.cycle = 0;
-    for (uint32_t &count : state.count) count = 0;
-  } else if (state.run) {
-    ++state.cycle;
-    for (int index = 0; index < COUNTERS; ++index) state.count[index] += state.previous[index];
+    held.cycle = 0;
+    for (uint32_t &count : held.count) count = 0;
+  } else if (held.run) {
+    ++held.cycle;
+    for (int index = 0; index < COUNTERS; ++index) held.count[index] += state.previous[index];
   }
   if (write) {
-    state.run = value & CTRL_RUN;
+    held.run = value & CTRL_RUN;
     if (!state.dma_channels.empty() && state.beats_unknown.empty())
       state.beats_unknown = "CNT_CTRL written while a program DMA channel may move beats";
   }
@@ -70,6 +73,13 @@ void Model::counters_end_cycle() {
   }
   state.core_write = false;
   state.apb_write = false;
+  state.halted_before = halted_;
+
+  // The values of the last halt, held in H + 1
+  if (cycle_ >= 0 && cycle_ == final_halt_) {
+    state.at_halt = held;
+    state.halt_taken = true;
+  }
 }
 
 // =============================================================================
@@ -77,16 +87,16 @@ void Model::counters_end_cycle() {
 // =============================================================================
 
 uint32_t Model::counters_read(uint32_t number) {
-  const Counters &state = counters_;
-  if (number == CSR_CNT_CTRL) return state.run ? CTRL_RUN : 0;
-  if (number == CSR_CNT_CYCLE_LO) return uint32_t(state.cycle);
-  if (number == CSR_CNT_CYCLE_HI) return uint32_t(state.cycle >> 32);
+  const CounterValues &held = counters_.held;
+  if (number == CSR_CNT_CTRL) return held.run ? CTRL_RUN : 0;
+  if (number == CSR_CNT_CYCLE_LO) return uint32_t(held.cycle);
+  if (number == CSR_CNT_CYCLE_HI) return uint32_t(held.cycle >> 32);
   if (number < CSR_CNT_FIRST || number >= CSR_CNT_FIRST + COUNTERS) return 0;
 
   int index = int(number - CSR_CNT_FIRST);
-  if (index == CNT_DMA_BEATS && (sys_.background || !state.dma_channels.empty()))
+  if (index == CNT_DMA_BEATS && (sys_.background || !counters_.dma_channels.empty()))
     error("csrr of CNT_DMA_BEATS while DMA channels may move beats");
-  return state.count[index];
+  return held.count[index];
 }
 
 // A csrw takes effect at the end of its commit cycle and wins over an APB
@@ -134,7 +144,8 @@ void Model::counters_dma_start(int number) {
 // Beats of the program's transfers once every channel is idle. A transfer that
 // ends with an AXI or parity error stops at a point that depends on timing.
 bool Model::counters_dma_beats(uint32_t &beats) {
-  beats = counters_.count[CNT_DMA_BEATS];
+  const CounterValues &held = counters_.held;
+  beats = held.count[CNT_DMA_BEATS];
   if (!counters_.beats_unknown.empty()) return false;
   uint32_t moved = 0;
   for (int number : counters_.dma_channels) {
@@ -150,29 +161,35 @@ bool Model::counters_dma_beats(uint32_t &beats) {
     if ((channel.reg[DMA_CFG] & 3) == DMA_AXI) moved += chunks;
     if (((channel.reg[DMA_CFG] >> 2) & 3) == DMA_AXI) moved += chunks;
   }
-  if (counters_.run) beats += moved;
+  if (held.run) beats += moved;
   return true;
 }
 
 // =============================================================================
-// Halt
+// End of the test
 // =============================================================================
 
-// K events carry the values held in H + 1. CNT_DMA_BEATS is known only
-// without the background DMA, whose beats depend on timing.
+// K events carry the values held in the cycle after the last halt.
+// CNT_DMA_BEATS is known only without the background DMA, whose beats depend
+// on timing.
 void Model::counters_halt() {
-  counters_end_cycle();
-  const Counters &state = counters_;
+  if (!counters_.halt_taken) counters_end_cycle();
+  if (!counters_.halt_taken) {
+    messages.push_back("debug counters: the test ends without a final halt");
+    fatal_ = true;
+    return;
+  }
+  const CounterValues &values = counters_.at_halt;
   char text[32];
   auto emit_value = [&](uint32_t number, uint32_t value) {
     std::snprintf(text, sizeof text, "K %03x %08x", number, value);
-    log(cycle_, text);
+    log(final_halt_, text);
   };
-  emit_value(CSR_CNT_CTRL, state.run ? CTRL_RUN : 0);
-  emit_value(CSR_CNT_CYCLE_LO, uint32_t(state.cycle));
-  emit_value(CSR_CNT_CYCLE_HI, uint32_t(state.cycle >> 32));
+  emit_value(CSR_CNT_CTRL, values.run ? CTRL_RUN : 0);
+  emit_value(CSR_CNT_CYCLE_LO, uint32_t(values.cycle));
+  emit_value(CSR_CNT_CYCLE_HI, uint32_t(values.cycle >> 32));
   for (int index = 0; index < CNT_DMA_BEATS; ++index)
-    emit_value(CSR_CNT_FIRST + uint32_t(index), state.count[index]);
+    emit_value(CSR_CNT_FIRST + uint32_t(index), values.count[index]);
 
   if (sys_.background) return;
   uint32_t beats = 0;

@@ -366,6 +366,8 @@ void Model::sequencer_issue() {
   std::snprintf(text, sizeof text, "I 1 %03x", pc);
   log(cycle_, text);
   counters_.now[CNT_ISSUE_SEQ] = 1;
+  seq_issued_ = true;
+  seq_issued_pc_ = pc;
   if (slots[4] || slots[5] || slots[6] || slots[7]) vector_issues_.push_back(cycle_);
 
   precise_cause_ = 0;

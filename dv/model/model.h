@@ -233,12 +233,20 @@ constexpr uint32_t CSR_CNT_END = 0x310;
 constexpr uint32_t APB_CNT_BASE = 0x900;
 constexpr uint32_t APB_CNT_END = 0x940;
 
-struct Counters {
+// Values that the counter registers hold
+struct CounterValues {
   bool run = true;
   uint64_t cycle = 0;
   uint32_t count[COUNTERS] = {};
+};
+
+struct Counters {
+  CounterValues held;
+  CounterValues at_halt;
+  bool halt_taken = false;
   uint32_t previous[COUNTERS] = {};
   uint32_t now[COUNTERS] = {};
+  bool halted_before = false;
 
   // CNT_CTRL writes that take effect at the end of this cycle
   bool core_write = false;
@@ -250,6 +258,19 @@ struct Counters {
   std::vector<int> dma_channels;
   std::string beats_unknown;
   bool running = false;
+};
+
+// =============================================================================
+// Debug
+// =============================================================================
+
+constexpr int DEBUG_BREAKPOINTS = 4;
+constexpr int DEBUG_WATCHPOINTS = 2;
+
+// Watchpoints matched by a packet, raised 3 cycles after its issue
+struct WatchHit {
+  int64_t issue = 0;
+  uint32_t bits = 0;
 };
 
 // =============================================================================
@@ -521,6 +542,53 @@ class Model {
   bool counters_dma_beats(uint32_t &beats);
 
   Counters counters_;
+
+  // ---------------------------------------------------------------------------
+  // Run control from APB, breakpoints and watchpoints (debug.cpp)
+  // ---------------------------------------------------------------------------
+
+  bool debug_group(uint32_t offset) const;
+  bool debug_reserved(uint32_t offset) const;
+  void debug_register(uint32_t offset, uint32_t value);
+  bool debug_apb_write(uint32_t offset, uint32_t value, bool before_run, std::string &problem);
+  bool debug_apb_read(uint32_t offset, std::string &problem);
+  uint32_t halted_status() const;
+  void debug_prepare();
+  void debug_halt_reached();
+  bool debug_finished() const;
+  void debug_request(uint32_t cause);
+  void debug_after_trap();
+  bool breakpoint_hit(int index, uint32_t pc, bool kernel) const;
+  void debug_begin();
+  void debug_end();
+  void watch_access(bool vmem, bool store, const std::vector<uint32_t> &bytes);
+  void debug_kill(int64_t fault, bool precise);
+
+  uint32_t breakpoint_[DEBUG_BREAKPOINTS] = {};
+  uint32_t watch_low_[DEBUG_WATCHPOINTS] = {};
+  uint32_t watch_high_[DEBUG_WATCHPOINTS] = {};
+  uint32_t watch_config_[DEBUG_WATCHPOINTS] = {};
+  std::vector<ApbEvent> debug_writes_;
+  std::vector<WatchHit> watch_hits_;
+  uint32_t debug_cause_ = 0;
+  bool debug_window_ = false;
+  int64_t debug_cycle_ = -1;
+  bool halted_ = false;
+  int64_t last_halt_ = -1;
+  int64_t final_halt_ = -1;
+  int64_t last_start_ = 0;
+  int64_t last_event_ = 0;
+  int64_t restart_cycle_ = -1;
+  bool restart_step_ = false;
+  bool step_armed_ = false;
+  int64_t step_request_ = -1;
+  int64_t halt_write_request_ = -1;
+  bool su_exempt_ = false;
+  uint32_t su_exempt_pc_ = 0;
+  bool seq_exempt_ = false;
+  uint32_t seq_exempt_pc_ = 0;
+  bool seq_issued_ = false;
+  uint32_t seq_issued_pc_ = 0;
 
   // Loop program rules
   int64_t lp_csr_issue_[2] = {-100, -100};
