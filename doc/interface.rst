@@ -336,8 +336,21 @@ Offset   CSR     Name              Acc   Content
                                          manager port, reads and writes
 =======  ======  ================  ====  =============================================
 
-A CLEAR and a RUN value written together take effect together. While the DMA
-is not built, CNT_DMA_BEATS stays 0, because its event net is tied off in
+A CLEAR and a RUN value written together take effect together. An event of
+cycle *t* is counted at the end of *t* + 1 when RUN is 1 in *t* + 1, and a CLEAR
+that takes effect at the end of *t* + 1 wins, so that event is lost. CNT_CYCLE
+counts cycle *t* at the end of *t* when RUN is 1 in *t*, and a RUN value written
+in *t* applies from *t* + 1. Every issue is counted, also that of a packet that a
+later trap cancels, and CNT_LATE_TRIG adds every late event of the cycle.
+
+A hold of ``wait``, ``start_l``, a full push or an empty pop is counted only in a
+cycle in which trap control does not block issue and no decode trap is
+reported, so the cycle that raises COUPLING is not a hold. CNT_HOLD_REFILL
+counts the cycles from the one after ``rti`` in which the resumed kernel is not
+yet resident, so a resident kernel counts none. After a RUN or STEP written in
+cycle *E*, ``o_halted`` is high up to *E* + 1 and low from *E* + 2.
+
+While the DMA is not built, CNT_DMA_BEATS stays 0, because its event net is tied off in
 ``mvd_top``. The counters meet
 425 MHz with 222 ps of slack in ``make synth-unit UNIT=mvd_counters`` (2,210
 cells, 399 registers).

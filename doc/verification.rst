@@ -173,41 +173,33 @@ error, because its read-back would be answered with SLVERR.
 The testbench writes CNT_CTRL with RUN and CLEAR set in an APB access whose
 access phase is cycle *E* - 3, after the set-up writes and just before the RUN
 write, and it fails the test when the two are not exactly 3 cycles apart. Every
-counter therefore starts from zero at a cycle that the model knows. The model
-takes ``o_halted`` as high up to cycle *E* + 1, so CNT_HOLD_DEBUG reads 5 from
-*E* + 3 on.
+counter therefore starts from zero at a cycle that the model knows, and
+CNT_HOLD_DEBUG reads 5 from *E* + 3 on.
 
-After the halt, and before it waits for the DMA, the testbench reads CNT_CTRL,
-CNT_CYCLE_LO, CNT_CYCLE_HI and CNT_ISSUE_SU to CNT_LATE_TRIG through APB and
-logs one K event for each, with the value that the register holds in cycle
-H + 1. From H + 1 on, while RUN is set, CNT_CYCLE and CNT_HOLD_DEBUG of the
+After the last halt (H), and before it waits for the DMA, the testbench reads
+CNT_CTRL, CNT_CYCLE_LO, CNT_CYCLE_HI and CNT_ISSUE_SU to CNT_LATE_TRIG through
+APB and logs one K event for each, with the value that the register holds in
+cycle H + 1. From H + 1 on, while RUN is set, CNT_CYCLE and CNT_HOLD_DEBUG of the
 halted core gain exactly one a cycle and no other counter moves. A read whose
 access phase is in cycle *r* is therefore logged less *r* - H - 1 for these
 two counters and as read for the others. The model counts the events of the
-following table, applies the counting rules of the Meilen-VDSP Interface,
-section 2.6, and logs the values that it holds at the end of H.
+following table with the rules of the Meilen-VDSP Interface, section 2.6, and
+logs the values that it holds in H + 1.
 
 ==================  ==============================================================
 Counter             Event of cycle *t* in the model
 ==================  ==============================================================
 CNT_ISSUE_SU        an SU packet issues (an I event of stream 0)
 CNT_ISSUE_SEQ       a kernel packet issues (an I event of stream 1)
-CNT_HOLD_WAIT       the SU packet could issue but for the hold of ``wait``
-CNT_HOLD_START      the SU packet could issue but for the hold of ``start_l``
-CNT_HOLD_PUSH       the SU packet could issue but for a push to a full queue
+CNT_HOLD_WAIT       the SU packet is held by ``wait``
+CNT_HOLD_START      the SU packet is held by ``start_l``
+CNT_HOLD_PUSH       the SU packet is held by a push to a full queue
 CNT_HOLD_DEBUG      ``o_halted`` is high
-CNT_HOLD_POP        the kernel packet could issue but for an empty pop
-CNT_HOLD_REFILL     *t* follows the issue of an ``rti`` that resumes a kernel, and
-                    the kernel is not yet resident
+CNT_HOLD_POP        the kernel packet is held by an empty pop
+CNT_HOLD_REFILL     the kernel that an ``rti`` resumes is not yet resident, from the
+                    cycle after the ``rti``
 CNT_LATE_TRIG       one event for each trigger entry with a late event
 ==================  ==============================================================
-
-An event of cycle *t* is counted at the end of *t* + 1 when RUN is set in
-*t* + 1 and no CLEAR takes effect at the end of *t* + 1, and CNT_CYCLE counts
-cycle *t* at the end of *t* when RUN is set in *t*. A packet "could issue" when
-trap control does not block issue and no decode trap is reported, so the cycle
-that raises COUPLING is not a hold. The specification leaves these cycle rules
-open, and the model follows the readings given here.
 
 A ``csrr`` of a counter returns the value held in its issue cycle and is
 compared through its R event. A ``csrw`` of CNT_CTRL takes effect at the end of
