@@ -107,7 +107,20 @@ DMA control               SU and APB write one register in one cycle, ``wait`` w
                           DMA writes the other half, reset with bursts in flight and an
                           access in the first cycle after it (``dma_su_apb_same_cycle``,
                           ``dma_wait_other_half``, ``bus_dma_reset``)
-DMA interrupts            lines 29 and 30 from DONE_IE and ERR_IE at the top level            planned
+DMA completion            DONE and SUMMARY polled and the destination copied out for VMEM,    built
+                          DMEM and AXI destinations, an AXI destination read back by a
+                          second transfer, two channels ending close together, polling in
+                          loose mode beside a kernel, a channel started again once DONE
+                          reads 1 and polled too soon after (a program error), STOP in the
+                          cycle after START, random AXI delays and reordering, compared by
+                          final state (``dma_poll_*``)
+DMA interrupts            line 29 from DONE_IE with the destination copied by the handler,    built
+                          line 30 from SLVERR, DECERR, an invalid descriptor and STOP, two
+                          done events with one entry, lines 29 and 30 entered once each,
+                          both enables on one channel, a second event with DONE still set,
+                          STOP of an idle channel, line 29 while a kernel runs, ``o_irq``
+                          through IRQ_OUT_EN with the line enabled in the core and not,
+                          compared by final state (``dma_irq_*``)
 Background DMA            channels 4 to 7 move data between the AXI memory and both halves    built
                           of the VMEM and DMEM beside every program test, checked at the
                           end
@@ -127,8 +140,9 @@ APB windows               every access in the debug, DMA, TIU and counter window
                           data and error, and the STEP pulse (``unit_sys_ctrl``)
 Debug unit                register file with strobes and reserved words, every breakpoint     built
                           and watchpoint kind, range edges, the wrap in each half, LO above
-                          HI, exemption, step, kill and trap, DBG_CAUSE, against a reference
-                          of the datasheet (``unit_dbg_s1`` to ``_s3``, ``unit_dbg_vl``)
+                          HI, a stream passing over its matched breakpoint, step, kill and
+                          trap, DBG_CAUSE, against a reference of the datasheet
+                          (``unit_dbg_s1`` to ``_s3``, ``unit_dbg_vl``)
 Debug counters unit       every counter against a reference with random events, RUN and       built
                           CLEAR from both ports in one cycle, reset in mid-run
                           (``unit_counters_s1``, ``unit_counters_vl``)
@@ -140,7 +154,22 @@ Debug counters            every counter compared with the model at the end of ev
                           absent kernel), late triggers, RUN and CLEAR by ``csrw`` and APB,
                           a ``csrw`` and an APB write in one cycle, the model's program
                           errors (``cnt_*``)
-Debug                     halt, step, breakpoints, watchpoints, counters                      planned
+Debug                     CTRL.HALT and RUN in tight mode, in loose mode with a kernel        built
+                          running and with the SU held on ``wait``, in a handler, in an
+                          interrupt window and with a line pending at RUN, steps in both
+                          modes, with the SU held, into a pending interrupt, a decode trap
+                          and a precise trap with and without TRAP_HALT, SU and kernel
+                          breakpoints on loops, a branch target, a held ``wait``, a pop of
+                          the empty queue, START_PC and two streams in one cycle, resumed
+                          past, and one dropped by a trap, DMEM and VMEM watchpoints for
+                          loads, stores and both at their edges, a wrapping access, a
+                          predicated store, ``vld.m``, a kernel packet, trapping and
+                          cancelled accesses, register writes in *t* + 1 and *t* + 2,
+                          DBG_CAUSE and START_PC after every halt, HALT and a breakpoint
+                          before a trigger's first packet, reset in a triggered kernel with
+                          an access in the first cycle after reset, CTRL writes without
+                          effect, random halts, steps and breakpoints on coupling programs
+                          (``dbg_*``, ``bus_dbg_reset``, ``rand_dbg``)
 Benchmarks                ``fft4096`` cycles and SQNR over 30 seeds, chained demap            planned
 ========================  ==================================================================  ========
 

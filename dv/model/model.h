@@ -268,9 +268,13 @@ struct Counters {
 constexpr int DEBUG_BREAKPOINTS = 4;
 constexpr int DEBUG_WATCHPOINTS = 2;
 
-// Watchpoints matched by a packet, raised 3 cycles after its issue
+// An access of a packet issued in t, compared with the watchpoints of t + 2
+// and raised in t + 3
 struct WatchHit {
   int64_t issue = 0;
+  bool vmem = false;
+  bool store = false;
+  std::vector<uint32_t> bytes;
   uint32_t bits = 0;
 };
 
@@ -296,6 +300,9 @@ class Model {
 
   // The testbench runs its background DMA on channels 4 to 7
   void set_background(bool on) { sys_.background = on; }
+
+  // Compared by final state: DMA transfers end during the run
+  void set_final(bool on) { dma_.final_state = on; }
 
  private:
   // Run control
@@ -501,6 +508,18 @@ class Model {
   // VMEM ports, parity injection, APB events and DMA (system.cpp, dma.cpp)
   System sys_;
   Dma dma_;
+
+  // Final-state mode (dma.cpp, irq.cpp)
+  uint32_t dma_first_error(const DmaChannel &channel, bool &timing);
+  void dma_stop(const DmaWrite &write, int number);
+  void dma_progress();
+  void dma_release();
+  void dma_kill(int64_t fault, bool precise);
+  uint32_t dma_read_status(int number, bool &released);
+  uint32_t dma_event_lines();
+  void irq_out_update(int64_t cycle);
+  bool irq_out_level_ = false;
+
   void vmem_access(bool store, uint32_t address, const std::vector<uint32_t> &bytes,
                    const std::vector<uint32_t> &written);
   void dmem_access(uint32_t address, int size, bool store);
@@ -519,7 +538,7 @@ class Model {
   void dma_finish();
   void dma_error(const DmaWrite &write, const std::string &text);
   void dma_apply(const DmaWrite &write);
-  void dma_start(int number);
+  void dma_start(int number, int64_t cycle);
   uint32_t dma_status(int number) const;
   uint8_t dma_read(uint32_t endpoint, uint64_t address, bool &defined);
   void dma_write(uint32_t endpoint, uint64_t address, uint8_t value, bool defined);
@@ -557,8 +576,13 @@ class Model {
   void debug_prepare();
   void debug_halt_reached();
   bool debug_finished() const;
+  bool debug_blocks() const;
+  bool debug_blocks_entry() const;
+  bool debug_issue_block() const;
   void debug_request(uint32_t cause);
+  void debug_open(int64_t cycle, bool again);
   void debug_after_trap();
+  void debug_entry_taken();
   bool breakpoint_hit(int index, uint32_t pc, bool kernel) const;
   void debug_begin();
   void debug_end();
@@ -573,21 +597,22 @@ class Model {
   std::vector<WatchHit> watch_hits_;
   uint32_t debug_cause_ = 0;
   bool debug_window_ = false;
+  bool debug_again_ = false;
+  bool debug_deferred_ = false;
   int64_t debug_cycle_ = -1;
+  int64_t watch_block_ = -1;
   bool halted_ = false;
   int64_t last_halt_ = -1;
   int64_t final_halt_ = -1;
   int64_t last_start_ = 0;
   int64_t last_event_ = 0;
   int64_t restart_cycle_ = -1;
+  int64_t run_release_ = -1;
   bool restart_step_ = false;
   bool step_armed_ = false;
   int64_t step_request_ = -1;
   int64_t halt_write_request_ = -1;
-  bool su_exempt_ = false;
-  uint32_t su_exempt_pc_ = 0;
-  bool seq_exempt_ = false;
-  uint32_t seq_exempt_pc_ = 0;
+  bool breakpoint_masked_[2] = {};
   bool seq_issued_ = false;
   uint32_t seq_issued_pc_ = 0;
 
