@@ -151,9 +151,10 @@ Debug counters            every counter compared with the model at the end of ev
                           the model without the background DMA, ``csrr`` of every word of
                           the window, each hold cause (``wait`` in both modes, ``start_l``,
                           full push, empty pop, refill after ``rti`` of a resident and an
-                          absent kernel), late triggers, RUN and CLEAR by ``csrw`` and APB,
-                          a ``csrw`` and an APB write in one cycle, the model's program
-                          errors (``cnt_*``)
+                          absent kernel, halted cycles across a debug halt and RUN), issues
+                          of both streams cancelled by a trap, late triggers, RUN and CLEAR
+                          by ``csrw`` and APB, a ``csrw`` and an APB write in one cycle, the
+                          model's program errors (``cnt_*``)
 Debug                     CTRL.HALT and RUN in tight mode, in loose mode with a kernel        built
                           running and with the SU held on ``wait``, in a handler, in an
                           interrupt window and with a line pending at RUN, steps in both
