@@ -205,6 +205,7 @@ void Model::dma_start(int number, int64_t cycle) {
   channel.destination_bytes.clear();
   if (dma_.start_order.empty()) dma_.inject_at_start = sys_.parity_inject;
   dma_.start_order.push_back(number);
+  counters_dma_start(number);
 
   // No endpoint takes more than 64 bytes a cycle, so this is the first cycle
   // in which DONE can read 1. A channel started by the set-up ends at once.
