@@ -72,16 +72,17 @@ Without a ``time`` event ``i_sys_time`` is 0 in cycle *E* and counts up by 1.
 An ``apb`` or ``apbr`` event needs c of 3 or more, and two of them must lie at
 least 2 cycles apart. The model follows writes to CTRL, START_PC,
 PARITY_INJECT, PARITY_INJ_HI, the debug group, the DMA window and CNT_CTRL, and
-any other offset is a program error. It answers reads of ID, CTRL, STATUS, TRAP_CAUSE,
-TRAP_PC, START_PC, TRAP_TVAL, PARITY_INJECT, PARITY_INJ_HI and the debug group.
+any other offset is a program error. It answers reads of ID, CTRL, STATUS,
+TRAP_CAUSE, TRAP_PC, START_PC, TRAP_TVAL, PARITY_INJECT, PARITY_INJ_HI and the
+debug group.
 
 A run can halt several times, because a stimulus write of RUN or STEP starts the
 core again. Every rise of ``o_halted`` is logged as an H event. The test ends at
 the first H after the last stimulus write to CTRL with RUN or STEP set, once
 every ``apb`` and ``apbr`` event has been performed, so a program may read and
 write registers after its last halt. A program without such writes ends at its
-first halt, as before. The testbench then reads the S and G lines and the
-checked regions, and logs S and G at the cycle of that final H.
+first halt. The testbench then reads the registers of the S, G and K lines and
+the checked regions, and logs those lines at the cycle of that final H.
 
 An AXI event has no fixed cycle at the memory, so it owns a window of 64 cycles
 from c. The testbench starts each event after its cycle, with an ID of its own,
