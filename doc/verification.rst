@@ -10,8 +10,8 @@ a load image, a check list and an optional stimulus file. The reference model
 runs the program from these files and writes a commit log and a memory image.
 The testbench loads the same image through the AXI subordinate, starts the core
 through APB, drives the stimulus, writes its own commit log from the trace nets,
-and after ``o_halted`` reads the checked regions back through the AXI
-subordinate. A test passes when both logs and both images are identical and
+and after the last halt (section 2.4) reads the checked regions back through the
+AXI subordinate. A test passes when both logs and both images are identical and
 neither side reported an error.
 
 2 Files
@@ -41,7 +41,9 @@ back directly from it.
 The APB set-up file (``.apb``) has one write per line, as a register offset and
 a value in hexadecimal. The testbench performs the writes in order before it
 writes CTRL.RUN, and the model applies them at the start. It is used to clear
-CTRL.TRAP_HALT and to set START_PC.
+CTRL.TRAP_HALT and to set START_PC. A set-up write to the counter window has no
+lasting effect, because the testbench clears the counters after the set-up
+(section 2.11).
 
 2.4 Stimulus
 ------------
@@ -62,12 +64,25 @@ Event                           Meaning
                                 after cycle c (hexadecimal address, decimal beats)
 ``<c> apb <offset> <value>``    APB write whose access phase is cycle c (hexadecimal
                                 offset and value without a prefix)
+``<c> apbr <offset>``           APB read whose access phase is cycle c, logged as a B
+                                event (hexadecimal offset)
 ==============================  ==========================================================
 
 Without a ``time`` event ``i_sys_time`` is 0 in cycle *E* and counts up by 1.
-An ``apb`` event needs c of 3 or more, and two of them must lie at least 2
-cycles apart. The model follows such writes to PARITY_INJECT, PARITY_INJ_HI
-and the DMA window, and any other offset is a program error.
+An ``apb`` or ``apbr`` event needs c of 3 or more, and two of them must lie at
+least 2 cycles apart. The model follows writes to CTRL, START_PC,
+PARITY_INJECT, PARITY_INJ_HI, the debug group, the DMA window and CNT_CTRL, and
+any other offset is a program error. It answers reads of ID, CTRL, STATUS,
+TRAP_CAUSE, TRAP_PC, START_PC, TRAP_TVAL, PARITY_INJECT, PARITY_INJ_HI and the
+debug group.
+
+A run can halt several times, because a stimulus write of RUN or STEP starts the
+core again. Every rise of ``o_halted`` is logged as an H event. The test ends at
+the first H after the last stimulus write to CTRL with RUN or STEP set, once
+every ``apb`` and ``apbr`` event has been performed, so a program may read and
+write registers after its last halt. A program without such writes ends at its
+first halt. The testbench then reads the registers of the S, G and K lines and
+the checked regions, and logs those lines at the cycle of that final H.
 
 An AXI event has no fixed cycle at the memory, so it owns a window of 64 cycles
 from c. The testbench starts each event after its cycle, with an ID of its own,
@@ -105,12 +120,18 @@ W      template (2), data (96)                      template write by ``vtm.wr``
 Y      address (8), data (16)                       AXI read beat of an ``axir`` event, logged
                                                     at the event's cycle
 T      cause (2), PC (3), TVAL (8)                  trap taken, or interrupt entry
-H      (none)                                       ``o_halted`` rises
-S      STATUS (2), TRAP_CAUSE (2), TRAP_PC (3),     APB registers read after the halt, logged
-       TRAP_TVAL (8), START_PC (3)                  at the cycle of H
+H      (none)                                       ``o_halted`` rises, at every halt
+S      STATUS (2), TRAP_CAUSE (2), TRAP_PC (3),     APB registers read after the final halt,
+       TRAP_TVAL (8), START_PC (3)                  logged at the cycle of the final H
+B      offset (3), data (8)                         APB read of an ``apbr`` event, logged at
+                                                    the event's cycle
 G      channel (1), STATUS (2)                      DMA channel status read once every channel
                                                     is idle after the halt, logged at the
                                                     cycle of H
+K      CSR number (3), value (8)                    debug counter read after the halt, logged
+                                                    at the cycle of H (section 2.11)
+O      level (1)                                    ``o_irq`` changed, logged only in a test
+                                                    compared by final state (section 7.4)
 =====  ===========================================  ==========================================
 
 An interrupt entry is logged as a T event whose cause is 0x20 plus the line,
@@ -149,6 +170,7 @@ Option                          Meaning
 ``;! background off``           run without the background DMA of section 6
 ``;! plusargs <plusargs>``      add simulator plusargs, ahead of those of the runner
 ``;! reference dma <args>``     check the DMA results with ``dv/dma_reference.py``
+``;! compare final``            compare by final state (section 7.4)
 ==============================  ==========================================================
 
 2.9 Parity in the model
@@ -162,6 +184,106 @@ byte of an older entry leaves that entry empty, and an empty entry is dropped.
 The model takes a vector load's parity trap when a byte of its access size
 comes from the RAM with bad parity. A checked byte with bad parity is a program
 error, because its read-back would be answered with SLVERR.
+
+2.10 Debug in the model
+-----------------------
+
+The model follows run, halt, step, breakpoints and watchpoints as the
+Meilen-VDSP Interface, sections 2.3 and 2.8, gives them. A write of RUN or STEP
+takes effect when the core is halted in its access cycle, from the cycle of H
+on, and a write of HALT when it is not. A debug register write takes effect in
+the cycle after its access cycle. Watchpoints compare the bytes of every access
+that reaches its memory with the registers of cycle *t* + 2, and a match raises
+its request in *t* + 3 unless a precise trap of *t* or older is pending or has
+cancelled the packet.
+
+The model does not follow the cases of the following table, which the
+specification leaves open or which the testbench cannot time. It reports each
+as a program error, so a test must keep them out.
+
+=================================================  ===========================================
+Case                                               Reason
+=================================================  ===========================================
+``apbr`` of CTRL, STATUS, TRAP_CAUSE, TRAP_PC,     the cycle in which these change at a halt
+TRAP_TVAL or START_PC before the cycle after H,    or a start is not architected
+or while the core runs
+START_PC written while the core runs               the halt PC load has no top-level cycle
+CTRL.HALT or CTRL.STEP in the APB set-up           the set-up precedes the first RUN
+an access to a reserved word of the debug group    answered with ``o_pslverr``, which the
+                                                   testbench counts as an error
+=================================================  ===========================================
+
+The random programs ``rand_dbg_<seed>`` take a program of the ``rand_couple``
+generator with the same seed, with its interrupts, and add a breakpoint on one
+packet of the main program and one on a kernel packet, and watchpoints on one
+word and one line of the stores that end the program. A HALT write at a random
+cycle stops the core first. After every debug halt the program reads DBG_CAUSE
+and START_PC and then writes STEP or RUN, and after a RUN usually a HALT at a
+random later cycle. The generator places each halt on the model's timeline, so
+it needs the model built, and it retries a HALT that the model cannot follow.
+After 14 halts it clears the breakpoints and watchpoints and lets the program
+run to its end.
+
+2.11 Debug counters
+-------------------
+
+The testbench writes CNT_CTRL with RUN and CLEAR set in an APB access whose
+access phase is cycle *E* - 3, after the set-up writes and just before the RUN
+write, and it fails the test when the two are not exactly 3 cycles apart. Every
+counter therefore starts from zero at a cycle that the model knows, and
+CNT_HOLD_DEBUG reads 5 from *E* + 3 on.
+
+After the last halt (H), and before it waits for the DMA, the testbench reads
+CNT_CTRL, CNT_CYCLE_LO, CNT_CYCLE_HI and CNT_ISSUE_SU to CNT_LATE_TRIG through
+APB and logs one K event for each, with the value that the register holds in
+cycle H + 1. From H + 1 on, while RUN is set, CNT_CYCLE and CNT_HOLD_DEBUG of the
+halted core gain exactly one a cycle and no other counter moves. A read whose
+access phase is in cycle *r* is therefore logged less *r* - H - 1 for these
+two counters and as read for the others. The model counts the events of the
+following table with the rules of the Meilen-VDSP Interface, section 2.6, and
+logs the values that it holds in H + 1.
+
+==================  ==============================================================
+Counter             Event of cycle *t* in the model
+==================  ==============================================================
+CNT_ISSUE_SU        an SU packet issues (an I event of stream 0)
+CNT_ISSUE_SEQ       a kernel packet issues (an I event of stream 1)
+CNT_HOLD_WAIT       the SU packet is held by ``wait``
+CNT_HOLD_START      the SU packet is held by ``start_l``
+CNT_HOLD_PUSH       the SU packet is held by a push to a full queue
+CNT_HOLD_DEBUG      ``o_halted`` is high
+CNT_HOLD_POP        the kernel packet is held by an empty pop
+CNT_HOLD_REFILL     the kernel that an ``rti`` resumes is not yet resident, from the
+                    cycle after the ``rti``
+CNT_LATE_TRIG       one event for each trigger entry with a late event
+==================  ==============================================================
+
+A ``csrr`` of a counter returns the value held in its issue cycle and is
+compared through its R event. A ``csrw`` of CNT_CTRL takes effect at the end of
+its commit cycle and wins over an APB write of the same cycle. A stimulus
+``apb`` write of CNT_CTRL takes effect at the end of its access cycle.
+
+CNT_DMA_BEATS counts the background DMA, whose timing is not architected, so
+no model value exists for it while the background runs. Once every channel is
+idle after the halt, the testbench reads it and requires it to equal the beats
+that it saw on the manager port since reset, counted with the same rules for
+RUN, CLEAR and the delay of one cycle. This compares the counter with the port
+in every program test, but not with the model. In a program that runs without
+the background DMA the total is fixed by the program's transfers, so the
+testbench also logs it as a K event and the model gives ACNT / 32 x BCNT x
+CCNT beats for each AXI side of every transfer that ended with DONE (none for
+an invalid descriptor). The model reports a program error when such a total is
+not fixed: a transfer that ends with an AXI or parity error, a channel started
+in the APB set-up, or a CNT_CTRL write while a program channel may run. A
+``csrr`` of CNT_DMA_BEATS is a program error while any channel may move beats,
+which includes every program with the background DMA.
+
+The following are not compared. A test compared by final state (section 7.4)
+compares no K event, because its packet count depends on the DMA timing. The
+carry of CNT_CYCLE into its upper word and the wrap of the 32-bit counters need
+2^32 cycles, and they are checked by the counter unit test only. A late trigger event between H and the reads would be
+counted by the RTL but not by the model, so a program must not leave an entry
+armed at the halt whose time is reached before the reads.
 
 3 Test Programs
 ===============
@@ -306,9 +428,10 @@ and on the AXI latency. The architected results are the register values read
 back, the final contents of every destination, the final status of every
 channel, and the packet timing of the core, which DMA traffic never changes.
 A test therefore compares the commit log, the memory image and the G lines of
-the channel status, and never the cycle of a poll. A program that reads
-STATUS, CTRL or SUMMARY of a channel that may still run, writes a register of
-such a channel, or writes STOP is reported as a program error by the model.
+the channel status, and never the cycle of a poll. Unless the test is
+compared by final state (section 7.4), a program that reads STATUS, CTRL or
+SUMMARY of a channel that may still run, writes a register of such a channel,
+or writes STOP is reported as a program error by the model.
 
 7.2 Model
 ---------
@@ -340,15 +463,52 @@ the simulation's memory image, and it fails when it compared nothing. Sources
 written by the program before the START are outside its reach, so the
 programs that it checks take their sources from the load image.
 
-7.4 Limits of the comparison
+7.4 Final-state comparison
+--------------------------
+
+A program that polls a channel or takes line 29 or 30 issues a number of
+packets that depends on the cycle in which its transfers end, so its commit
+log cannot match the model's. Such a program carries ``;! compare final``. The
+runner then passes ``--final 1`` to the model and ``+final=1`` to the
+testbench, and it compares only results that do not depend on that cycle:
+
+* the memory image, which holds the program's own result words (the STATUS
+  values that it read once a channel had ended, copies of destinations made
+  after DONE read 1, counts kept by its handlers) beside the destinations;
+* the H, S and G events;
+* every T event, reduced to its cause, so an interrupt entry counts by its line;
+* the O events, which give every change of ``o_irq`` from cycle *E* on.
+
+These events are compared as sorted lists without their cycle. A missing,
+doubled or misplaced interrupt entry, a wrong final STATUS and a wrong number
+of rises of ``o_irq`` therefore fail the test, and so does a copy that the
+program made after reading DONE if DONE read 1 before the data were in place.
+The test also fails when the model's log holds no H or G event or the check
+list is empty. The rest of the commit log is not compared.
+
+In this mode the model ends each transfer in the first cycle in which the
+Meilen-VDSP DMA Engine datasheet, section 6.3, allows it to end: an invalid
+descriptor in the cycle after its START, and a valid transfer of *N* bytes in
+cycle *S* + 1 + *N* / 64, rounded up. In that cycle the model moves the data,
+sets STATUS, and pulses the done or error event when CFG enables it. Until the
+program reads the channel's STATUS or SUMMARY with DONE or ERROR set, the
+channel keeps its bytes and registers under the rules of section 7.2, and the
+bytes are released for the packets that issue after that read. A STOP that takes
+effect in a cycle after the START and before the channel could end is modelled,
+and it ends the channel with cause 5 and unknown destination bytes. A STOP after
+the program has read DONE or ERROR has no effect. Any other STOP is a program
+error, because its outcome depends on timing, and so is a STOP of a channel that
+meets an AXI or parity error. SUMMARY bits of the background channels read 0 in
+the model, so a program masks them before it stores a SUMMARY value.
+
+7.5 Limits of the comparison
 ----------------------------
 
-A program cannot poll DONE, because the model does not know when a channel
-ends. The rule that the data are in place once DONE reads 1, the done and
-error events and interrupt lines 29 and 30 are therefore not checked by the
-program tests. STOP is not modelled. The background channels share the
-manager port with the program's channels, so plusargs that slow the manager
-port slow both.
+Outside the final-state comparison a program cannot poll DONE, because the
+model does not know when a channel ends. A test compared by final state checks
+the data rule, the events and ``o_irq`` by their results, and never by the
+cycle in which DONE, an event or ``o_irq`` rises. The background channels share the manager port with the
+program's channels, so plusargs that slow the manager port slow both.
 
 8 FFT Benchmark
 ===============

@@ -304,6 +304,7 @@ void Model::kill_younger() {
   errors_.swap(errors);
 
   system_kill(fault, precise);
+  debug_kill(fault, precise);
 
   std::vector<int64_t> issues;
   for (int64_t cycle : vector_issues_)
@@ -403,10 +404,12 @@ void Model::take_trap() {
     next_issue_ = trap_.cycle + 6;
   }
   trap_.active = false;
+  debug_after_trap();
 }
 
 int Model::run(int64_t max_cycles) {
   pc_ = start_pc_ & PC_MASK;
+  counters_begin();
   for (cycle_ = 0;; ++cycle_) {
     if (cycle_ > max_cycles) {
       char text[96];
@@ -426,30 +429,34 @@ int Model::run(int64_t max_cycles) {
     system_cycle();
     irq_confirm_entry();
 
-    if (cycle_ == halted_cycle_) {
-      log(cycle_, "H");
+    // Every halt is logged, and the APB view is read once the last one has
+    // come and every APB event has been performed
+    if (cycle_ == halted_cycle_) debug_halt_reached();
+    if (debug_finished()) {
       char text[48];
-      // A halt keeps the mode and the sequencer's kernel, and a trap ends both
-      uint32_t status = 1u | (apb_trapped_ ? 4u : 0u) | (loose_ ? 8u : 0u) |
-                        (seq_.busy && !seq_.suspended ? 16u : 0u);
-      std::snprintf(text, sizeof text, "S %02x %02x %03x %08x %03x", status, apb_trap_cause_,
-                    apb_trap_pc_, apb_trap_tval_, apb_start_pc_);
-      log(cycle_, text);
+      std::snprintf(text, sizeof text, "S %02x %02x %03x %08x %03x", halted_status(),
+                    apb_trap_cause_, apb_trap_pc_, apb_trap_tval_, start_pc_);
+      log(final_halt_, text);
       system_halt();
+      counters_halt();
       break;
     }
 
     if (entry_.active && cycle_ == entry_.cycle + 3)
       pc_ = (com_.ivec + 4 * uint32_t(entry_.line)) & PC_MASK;
 
+    debug_begin();
+    if (fatal_) break;
     irq_sample();
     irq_decide();
     trigger_step();
     try_issue();
+    debug_end();
     fetch_step();
     trigger_prefetch_step();
     prefetch_step();
     tiu_end_cycle();
+    counters_end_cycle();
     if (fatal_) break;
   }
 
@@ -458,7 +465,7 @@ int Model::run(int64_t max_cycles) {
 }
 
 bool Model::stream_blocked() const {
-  if (halt_issued_ || stop_issue_ || entry_.active || irq_block_) return true;
+  if (halt_issued_ || stop_issue_ || entry_.active || irq_block_ || debug_issue_block()) return true;
   if (!trap_.active) return false;
   return trap_.decode ? cycle_ > trap_.cycle : cycle_ > trap_.cycle + 3;
 }
@@ -483,11 +490,19 @@ void Model::try_issue() {
   armed |= trigger_claim_ >= 0;
   bool idle = !seq_busy_at_start_;
   deadlock |= su_held && reason == 3 && (idle || seq_.suspended) && !(loose_ && idle && armed);
-  if (deadlock && !trap_.active) {
+  bool coupling_trap = deadlock && !trap_.active;
+  if (coupling_trap) {
     issue_ = cycle_;
     issue_pc_ = held_pc;
     stream_ = 0;
     raise_trap(true, TRAP_COUPLING, held_pc, 0);
+  }
+
+  // Debug counters: the cycle that raises COUPLING reports a decode trap
+  // instead of a hold
+  if (su_held && !coupling_trap) {
+    static const int hold_counter[4] = {-1, CNT_HOLD_WAIT, CNT_HOLD_START, CNT_HOLD_PUSH};
+    if (reason >= 1 && reason <= 3) counters_.now[hold_counter[reason]] = 1;
   }
 }
 
@@ -529,6 +544,7 @@ void Model::su_issue(bool &held, int &reason) {
   char text[16];
   std::snprintf(text, sizeof text, "I 0 %03x", pc_);
   log(cycle_, text);
+  counters_.now[CNT_ISSUE_SU] = 1;
   su_issued_ = true;
   su_issues_.push_back({cycle_, pc_ & PC_MASK});
   if (su_issues_.size() > 8) su_issues_.erase(su_issues_.begin());

@@ -60,7 +60,7 @@ void Model::irq_sample() {
 // The streams stop in the cycle after the line is sampled, and the entry
 // state is written once every older CSR write has committed
 void Model::irq_decide() {
-  if (entry_.active || halt_issued_ || stop_issue_) return;
+  if (entry_.active || halt_issued_ || stop_issue_ || debug_blocks_entry()) return;
   if (!(com_.status & 1u)) return;
   uint32_t ready = irq_pending_ & irq_enable_;
   if (!ready) return;
@@ -135,6 +135,7 @@ void Model::irq_finish_entry() {
   pc_ = (com_.ivec + 4 * uint32_t(entry_.line)) & PC_MASK;
   next_issue_ = entry_.cycle + 5;
   entry_.active = false;
+  debug_entry_taken();
 }
 
 // =============================================================================
@@ -232,8 +233,17 @@ void Model::tiu_write(uint32_t number, uint32_t value, int64_t commit) {
 void Model::tiu_end_cycle() {
   for (auto &change : tiu_writes_) change();
   tiu_writes_.clear();
-  irq_pending_ |= irq_rising_;
+  irq_pending_ |= irq_rising_ | dma_event_lines();
   irq_level_previous_ = irq_level_;
+  irq_out_update(cycle_ + 1);
+}
+
+// o_irq is logged only in a test compared by final state
+void Model::irq_out_update(int64_t cycle) {
+  bool level = (irq_pending_ & irq_out_enable_) != 0;
+  if (!dma_.final_state || level == irq_out_level_) return;
+  irq_out_level_ = level;
+  log(cycle, level ? "O 1" : "O 0");
 }
 
 // =============================================================================
@@ -302,6 +312,7 @@ void Model::trigger_late(int index) {
   entry.late_time = entry.time;
   trigger_late_ |= 1u << index;
   irq_rising_ |= 1u << 31;
+  ++counters_.now[CNT_LATE_TRIG];
 }
 
 // A claimed start that an interrupt, halt or trap overtakes is late
@@ -311,7 +322,7 @@ void Model::trigger_cancel() {
     trigger_claim_ = -1;
     return;
   }
-  bool cancel = entry_.active || halt_issued_ || stop_issue_;
+  bool cancel = entry_.active || halt_issued_ || stop_issue_ || debug_blocks();
   if (trap_.active) {
     cancel |= trap_.cycle + 3 <= trigger_first_ - 1;
     cancel |= trap_.decode && cycle_ == trigger_first_;
@@ -353,7 +364,7 @@ void Model::trigger_step() {
   bool trap_now = trap_.active && (trap_.decode || trap_.cycle + 3 == cycle_);
   bool start_ok = loose_ && !seq_.busy && !seq_.suspended && !in_flight &&
                   !(vis_.status & 4u) && resident(kernel) && !entry_.active &&
-                  !halt_issued_ && !stop_issue_ && !trap_now;
+                  !halt_issued_ && !stop_issue_ && !debug_blocks() && !trap_now;
   for (int index = 0; index < TRIGGERS; ++index) {
     if (!((due >> index) & 1u)) continue;
     if (index == first && start_ok) {

@@ -208,6 +208,77 @@ struct Entry {
 };
 
 // =============================================================================
+// Debug counters
+// =============================================================================
+
+// Event counters in the order of their CSR numbers, from CNT_ISSUE_SU (0x304)
+enum CounterIndex {
+  CNT_ISSUE_SU = 0,
+  CNT_ISSUE_SEQ,
+  CNT_HOLD_WAIT,
+  CNT_HOLD_START,
+  CNT_HOLD_PUSH,
+  CNT_HOLD_DEBUG,
+  CNT_HOLD_POP,
+  CNT_HOLD_REFILL,
+  CNT_LATE_TRIG,
+  CNT_DMA_BEATS,
+  COUNTERS
+};
+
+constexpr uint32_t CSR_CNT_CTRL = 0x300;
+constexpr uint32_t CSR_CNT_CYCLE_LO = 0x302;
+constexpr uint32_t CSR_CNT_CYCLE_HI = 0x303;
+constexpr uint32_t CSR_CNT_FIRST = 0x304;
+constexpr uint32_t CSR_CNT_END = 0x310;
+constexpr uint32_t APB_CNT_BASE = 0x900;
+constexpr uint32_t APB_CNT_END = 0x940;
+
+// Values that the counter registers hold
+struct CounterValues {
+  bool run = true;
+  uint64_t cycle = 0;
+  uint32_t count[COUNTERS] = {};
+};
+
+struct Counters {
+  CounterValues held;
+  CounterValues at_halt;
+  bool halt_taken = false;
+  uint32_t previous[COUNTERS] = {};
+  uint32_t now[COUNTERS] = {};
+  bool halted_before = false;
+
+  // CNT_CTRL writes that take effect at the end of this cycle
+  bool core_write = false;
+  uint32_t core_value = 0;
+  bool apb_write = false;
+  uint32_t apb_value = 0;
+
+  // Program DMA channels in start order, and why their beats are not known
+  std::vector<int> dma_channels;
+  std::string beats_unknown;
+  bool running = false;
+};
+
+// =============================================================================
+// Debug
+// =============================================================================
+
+constexpr int DEBUG_BREAKPOINTS = 4;
+constexpr int DEBUG_WATCHPOINTS = 2;
+
+// An access of a packet issued in t, compared with the watchpoints of t + 2
+// and raised in t + 3
+struct WatchHit {
+  int64_t issue = 0;
+  bool vmem = false;
+  bool store = false;
+  std::vector<uint32_t> bytes;
+  uint32_t bits = 0;
+};
+
+// =============================================================================
 // Model
 // =============================================================================
 
@@ -229,6 +300,9 @@ class Model {
 
   // The testbench runs its background DMA on channels 4 to 7
   void set_background(bool on) { sys_.background = on; }
+
+  // Compared by final state: DMA transfers end during the run
+  void set_final(bool on) { dma_.final_state = on; }
 
  private:
   // Run control
@@ -434,6 +508,18 @@ class Model {
   // VMEM ports, parity injection, APB events and DMA (system.cpp, dma.cpp)
   System sys_;
   Dma dma_;
+
+  // Final-state mode (dma.cpp, irq.cpp)
+  uint32_t dma_first_error(const DmaChannel &channel, bool &timing);
+  void dma_stop(const DmaWrite &write, int number);
+  void dma_progress();
+  void dma_release();
+  void dma_kill(int64_t fault, bool precise);
+  uint32_t dma_read_status(int number, bool &released);
+  uint32_t dma_event_lines();
+  void irq_out_update(int64_t cycle);
+  bool irq_out_level_ = false;
+
   void vmem_access(bool store, uint32_t address, const std::vector<uint32_t> &bytes,
                    const std::vector<uint32_t> &written);
   void dmem_access(uint32_t address, int size, bool store);
@@ -452,13 +538,83 @@ class Model {
   void dma_finish();
   void dma_error(const DmaWrite &write, const std::string &text);
   void dma_apply(const DmaWrite &write);
-  void dma_start(int number);
+  void dma_start(int number, int64_t cycle);
   uint32_t dma_status(int number) const;
   uint8_t dma_read(uint32_t endpoint, uint64_t address, bool &defined);
   void dma_write(uint32_t endpoint, uint64_t address, uint8_t value, bool defined);
   void dma_forget(const DmaChannel &channel);
   void dma_transfer(int number);
   bool dma_owns(uint32_t endpoint, uint64_t address, bool write) const;
+
+  // ---------------------------------------------------------------------------
+  // Debug counters (counters.cpp)
+  // ---------------------------------------------------------------------------
+
+  void counters_begin();
+  void counters_end_cycle();
+  void counters_halt();
+  bool counters_halted() const;
+  uint32_t counters_read(uint32_t number);
+  void counters_csr_write(uint32_t number, uint32_t value);
+  bool counters_apb_write(uint32_t offset, uint32_t value, bool before_run,
+                          std::string &problem);
+  void counters_dma_start(int number);
+  bool counters_dma_beats(uint32_t &beats);
+
+  Counters counters_;
+
+  // ---------------------------------------------------------------------------
+  // Run control from APB, breakpoints and watchpoints (debug.cpp)
+  // ---------------------------------------------------------------------------
+
+  bool debug_group(uint32_t offset) const;
+  bool debug_reserved(uint32_t offset) const;
+  void debug_register(uint32_t offset, uint32_t value);
+  bool debug_apb_write(uint32_t offset, uint32_t value, bool before_run, std::string &problem);
+  bool debug_apb_read(uint32_t offset, std::string &problem);
+  uint32_t halted_status() const;
+  void debug_prepare();
+  void debug_halt_reached();
+  bool debug_finished() const;
+  bool debug_blocks() const;
+  bool debug_blocks_entry() const;
+  bool debug_issue_block() const;
+  void debug_request(uint32_t cause);
+  void debug_open(int64_t cycle, bool again);
+  void debug_after_trap();
+  void debug_entry_taken();
+  bool breakpoint_hit(int index, uint32_t pc, bool kernel) const;
+  void debug_begin();
+  void debug_end();
+  void watch_access(bool vmem, bool store, const std::vector<uint32_t> &bytes);
+  void debug_kill(int64_t fault, bool precise);
+
+  uint32_t breakpoint_[DEBUG_BREAKPOINTS] = {};
+  uint32_t watch_low_[DEBUG_WATCHPOINTS] = {};
+  uint32_t watch_high_[DEBUG_WATCHPOINTS] = {};
+  uint32_t watch_config_[DEBUG_WATCHPOINTS] = {};
+  std::vector<ApbEvent> debug_writes_;
+  std::vector<WatchHit> watch_hits_;
+  uint32_t debug_cause_ = 0;
+  bool debug_window_ = false;
+  bool debug_again_ = false;
+  bool debug_deferred_ = false;
+  int64_t debug_cycle_ = -1;
+  int64_t watch_block_ = -1;
+  bool halted_ = false;
+  int64_t last_halt_ = -1;
+  int64_t final_halt_ = -1;
+  int64_t last_start_ = 0;
+  int64_t last_event_ = 0;
+  int64_t restart_cycle_ = -1;
+  int64_t run_release_ = -1;
+  bool restart_step_ = false;
+  bool step_armed_ = false;
+  int64_t step_request_ = -1;
+  int64_t halt_write_request_ = -1;
+  bool breakpoint_masked_[2] = {};
+  bool seq_issued_ = false;
+  uint32_t seq_issued_pc_ = 0;
 
   // Loop program rules
   int64_t lp_csr_issue_[2] = {-100, -100};

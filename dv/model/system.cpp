@@ -29,6 +29,10 @@ bool in_background_dmem(uint32_t address) {
 bool in_background_ext(uint64_t address) { return address >= BG_EXT_BASE && address < BG_EXT_END; }
 
 void Model::dmem_access(uint32_t address, int size, bool store) {
+  std::vector<uint32_t> bytes;
+  for (int k = 0; k < size; ++k) bytes.push_back(address + uint32_t(k));
+  watch_access(false, store, bytes);
+
   for (int k = 0; k < size; ++k) {
     if (dma_owns(DMA_DMEM, address + uint32_t(k), store)) {
       char text[64];
@@ -55,6 +59,7 @@ void Model::vmem_access(bool store, uint32_t address, const std::vector<uint32_t
                         const std::vector<uint32_t> &written) {
   int half = (address >> 17) & 1;
   sys_.slots.push_back({issue_, half, store});
+  watch_access(true, store, bytes);
   for (uint32_t where : bytes) {
     if (dma_owns(DMA_VMEM, where, store)) {
       char text[64];
@@ -102,6 +107,7 @@ void Model::system_kill(int64_t fault, bool precise) {
   auto killed_csrw = [fault](const DmaWrite &write) { return write.core && write.issue >= fault; };
   dma_.writes.erase(std::remove_if(dma_.writes.begin(), dma_.writes.end(), killed_csrw),
                     dma_.writes.end());
+  dma_kill(fault, precise);
 }
 
 // A load whose lookup falls in this cycle takes buffered bytes unchecked and
@@ -185,25 +191,11 @@ void Model::drain_buffers() {
 // =============================================================================
 
 bool Model::apb_write(uint32_t offset, uint32_t value, bool before_run, std::string &problem) {
+  // Run control and the debug group
+  if (offset == APB_CTRL || offset == APB_START_PC || debug_group(offset))
+    return debug_apb_write(offset, value, before_run, problem);
+
   switch (offset) {
-    case APB_CTRL:
-      if (!before_run) {
-        problem = "CTRL write during the run is not modelled";
-        return false;
-      }
-      if (value & 0x6) {
-        problem = "CTRL.HALT and CTRL.STEP before RUN are not modelled";
-        return false;
-      }
-      trap_halt_ = (value >> 3) & 1;
-      return true;
-    case APB_START_PC:
-      if (!before_run) {
-        problem = "START_PC write during the run is not modelled";
-        return false;
-      }
-      start_pc_ = value & PC_MASK;
-      return true;
     case APB_PARITY_INJECT:
       dma_.inject_changed |= !dma_.start_order.empty();
       sys_.parity_inject = (sys_.parity_inject & ~0xFFFFFFFFULL) | value;
@@ -215,6 +207,8 @@ bool Model::apb_write(uint32_t offset, uint32_t value, bool before_run, std::str
     default:
       if (offset >= APB_DMA_BASE && offset < APB_DMA_END)
         return dma_apb_write(offset, value, before_run, problem);
+      if (offset >= APB_CNT_BASE && offset < APB_CNT_END)
+        return counters_apb_write(offset, value, before_run, problem);
       // IRQ window: set-up writes land well before the run cycle
       if (offset >= 0x800 && offset < 0x900 && before_run) {
         tiu_write(0x200 + (offset - 0x800) / 4, value, -10);
@@ -233,7 +227,9 @@ void Model::apb_events() {
   for (const ApbEvent &event : sys_.apb_events) {
     if (event.cycle != cycle_) continue;
     std::string problem;
-    if (!apb_write(event.offset, event.value, false, problem)) fatal(problem);
+    bool done = event.read ? debug_apb_read(event.offset, problem)
+                           : apb_write(event.offset, event.value, false, problem);
+    if (!done) fatal(problem);
   }
 }
 
