@@ -105,14 +105,14 @@ W      template (2), data (96)                      template write by ``vtm.wr``
 Y      address (8), data (16)                       AXI read beat of an ``axir`` event, logged
                                                     at the event's cycle
 T      cause (2), PC (3), TVAL (8)                  trap taken, or interrupt entry
+O      level (1)                                    ``o_irq`` changed, logged only in a test
+                                                    compared by final state (section 7.4)
 H      (none)                                       ``o_halted`` rises
 S      STATUS (2), TRAP_CAUSE (2), TRAP_PC (3),     APB registers read after the halt, logged
        TRAP_TVAL (8), START_PC (3)                  at the cycle of H
 G      channel (1), STATUS (2)                      DMA channel status read once every channel
                                                     is idle after the halt, logged at the
                                                     cycle of H
-O      level (1)                                    ``o_irq`` changed, logged only in a test
-                                                    compared by final state (section 7.4)
 =====  ===========================================  ==========================================
 
 An interrupt entry is logged as a T event whose cause is 0x20 plus the line,

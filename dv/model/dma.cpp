@@ -197,6 +197,13 @@ void Model::dma_start(int number, int64_t cycle) {
   channel.start_cycle = cycle_;
   channel.ended = false;
   channel.stopped = false;
+
+  // No endpoint takes more than 64 bytes a cycle, so this is the first cycle
+  // in which DONE can read 1. A channel started by the set-up ends at once.
+  uint64_t bytes = uint64_t(channel.reg[DMA_ACNT]) * channel.reg[DMA_BCNT] * channel.reg[DMA_CCNT];
+  channel.end_cycle = cycle < 0 ? 0 : cycle_ + 1;
+  if (cycle >= 0 && descriptor_valid(channel.reg)) channel.end_cycle += int64_t((bytes + 63) / 64);
+
   channel.started = true;
   channel.done = false;
   channel.failed = false;
@@ -205,12 +212,6 @@ void Model::dma_start(int number, int64_t cycle) {
   channel.destination_bytes.clear();
   if (dma_.start_order.empty()) dma_.inject_at_start = sys_.parity_inject;
   dma_.start_order.push_back(number);
-
-  // No endpoint takes more than 64 bytes a cycle, so this is the first cycle
-  // in which DONE can read 1. A channel started by the set-up ends at once.
-  uint64_t bytes = uint64_t(channel.reg[DMA_ACNT]) * channel.reg[DMA_BCNT] * channel.reg[DMA_CCNT];
-  channel.end_cycle = cycle < 0 ? 0 : cycle_ + 1;
-  if (cycle >= 0 && descriptor_valid(channel.reg)) channel.end_cycle += int64_t((bytes + 63) / 64);
   if (!descriptor_valid(channel.reg)) return;
 
   uint32_t source_endpoint = channel.reg[DMA_CFG] & 3;
