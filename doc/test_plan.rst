@@ -111,7 +111,8 @@ DMA completion            DONE and SUMMARY polled and the destination copied out
                           DMEM and AXI destinations, an AXI destination read back by a
                           second transfer, two channels ending close together, polling in
                           loose mode beside a kernel, a channel started again once DONE
-                          reads 1 and polled too soon after (a program error), STOP in the
+                          reads 1 and polled too soon after (a program error), polls that
+                          load from the destination's memory in every packet, STOP in the
                           cycle after START, random AXI delays and reordering, compared by
                           final state (``dma_poll_*``)
 DMA interrupts            line 29 from DONE_IE with the destination copied by the handler,    built

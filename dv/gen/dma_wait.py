@@ -323,6 +323,53 @@ def poll_early(program):
     program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
 
 
+def poll_busy(program):
+    vmem = Transfer(0, AXI, VMEM, 0x800E0000, 0x14000, 0x400)
+    dmem = Transfer(1, AXI, DMEM, 0x800E1000, 0x7800, 0x400)
+    program.blank("polls that load from the destination's memory in every packet, so the")
+    program.text("; DMA writes only in the cycles of the taken branch, and the last line is")
+    program.text("; read in the packet after DONE is seen")
+    for register, value in ((20, 0x15000), (21, 0x143c0), (22, 0x141c0), (24, 0x16000),
+                            (25, 0x16200)):
+        program.constant(register, value)
+    program.text("    csrw VA_ADDR3, r20", "    csrw VA_ADDR0, r21", "    csrw VA_ADDR2, r22",
+                 "    csrw VA_ADDR1, r24", "    csrw VA_ADDR4, r25", "    movi r23, 0x7a00")
+    program.descriptors(vmem)
+    program.start(vmem)
+    program.text("poll_vmem:",
+                 "    csrr r10, 0x%03x || vld.w v9, [va3+0]" % csr(0, STATUS),
+                 "    andi r11, r10, 6 || vld.w v10, [va3+64]",
+                 "    cmpi.eq p1, r11, 0 || vld.w v11, [va3+128]",
+                 "    (p1) br poll_vmem || vld.w v12, [va3+192]")
+    program.text(*["    vld.w v%d, [va%d-%d]" % (1 + line, 0 if line < 8 else 2, 64 * (line % 8))
+                   for line in range(16)])
+    program.text(*["    vst.w [va%d+%d], v%d" % (1 if line < 8 else 4, 64 * (line % 8), 1 + line)
+                   for line in range(16)])
+    program.store(10, 0)
+
+    program.descriptors(dmem)
+    program.start(dmem)
+    program.text("poll_dmem:",
+                 "    csrr r10, 0x%03x || ldw r12, [r0+0x%x]" % (csr(1, STATUS), RESULTS),
+                 "    andi r11, r10, 6 || ldw r13, [r0+0x%x]" % (RESULTS + 4),
+                 "    cmpi.eq p1, r11, 0 || ldw r14, [r0+0x%x]" % (RESULTS + 8),
+                 "    (p1) br poll_dmem || ldw r15, [r0+0x%x]" % (RESULTS + 12))
+    program.text(*["    ldw r%d, [r23+%d]" % (40 + word, 0x1fc - 4 * word) for word in range(8)])
+    program.text(*["    stw r%d, [r0+0x%x]" % (40 + word, RESULTS + 0x20 + 4 * word)
+                   for word in range(8)])
+    program.store(10, 4)
+    program.text("    halt")
+    program.fill(0x800E0000, 0x400)
+    program.fill(0x800E1000, 0x400)
+    program.fill(AXI_VMEM + 0x15000, 0x100)
+    program.fill(AXI_VMEM + 0x14000, 0x400)
+    program.fill(AXI_DMEM + 0x7800, 0x400)
+    program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
+    program.check(AXI_VMEM + 0x14000, 0x400)
+    program.check(AXI_VMEM + 0x16000, 0x400)
+    program.check(AXI_DMEM + 0x7800, 0x400)
+
+
 def kernel(program, iterations):
     """A counting kernel of 16 packets a pass that stores v2 to v5 at VMEM
     0x09000 through va2."""
@@ -730,6 +777,8 @@ TESTS = [
      [FINAL, REFERENCE, SLOW]),
     ("dma_poll_two", "two channels ending close together, polled", poll_two,
      [FINAL, REFERENCE, SLOW]),
+    ("dma_poll_busy", "polls that keep the destination's memory port busy", poll_busy,
+     [FINAL, REFERENCE]),
     ("dma_poll_restart", "a channel started again once DONE reads 1", poll_restart,
      [FINAL, REFERENCE]),
     ("dma_poll_loose", "polling in loose mode beside a kernel", poll_loose,
