@@ -190,7 +190,8 @@ void Model::dma_apply(const DmaWrite &write) {
 }
 
 // A channel runs from its START to an unknown cycle, so the model holds its
-// bytes until the halt and moves them then
+// bytes until the halt and moves them then. Compared by final state, it moves
+// them in its end cycle and holds them until the program has seen the end.
 void Model::dma_start(int number, int64_t cycle) {
   DmaChannel &channel = dma_.channel[number];
   channel.previous_status = dma_status(number);
@@ -312,11 +313,10 @@ uint32_t Model::dma_csr_read(uint32_t number) {
 
   // Final-state mode
   if (dma_.final_state) {
-    bool released = false;
     if (window == SUMMARY_OFFSET) {
       uint32_t summary = 0;
       for (int channel = 0; channel < DMA_CHANNELS; ++channel) {
-        uint32_t status = dma_read_status(channel, released);
+        uint32_t status = dma_read_status(channel);
         summary |= (status & 1u) << channel;
         summary |= ((status >> 1) & 1u) << (8 + channel);
         summary |= ((status >> 2) & 1u) << (16 + channel);
@@ -332,7 +332,7 @@ uint32_t Model::dma_csr_read(uint32_t number) {
       if (state.started && state.start_cycle == cycle_) return 0;
       return state.started && !state.ended ? 1u : 0u;
     }
-    return dma_read_status(channel, released);
+    return dma_read_status(channel);
   }
 
   if (window == SUMMARY_OFFSET) {
@@ -531,14 +531,11 @@ bool Model::dma_owns(uint32_t endpoint, uint64_t address, bool write) const {
 
 // A read returns the status held during its cycle, so the read in the cycle
 // of a START still sees the channel's previous transfer
-uint32_t Model::dma_read_status(int number, bool &released) {
+uint32_t Model::dma_read_status(int number) {
   const DmaChannel &channel = dma_.channel[number];
   if (sys_.background && number >= DMA_BACKGROUND_FIRST) return 0;
   if (channel.started && channel.start_cycle == cycle_) return channel.previous_status;
-  if (channel.started && channel.ended) {
-    dma_.releases.push_back({issue_, number});
-    released = true;
-  }
+  if (channel.started && channel.ended) dma_.releases.push_back({issue_, number});
   return dma_status(number);
 }
 

@@ -456,7 +456,7 @@ class Model {
   void dma_progress();
   void dma_release();
   void dma_kill(int64_t fault, bool precise);
-  uint32_t dma_read_status(int number, bool &released);
+  uint32_t dma_read_status(int number);
   uint32_t dma_event_lines();
   void irq_out_update(int64_t cycle);
   bool irq_out_level_ = false;
