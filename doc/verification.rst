@@ -370,17 +370,18 @@ list is empty. The rest of the commit log is not compared.
 In this mode the model ends each transfer in the first cycle in which the
 Meilen-VDSP DMA Engine datasheet, section 6.3, allows it to end: an invalid
 descriptor in the cycle after its START, and a valid transfer of *N* bytes in
-cycle *S* + 1 + *N* / 64, rounded up. In that cycle the model moves the data,
-sets STATUS, and pulses the done or error event when CFG enables it. Until the
-program reads the channel's STATUS or SUMMARY with DONE or ERROR set, the
-channel keeps its bytes and registers under the rules of section 7.2, and the
-bytes are released for the packets that issue after that read. A STOP that takes
-effect in a cycle after the START and before the channel could end is modelled,
-and it ends the channel with cause 5 and unknown destination bytes. A STOP after
-the program has read DONE or ERROR has no effect. Any other STOP is a program
-error, because its outcome depends on timing, and so is a STOP of a channel that
-meets an AXI or parity error. SUMMARY bits of the background channels read 0 in
-the model, so a program masks them before it stores a SUMMARY value.
+cycle *S* + 1 + *N* / 64, rounded up. A transfer started by the APB set-up ends
+in cycle 0. In its end cycle the model moves the data, sets STATUS, and pulses
+the done or error event when CFG enables it. Until the program reads the
+channel's STATUS or SUMMARY with DONE or ERROR set, the channel keeps its bytes
+and registers under the rules of section 7.2, and the bytes are released for the
+packets that issue after that read. A STOP that takes effect in a cycle after
+the START and before the channel could end is modelled, and it ends the channel
+with cause 5 and unknown destination bytes. A STOP after the program has read
+DONE or ERROR has no effect. Any other STOP is a program error, because its
+outcome depends on timing, and so is a STOP of a channel that meets an AXI or
+parity error. SUMMARY bits of the background channels read 0 in the model, so a
+program masks them before it stores a SUMMARY value.
 
 7.5 Limits of the comparison
 ----------------------------
