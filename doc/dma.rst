@@ -305,7 +305,7 @@ again issues its first poll 5 or more cycles after the ``csrw``.
 Only a read of STATUS or SUMMARY names the channel. The events of several
 channels that end before pending bit 29 is cleared set it once and give one
 interrupt entry, so a handler reads SUMMARY or the STATUS of every channel it
-started, and it clears DONE or ERROR of each channel that it has seen end. A
+started. A
 done or error event acts on the interrupt unit like the rising edge of its line
 in the cycle of the event, with the priority, enables and entry timing of the
 Meilen-VDSP Trigger and Interrupt Unit datasheet, section 3. IRQ_OUT_EN is
@@ -317,9 +317,9 @@ A program knows the outcome of a STOP only when the channel cannot have ended
 before the STOP takes effect. No endpoint takes more than 64 bytes in a cycle,
 so a transfer of *N* bytes without an error, started by a START that takes
 effect at the end of cycle *S*, reads DONE as 1 no earlier than cycle
-*S* + 1 + *N* / 64, rounded up. A STOP in an earlier cycle ends the channel
-with ERROR and cause 5. The bytes written before the STOP are undefined, as
-after any error.
+*S* + 1 + *N* / 64, rounded up. A STOP that takes effect in a cycle after *S*
+and before that cycle ends the channel with ERROR and cause 5, and the
+destination is then undefined, as after any error.
 
 7 Register Access
 =================

@@ -386,8 +386,9 @@ program masks them before it stores a SUMMARY value.
 7.5 Limits of the comparison
 ----------------------------
 
-Outside the final-state comparison a program cannot poll DONE, because the
-model does not know when a channel ends. A test compared by final state checks
-the data rule, the events and ``o_irq`` by their results, and never by the
-cycle in which DONE, an event or ``o_irq`` rises. The background channels share the manager port with the
-program's channels, so plusargs that slow the manager port slow both.
+Outside the final-state comparison a program cannot poll DONE, because the model
+does not know when a channel ends. A test compared by final state checks the
+data rule, the events and ``o_irq`` by their results, and never by the cycle in
+which DONE, an event or ``o_irq`` rises. The background channels share the
+manager port with the program's channels, so plusargs that slow the manager port
+slow both.

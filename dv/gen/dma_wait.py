@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import contextlib
 import os
 import sys
 import zlib
@@ -35,6 +36,14 @@ RESULT_BYTES = 0x100
 LONG_ACNT = 0xFFE0
 LONG_ROWS = 16
 LONG_STRIDE = 0x10000
+
+
+# Interrupt CSRs by the assembler's names
+CSR_NAMES = {0x006: "IVEC", 0x200: "IRQ_PENDING", 0x201: "IRQ_ENABLE", 0x204: "IRQ_OUT_EN"}
+
+
+def csr_text(number):
+    return CSR_NAMES.get(number, "0x%03x" % number)
 
 
 def csr(channel, index):
@@ -75,7 +84,7 @@ class Program:
 
     def csr_write(self, number, value, register=20):
         self.constant(register, value)
-        self.lines.append("    csrw 0x%03x, r%d" % (number, register))
+        self.lines.append("    csrw %s, r%d" % (csr_text(number), register))
 
     def descriptors(self, *transfers):
         writes = []
@@ -119,7 +128,7 @@ class Program:
         self.lines.append("    stw r%d, [r0+0x%x]" % (register, RESULTS + offset))
 
     def read_store(self, number, offset, register=13):
-        self.lines += ["    csrr r%d, 0x%03x" % (register, number), "    nop"]
+        self.lines += ["    csrr r%d, %s" % (register, csr_text(number)), "    nop"]
         self.store(register, offset)
 
     def vector_copy(self, source, destination, lines):
@@ -162,10 +171,22 @@ class Program:
         self.csr_write(0x201, enable)
         self.text("    movi r20, 1", "    csrw STATUS, r20")
 
-    def vector(self, line, label):
-        self.tail += ["", ".org 0x%x" % (IVEC + 4 * line), "    br %s" % label]
+    @contextlib.contextmanager
+    def handler(self, line, label, origin=0x500):
+        """The handler of a line at its own packet address. It ends by counting
+        its entry, raising the flag and returning."""
+        body = self.lines
+        self.lines = ["", "; line %d" % line, ".org 0x%x" % (IVEC + 4 * line),
+                      "    br %s" % label, "", ".org 0x%x" % origin, "%s:" % label]
+        yield
+        self.count_and_flag()
+        self.lines.append("    rti")
+        self.tail += self.lines
+        self.lines = body
 
     def fill(self, address, length):
+        if not any(line.startswith(".data") for line in self.tail):
+            self.tail += ["", "; data"]
         for start in range(address, address + length, 32):
             if (start - address) % 0x200 == 0:
                 self.tail.append(".data 0x%x" % start)
@@ -178,6 +199,8 @@ class Program:
             self.tail.append("    .word " + ", ".join(words))
 
     def check(self, address, length):
+        if not any(line.startswith(".check") for line in self.tail):
+            self.tail += ["", "; checked regions"]
         self.tail.append(".check 0x%x 0x%x" % (address, length))
 
     def packets(self):
@@ -323,6 +346,23 @@ def poll_early(program):
     program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
 
 
+def poll_setup(program):
+    transfer = Transfer(2, AXI, DMEM, 0x800F0000, 0x7000, 0x400)
+    program.blank("a transfer started by the APB set-up, polled from the first packet")
+    for offset, value in enumerate(transfer.values):
+        program.text(".apb 0x%03x 0x%x" % (0x480 + 4 * offset, value))
+    program.text(".apb 0x%03x 1" % (0x480 + 4 * CTRL))
+    program.poll(2, "poll")
+    program.store(10, 0)
+    program.scalar_copy(0x7000, 0x3000, 256, "copy")
+    program.text("    halt")
+    program.fill(0x800F0000, 0x400)
+    program.fill(AXI_DMEM + 0x7000, 0x400)
+    program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
+    program.check(AXI_DMEM + 0x7000, 0x400)
+    program.check(AXI_DMEM + 0x3000, 0x400)
+
+
 def poll_busy(program):
     vmem = Transfer(0, AXI, VMEM, 0x800E0000, 0x14000, 0x400)
     dmem = Transfer(1, AXI, DMEM, 0x800E1000, 0x7800, 0x400)
@@ -455,50 +495,21 @@ def irq_done(program):
     program.read_store(csr(0, STATUS), 0)
     program.read_store(0x200, 16)
     program.text("    halt")
-
-    program.vector(LINE_DONE, "on_done")
-    program.tail += ["", ".org 0x500", "on_done:",
-                     "    csrr r12, 0x%03x" % csr(0, STATUS),
+    with program.handler(LINE_DONE, "on_done"):
+        program.text("    csrr r12, 0x%03x" % csr(0, STATUS),
                      "    csrr r13, IRQ_PENDING",
-                     "    csrr r14, CAUSE",
-                     "    stw r12, [r0+0x%x]" % (RESULTS + 4),
-                     "    stw r13, [r0+0x%x]" % (RESULTS + 8),
-                     "    stw r14, [r0+0x%x]" % (RESULTS + 12)]
-    body = program.lines
-    program.lines = []
-    program.vector_copy(0x0A000, 0x0B000, 8)
-    program.vector_copy(0x0A200, 0x0B200, 8)
-    program.text("    movi r15, 2", "    csrw 0x%03x, r15" % csr(0, STATUS))
-    program.count_and_flag()
-    program.text("    rti")
-    program.tail += program.lines
-    program.lines = body
-
+                     "    csrr r14, CAUSE")
+        program.store(12, 4)
+        program.store(13, 8)
+        program.store(14, 12)
+        program.vector_copy(0x0A000, 0x0B000, 8)
+        program.vector_copy(0x0A200, 0x0B200, 8)
+        program.text("    movi r15, 2", "    csrw 0x%03x, r15" % csr(0, STATUS))
     program.fill(0x80060000, 0x400)
     program.fill(AXI_VMEM + 0x0A000, 0x400)
     program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
     program.check(AXI_VMEM + 0x0A000, 0x400)
     program.check(AXI_VMEM + 0x0B000, 0x400)
-
-
-def error_handler(program, channels):
-    """Line 30: each entry stores the STATUS of the channels at r41 and then
-    clears their ERROR bits."""
-    program.vector(LINE_ERROR, "on_error")
-    program.tail += ["", ".org 0x500", "on_error:"]
-    program.tail += ["    csrr r%d, 0x%03x" % (12 + index, csr(channel, STATUS))
-                     for index, channel in enumerate(channels)]
-    program.tail += ["    csrr r%d, IRQ_PENDING" % (12 + len(channels)), "    nop"]
-    program.tail += ["    stw r%d, [r41+%d]" % (12 + index, 4 * index)
-                     for index in range(len(channels) + 1)]
-    program.tail += ["    addi r41, r41, %d || movi r15, 4" % (4 * len(channels) + 4)]
-    program.tail += ["    csrw 0x%03x, r15" % csr(channel, STATUS) for channel in channels]
-    body = program.lines
-    program.lines = []
-    program.count_and_flag()
-    program.text("    rti")
-    program.tail += program.lines
-    program.lines = body
 
 
 def irq_axi_error(program):
@@ -515,7 +526,20 @@ def irq_axi_error(program):
     program.wait_count(2, "spin_write")
     program.read_store(0x200, 0)
     program.text("    halt")
-    error_handler(program, [0, 1])
+
+    # Each entry stores both STATUS values and IRQ_PENDING at r41, and then
+    # clears ERROR of both channels
+    with program.handler(LINE_ERROR, "on_error"):
+        program.text("    csrr r12, 0x%03x" % csr(0, STATUS),
+                     "    csrr r13, 0x%03x" % csr(1, STATUS),
+                     "    csrr r14, IRQ_PENDING",
+                     "    nop",
+                     "    stw r12, [r41+0]",
+                     "    stw r13, [r41+4]",
+                     "    stw r14, [r41+8]",
+                     "    addi r41, r41, 12 || movi r15, 4",
+                     "    csrw 0x%03x, r15" % csr(0, STATUS),
+                     "    csrw 0x%03x, r15" % csr(1, STATUS))
     program.fill(AXI_VMEM + 0x0D000, 0x100)
     program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
 
@@ -524,25 +548,15 @@ def irq_invalid(program):
     invalid = Transfer(3, AXI, DMEM, 0x80080000, 0x7400, 0x10, events=ERR_IE)
     program.blank("line 30 from a START with ACNT below one beat")
     program.interrupts([LINE_ERROR])
-    program.text("    movi r41, 0x%x" % (RESULTS + 0x10))
     program.descriptors(invalid)
     program.start(invalid)
     program.wait_count(1, "spin")
     program.read_store(csr(3, STATUS), 0)
     program.text("    halt")
-    program.vector(LINE_ERROR, "on_error")
-    program.tail += ["", ".org 0x500", "on_error:",
-                     "    csrr r12, 0x%03x" % csr(3, STATUS),
-                     "    csrr r13, CAUSE",
-                     "    nop",
-                     "    stw r12, [r41+0]",
-                     "    stw r13, [r41+4]"]
-    body = program.lines
-    program.lines = []
-    program.count_and_flag()
-    program.text("    rti")
-    program.tail += program.lines
-    program.lines = body
+    with program.handler(LINE_ERROR, "on_error"):
+        program.text("    csrr r12, 0x%03x" % csr(3, STATUS), "    csrr r13, CAUSE", "    nop")
+        program.store(12, 0x10)
+        program.store(13, 0x14)
     program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
 
 
@@ -551,7 +565,6 @@ def irq_stop(program):
                         source_b=LONG_STRIDE, destination_b=LONG_STRIDE, events=ERR_IE)
     program.blank("line 30 from a STOP a few cycles into a long transfer")
     program.interrupts([LINE_ERROR])
-    program.text("    movi r41, 0x%x" % (RESULTS + 0x10))
     program.descriptors(transfer)
     program.text("    movi r6, 2")
     program.start(transfer)
@@ -559,19 +572,11 @@ def irq_stop(program):
     program.wait_count(1, "spin")
     program.read_store(csr(1, STATUS), 0)
     program.text("    halt")
-    program.vector(LINE_ERROR, "on_error")
-    program.tail += ["", ".org 0x500", "on_error:",
-                     "    csrr r12, 0x%03x" % csr(1, STATUS),
-                     "    csrr r13, IRQ_PENDING",
-                     "    nop",
-                     "    stw r12, [r41+0]",
-                     "    stw r13, [r41+4]"]
-    body = program.lines
-    program.lines = []
-    program.count_and_flag()
-    program.text("    rti")
-    program.tail += program.lines
-    program.lines = body
+    with program.handler(LINE_ERROR, "on_error"):
+        program.text("    csrr r12, 0x%03x" % csr(1, STATUS), "    csrr r13, IRQ_PENDING",
+                     "    nop")
+        program.store(12, 0x10)
+        program.store(13, 0x14)
     program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
 
 
@@ -590,19 +595,12 @@ def irq_two(program):
 
     # The handler waits for both channels and then clears the pending bit, so
     # an event of the second channel after the entry gives no second entry
-    program.vector(LINE_DONE, "on_done")
-    body = program.lines
-    program.lines = ["", ".org 0x500", "on_done:"]
-    program.poll_summary(0x3, "both", 2)
-    program.text("    movi r15, 0", "    movhi r15, 0x2000", "    csrw IRQ_PENDING, r15")
-    program.store(11, 0)
-    program.read_store(csr(0, STATUS), 4, 12)
-    program.read_store(csr(1, STATUS), 8, 12)
-    program.count_and_flag()
-    program.text("    rti")
-    program.tail += program.lines
-    program.lines = body
-
+    with program.handler(LINE_DONE, "on_done"):
+        program.poll_summary(0x3, "both", 2)
+        program.text("    movi r15, 0", "    movhi r15, 0x2000", "    csrw IRQ_PENDING, r15")
+        program.store(11, 0)
+        program.read_store(csr(0, STATUS), 4, 12)
+        program.read_store(csr(1, STATUS), 8, 12)
     program.fill(0x80090000, 0x400)
     program.fill(AXI_VMEM + 0x0F000, 0x400)
     program.fill(AXI_VMEM + 0x0E000, 0x400)
@@ -644,21 +642,11 @@ def irq_out(program):
     program.read_store(0x200, 24)
     program.read_store(0x204, 28)
     program.text("    halt")
-
-    program.vector(LINE_DONE, "on_done")
-    program.tail += ["", ".org 0x500", "on_done:",
-                     "    csrr r12, 0x%03x" % csr(1, STATUS),
-                     "    csrr r13, IRQ_PENDING",
-                     "    nop",
-                     "    stw r12, [r0+0x%x]" % (RESULTS + 12),
-                     "    stw r13, [r0+0x%x]" % (RESULTS + 16)]
-    body = program.lines
-    program.lines = []
-    program.count_and_flag()
-    program.text("    rti")
-    program.tail += program.lines
-    program.lines = body
-
+    with program.handler(LINE_DONE, "on_done"):
+        program.text("    csrr r12, 0x%03x" % csr(1, STATUS), "    csrr r13, IRQ_PENDING",
+                     "    nop")
+        program.store(12, 12)
+        program.store(13, 16)
     program.fill(0x800A0000, 0x200)
     program.fill(AXI_DMEM + 0x2800, 0x200)
     program.fill(AXI_VMEM + 0x11000, 0x200)
@@ -716,16 +704,10 @@ def irq_lines(program):
     program.wait_count(2, "spin")
     program.read_store(0x200, 0)
     program.text("    halt")
-    for line, label, channel, offset in ((LINE_DONE, "on_done", 1, 4),
-                                         (LINE_ERROR, "on_error", 0, 8)):
-        program.vector(line, label)
-        body = program.lines
-        program.lines = ["", ".org 0x%x" % (0x500 + 0x40 * (line - LINE_DONE)), "%s:" % label]
-        program.read_store(csr(channel, STATUS), offset, 12)
-        program.count_and_flag()
-        program.text("    rti")
-        program.tail += program.lines
-        program.lines = body
+    for line, label, channel, offset, origin in ((LINE_DONE, "on_done", 1, 4, 0x500),
+                                                 (LINE_ERROR, "on_error", 0, 8, 0x540)):
+        with program.handler(line, label, origin):
+            program.read_store(csr(channel, STATUS), offset, 12)
     program.fill(0x800D1000, 0x100)
     program.fill(AXI_VMEM + 0x13800, 0x100)
     program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
@@ -746,15 +728,9 @@ def irq_loose(program):
     program.text("    halt")
     kernel(program, 60)
 
-    program.vector(LINE_DONE, "on_done")
-    body = program.lines
-    program.lines = ["", ".org 0x500", "on_done:"]
-    program.read_store(csr(0, STATUS), 4, 12)
-    program.scalar_copy(0x6800, 0x3800, 256, "copy")
-    program.count_and_flag()
-    program.text("    rti")
-    program.tail += program.lines
-    program.lines = body
+    with program.handler(LINE_DONE, "on_done"):
+        program.read_store(csr(0, STATUS), 4, 12)
+        program.scalar_copy(0x6800, 0x3800, 256, "copy")
 
     program.fill(0x800B0000, 0x400)
     program.fill(AXI_DMEM + 0x6800, 0x400)
@@ -777,6 +753,8 @@ TESTS = [
      [FINAL, REFERENCE, SLOW]),
     ("dma_poll_two", "two channels ending close together, polled", poll_two,
      [FINAL, REFERENCE, SLOW]),
+    ("dma_poll_setup", "a transfer started by the APB set-up", poll_setup,
+     [FINAL, REFERENCE]),
     ("dma_poll_busy", "polls that keep the destination's memory port busy", poll_busy,
      [FINAL, REFERENCE]),
     ("dma_poll_restart", "a channel started again once DONE reads 1", poll_restart,
