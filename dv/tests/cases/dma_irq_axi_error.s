@@ -8,10 +8,10 @@
 ; line 30 from a SLVERR read, then from a DECERR write
     movi r20, 0x400
     movhi r20, 0x0
-    csrw 0x006, r20
+    csrw IVEC, r20
     movi r20, 0x0
     movhi r20, 0x4000
-    csrw 0x201, r20
+    csrw IRQ_ENABLE, r20
     movi r20, 1
     csrw STATUS, r20
     movi r41, 0x110
@@ -55,11 +55,12 @@ spin_write:
     nop
     cmpi.ne p1, r30, 2
     (p1) br spin_write
-    csrr r13, 0x200
+    csrr r13, IRQ_PENDING
     nop
     stw r13, [r0+0x100]
     halt
 
+; line 30
 .org 0x478
     br on_error
 
@@ -82,6 +83,8 @@ on_error:
     stw r26, [r0+0x1f8]
     stw r27, [r0+0x1fc]
     rti
+
+; data
 .data 0x4d000
     .word 0xf28b4a25, 0x3b103807, 0xd1c1452f, 0xc7d17a11, 0xe908d6fa, 0x3948d091, 0x750bd953, 0x8fe2d615
     .word 0x32f6a985, 0x438aa8a9, 0x5d76235d, 0x52ade2d8, 0xb0b6a426, 0x3835a0ae, 0x686306ac, 0xf1917db7
@@ -91,4 +94,6 @@ on_error:
     .word 0x3f615065, 0x2ff0574b, 0x188749f2, 0xcc18ef90, 0xd92d0731, 0x0067ca3c, 0xbf0067ee, 0xc74886dc
     .word 0x862bc573, 0x9da83d7a, 0x695afd8e, 0x7ef28da5, 0x26ba6b8b, 0xe5139067, 0xf7f6eb35, 0xd075e34c
     .word 0x9a3ad8d8, 0xb907a260, 0x49331041, 0x9d326930, 0xc10cedbb, 0xf8e453c7, 0x3e724c12, 0xc688feb2
+
+; checked regions
 .check 0x10100 0x100

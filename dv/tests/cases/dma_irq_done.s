@@ -9,10 +9,10 @@
 ; line 29 from DONE_IE, and the handler copies the destination
     movi r20, 0x400
     movhi r20, 0x0
-    csrw 0x006, r20
+    csrw IVEC, r20
     movi r20, 0x0
     movhi r20, 0x2000
-    csrw 0x201, r20
+    csrw IRQ_ENABLE, r20
     movi r20, 1
     csrw STATUS, r20
     movi r1, 0x0
@@ -38,11 +38,12 @@ spin:
     csrr r13, 0x10b
     nop
     stw r13, [r0+0x100]
-    csrr r13, 0x200
+    csrr r13, IRQ_PENDING
     nop
     stw r13, [r0+0x110]
     halt
 
+; line 29
 .org 0x474
     br on_done
 
@@ -107,6 +108,8 @@ on_done:
     stw r26, [r0+0x1f8]
     stw r27, [r0+0x1fc]
     rti
+
+; data
 .data 0x80060000
     .word 0x7f905303, 0xc2176f4d, 0x77d8a457, 0xb4985f0a, 0x89f54468, 0x7de4ad0b, 0x10342fa4, 0x3a08147d
     .word 0xea5fe0f7, 0x878fcf0b, 0x72c555cb, 0x80869ce1, 0x832f080f, 0xc177b5ac, 0x7aebf62c, 0x6671d798
@@ -175,6 +178,8 @@ on_done:
     .word 0x0839bfa8, 0xee368f81, 0xb1090657, 0x29364ed2, 0x241dcbb4, 0xec729957, 0xbec30b2b, 0x52f52d3c
     .word 0x59c742a9, 0xf94c462d, 0x52736c9a, 0xfb82a057, 0x859505e8, 0xf6237766, 0x4e790901, 0x043c8685
     .word 0x88eaf3d1, 0xc2580b60, 0x9134c1c3, 0x4c84c023, 0x4324edc3, 0x3e4ae27b, 0xfb05743d, 0xb4b92e93
+
+; checked regions
 .check 0x10100 0x100
 .check 0x4a000 0x400
 .check 0x4b000 0x400

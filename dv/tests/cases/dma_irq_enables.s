@@ -26,7 +26,7 @@ poll_clean:
     cmpi.eq p1, r11, 0
     (p1) br poll_clean
     stw r10, [r0+0x100]
-    csrr r13, 0x200
+    csrr r13, IRQ_PENDING
     nop
     stw r13, [r0+0x104]
     movi r15, 0
@@ -50,7 +50,7 @@ poll_again:
     cmpi.eq p1, r11, 0
     (p1) br poll_again
     stw r10, [r0+0x108]
-    csrr r13, 0x200
+    csrr r13, IRQ_PENDING
     nop
     stw r13, [r0+0x10c]
     movi r15, 0
@@ -73,7 +73,7 @@ poll_again:
     csrr r13, 0x10b
     nop
     stw r13, [r0+0x110]
-    csrr r13, 0x200
+    csrr r13, IRQ_PENDING
     nop
     stw r13, [r0+0x114]
     movi r1, 0x0
@@ -96,10 +96,12 @@ poll_error:
     cmpi.eq p1, r11, 0
     (p1) br poll_error
     stw r10, [r0+0x118]
-    csrr r13, 0x200
+    csrr r13, IRQ_PENDING
     nop
     stw r13, [r0+0x11c]
     halt
+
+; data
 .data 0x800d0000
     .word 0x1dc77623, 0x4c5647be, 0xfd8e69eb, 0xb1062395, 0x814f91e1, 0xa06f2aaa, 0xd6663b03, 0x05ab69b8
     .word 0xa7ae32cc, 0x4d576bfa, 0x2085c237, 0x638f3c2e, 0xeec5b7c1, 0xb3ef698e, 0x3ccb5e67, 0x2a93fdd7
@@ -118,5 +120,7 @@ poll_error:
     .word 0xf52badbb, 0x6c480f17, 0x203b1f51, 0x545ae314, 0xe0f53745, 0xb7d4527f, 0x60b64094, 0x7fd26812
     .word 0x4d5806ba, 0x1befb10a, 0xd238d6b3, 0x74493a23, 0x9b327bfb, 0xf87a8f98, 0xd5a2428e, 0x939fba27
     .word 0x2b63f6e7, 0xb055490b, 0xcad3e304, 0x3bb548ff, 0x5dccd65f, 0xa05e4240, 0x10ab1af5, 0xcc6b438a
+
+; checked regions
 .check 0x10100 0x100
 .check 0x17400 0x100

@@ -8,10 +8,10 @@
 ; lines 29 and 30 from two channels, each entered once on its own line
     movi r20, 0x400
     movhi r20, 0x0
-    csrw 0x006, r20
+    csrw IVEC, r20
     movi r20, 0x0
     movhi r20, 0x6000
-    csrw 0x201, r20
+    csrw IRQ_ENABLE, r20
     movi r20, 1
     csrw STATUS, r20
     movi r1, 0x1000
@@ -45,11 +45,12 @@ spin:
     nop
     cmpi.ne p1, r30, 2
     (p1) br spin
-    csrr r13, 0x200
+    csrr r13, IRQ_PENDING
     nop
     stw r13, [r0+0x100]
     halt
 
+; line 29
 .org 0x474
     br on_done
 
@@ -66,6 +67,7 @@ on_done:
     stw r27, [r0+0x1fc]
     rti
 
+; line 30
 .org 0x478
     br on_error
 
@@ -81,6 +83,8 @@ on_error:
     stw r26, [r0+0x1f8]
     stw r27, [r0+0x1fc]
     rti
+
+; data
 .data 0x800d1000
     .word 0x9c3aa248, 0xf8138cb1, 0x09f9348e, 0x26f24509, 0x9fdca462, 0x3cedec75, 0xbc31ef31, 0x560f3b21
     .word 0x3ac491e6, 0x0fe56fb9, 0x76e086ed, 0x857a446a, 0x4c514a33, 0x525af5e0, 0x1763d923, 0x93924045
@@ -99,5 +103,7 @@ on_error:
     .word 0x3ee7c9db, 0x09b153ef, 0xb4e5e874, 0x5848f252, 0x0478168c, 0x3f6baeba, 0x8aed4f8e, 0xdb244352
     .word 0x210f0e66, 0xc601ecc6, 0x272a5181, 0x1d0e6742, 0x760b92ca, 0x7cd6ee73, 0x6cfdceae, 0xfe653e84
     .word 0xe3cc8118, 0x41479322, 0x38c5a774, 0x5f89a978, 0x47b3bcaf, 0xf6b7bc32, 0x6be2bc34, 0x20db877d
+
+; checked regions
 .check 0x10100 0x100
 .check 0x53800 0x100

@@ -8,10 +8,10 @@
 ; line 29 suspends a counting kernel, and rti resumes it
     movi r20, 0x400
     movhi r20, 0x0
-    csrw 0x006, r20
+    csrw IVEC, r20
     movi r20, 0x0
     movhi r20, 0x2000
-    csrw 0x201, r20
+    csrw IRQ_ENABLE, r20
     movi r20, 1
     csrw STATUS, r20
     movi r20, 0x9000
@@ -78,6 +78,7 @@ body_end:
     vst.w [va2+192], v5
 .endkernel
 
+; line 29
 .org 0x474
     br on_done
 
@@ -106,6 +107,8 @@ copy_end:
     stw r26, [r0+0x1f8]
     stw r27, [r0+0x1fc]
     rti
+
+; data
 .data 0x800b0000
     .word 0xfc52a9e9, 0x361eb9c8, 0xc394a89d, 0x8296b6be, 0xa6c2bc7c, 0x3feaac9c, 0xb09910e0, 0x3994897e
     .word 0x6e5551a6, 0xbd91b800, 0xebb2aa2a, 0x965c263d, 0xb3ecc748, 0x10f33ed2, 0xd3bed55c, 0xf8d1eddc
@@ -174,6 +177,8 @@ copy_end:
     .word 0xad0d9ffc, 0x19ba9c1e, 0x345c72a2, 0x9c97239e, 0x46c84922, 0x008095b5, 0xf00c51d7, 0x12f0de80
     .word 0xbd66359f, 0x1de2699b, 0xb99022d4, 0xeed32222, 0x71c7c354, 0xd0c075b1, 0xf0c74479, 0x8f234f64
     .word 0xc3cc5120, 0x78f91cd6, 0xf59217a5, 0x56bdc625, 0x125542e4, 0x766dbbeb, 0x27d1fc39, 0xa384e745
+
+; checked regions
 .check 0x10100 0x100
 .check 0x16800 0x400
 .check 0x13800 0x400

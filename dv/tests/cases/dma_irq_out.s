@@ -8,7 +8,7 @@
 ; lines 29 and 30 reach o_irq, with line 29 disabled in the core
     movi r20, 0x0
     movhi r20, 0x6000
-    csrw 0x204, r20
+    csrw IRQ_OUT_EN, r20
     movi r1, 0x0
     movi r2, 0x2800 || movhi r1, 0x800a
     movi r3, 0x200 || movhi r2, 0x0 || csrw 0x100, r1
@@ -29,7 +29,7 @@ poll_done:
     cmpi.eq p1, r11, 0
     (p1) br poll_done
     stw r10, [r0+0x100]
-    csrr r13, 0x200
+    csrr r13, IRQ_PENDING
     nop
     stw r13, [r0+0x104]
     movi r15, 0
@@ -40,17 +40,17 @@ poll_done:
     nop
     nop
     nop
-    csrr r13, 0x200
+    csrr r13, IRQ_PENDING
     nop
     stw r13, [r0+0x108]
 
 ; line 29 taken by the core as well, whose entry clears it
     movi r20, 0x400
     movhi r20, 0x0
-    csrw 0x006, r20
+    csrw IVEC, r20
     movi r20, 0x0
     movhi r20, 0x2000
-    csrw 0x201, r20
+    csrw IRQ_ENABLE, r20
     movi r20, 1
     csrw STATUS, r20
     movi r1, 0x2800
@@ -75,7 +75,7 @@ spin:
     (p1) br spin
     movi r20, 0x0
     movhi r20, 0x0
-    csrw 0x201, r20
+    csrw IRQ_ENABLE, r20
 
 ; line 30 left pending at the halt
     movi r1, 0x0
@@ -98,14 +98,15 @@ poll_error:
     cmpi.eq p1, r11, 0
     (p1) br poll_error
     stw r10, [r0+0x114]
-    csrr r13, 0x200
+    csrr r13, IRQ_PENDING
     nop
     stw r13, [r0+0x118]
-    csrr r13, 0x204
+    csrr r13, IRQ_OUT_EN
     nop
     stw r13, [r0+0x11c]
     halt
 
+; line 29
 .org 0x474
     br on_done
 
@@ -123,6 +124,8 @@ on_done:
     stw r26, [r0+0x1f8]
     stw r27, [r0+0x1fc]
     rti
+
+; data
 .data 0x800a0000
     .word 0x155e02a7, 0xf1aaf471, 0x25c76d71, 0xebae5ca3, 0xb772285e, 0xb5bb31ce, 0x484b4f7a, 0x8c7c51bf
     .word 0xd5be7e52, 0x2c1d16c1, 0xd8b8d1f1, 0xd14a5da0, 0x4ea5e3e4, 0x373082a9, 0xb26fd236, 0x9a7b61a7
@@ -174,6 +177,8 @@ on_done:
     .word 0x22af970c, 0xff86ec0c, 0x7f2b34dd, 0x9e561d3d, 0x8fd9d042, 0x3e1e6cd8, 0xcea68946, 0x1a8ab5a8
     .word 0x37fdf975, 0xf0c754fa, 0x48ca3ddc, 0xfb802499, 0xfb7af106, 0xf6e283d1, 0xcef831ff, 0x1e974b6f
     .word 0xbbb19954, 0x2fcedabe, 0x3f904510, 0x65300a8a, 0x5601d0c0, 0x7ceb3820, 0x7cf1586f, 0xb0ab404b
+
+; checked regions
 .check 0x10100 0x100
 .check 0x12800 0x200
 .check 0x51000 0x200

@@ -8,13 +8,12 @@
 ; line 30 from a STOP a few cycles into a long transfer
     movi r20, 0x400
     movhi r20, 0x0
-    csrw 0x006, r20
+    csrw IVEC, r20
     movi r20, 0x0
     movhi r20, 0x4000
-    csrw 0x201, r20
+    csrw IRQ_ENABLE, r20
     movi r20, 1
     csrw STATUS, r20
-    movi r41, 0x110
     movi r1, 0x0
     movi r2, 0x0 || movhi r1, 0x8100
     movi r3, 0xffe0 || movhi r2, 0x8200 || csrw 0x110, r1
@@ -45,6 +44,7 @@ spin:
     stw r13, [r0+0x100]
     halt
 
+; line 30
 .org 0x478
     br on_error
 
@@ -53,8 +53,8 @@ on_error:
     csrr r12, 0x11b
     csrr r13, IRQ_PENDING
     nop
-    stw r12, [r41+0]
-    stw r13, [r41+4]
+    stw r12, [r0+0x110]
+    stw r13, [r0+0x114]
     ldw r26, [r0+0x1f8]
     nop
     nop
@@ -62,4 +62,6 @@ on_error:
     stw r26, [r0+0x1f8]
     stw r27, [r0+0x1fc]
     rti
+
+; checked regions
 .check 0x10100 0x100

@@ -9,10 +9,10 @@
 ; two channels with DONE_IE end close together, one entry of line 29
     movi r20, 0x400
     movhi r20, 0x0
-    csrw 0x006, r20
+    csrw IVEC, r20
     movi r20, 0x0
     movhi r20, 0x2000
-    csrw 0x201, r20
+    csrw IRQ_ENABLE, r20
     movi r20, 1
     csrw STATUS, r20
     movi r1, 0x0
@@ -46,7 +46,7 @@ spin:
     nop
     cmpi.ne p1, r30, 1
     (p1) br spin
-    csrr r13, 0x200
+    csrr r13, IRQ_PENDING
     nop
     stw r13, [r0+0x110]
     movi r20, 0xe000
@@ -86,6 +86,7 @@ copy_end:
     stw.pm r25, [r23], 4
     halt
 
+; line 29
 .org 0x474
     br on_done
 
@@ -115,6 +116,8 @@ both:
     stw r26, [r0+0x1f8]
     stw r27, [r0+0x1fc]
     rti
+
+; data
 .data 0x80090000
     .word 0x70de66cd, 0xc59e6e6d, 0x95d03b8b, 0x3dd88ffc, 0x74d0c492, 0xc70c4b93, 0x1c982d3f, 0x2fb78c4e
     .word 0x1665236f, 0xbfd5c1c9, 0x70f3d17c, 0x46e2d31f, 0xb57de342, 0x0dd930ed, 0xf2c1861f, 0xe238c450
@@ -251,6 +254,8 @@ both:
     .word 0xc87cec4b, 0xbe4dcfde, 0x8cdc745a, 0x4e4c5c57, 0x7b78a063, 0x60757387, 0xa20e9dc2, 0xbf46008b
     .word 0x8cd91652, 0xb7b970ff, 0x45943871, 0x154caeff, 0x5a7cadf9, 0x24f92727, 0xd64da448, 0xb03dc693
     .word 0x4643c638, 0x0614f7de, 0xb51a4126, 0xf1faa726, 0xaf0ec1ee, 0xbeea4105, 0x41da70ec, 0x3762b198
+
+; checked regions
 .check 0x10100 0x100
 .check 0x4e000 0x400
 .check 0x50000 0x200
