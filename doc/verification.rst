@@ -102,11 +102,11 @@ C      CSR number (3), data (8)                     CSR write, VAGU update, ``vb
 X      column (1), matrix (1), index (1),           MMRF write by ``mwr`` or ``vld.m``
        data (128)
 W      template (2), data (96)                      template write by ``vtm.wr``
+O      level (1)                                    ``o_irq`` changed, logged only in a test
+                                                    compared by final state (section 7.4)
 Y      address (8), data (16)                       AXI read beat of an ``axir`` event, logged
                                                     at the event's cycle
 T      cause (2), PC (3), TVAL (8)                  trap taken, or interrupt entry
-O      level (1)                                    ``o_irq`` changed, logged only in a test
-                                                    compared by final state (section 7.4)
 H      (none)                                       ``o_halted`` rises
 S      STATUS (2), TRAP_CAUSE (2), TRAP_PC (3),     APB registers read after the halt, logged
        TRAP_TVAL (8), START_PC (3)                  at the cycle of H
