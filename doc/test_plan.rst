@@ -136,13 +136,33 @@ TIU unit                  edges, priority, enables, acknowledge, IRQ_SET, ``o_ir
                           in mid-operation and an access in the first cycle after reset,
                           each against a reference of the datasheet (``unit_tiu_s1`` to
                           ``_s3``, ``unit_tiu_vl``)
-APB windows               every access in the DMA, TIU and counter windows reaches its unit   built
-                          alone with its offset, data and strobes, and returns its data and
-                          error (``unit_sys_ctrl``)
+APB windows               every access in the debug, DMA, TIU and counter windows reaches     built
+                          its unit alone with its offset, data and strobes, and returns its
+                          data and error, and the STEP pulse (``unit_sys_ctrl``)
+Debug unit                register file with strobes and reserved words, every breakpoint     built
+                          and watchpoint kind, range edges, the wrap in each half, LO above
+                          HI, a stream passing over its matched breakpoint, step, kill and
+                          trap, DBG_CAUSE, against a reference of the datasheet
+                          (``unit_dbg_s1`` to ``_s3``, ``unit_dbg_vl``)
 Debug counters unit       every counter against a reference with random events, RUN and       built
                           CLEAR from both ports in one cycle, reset in mid-run
                           (``unit_counters_s1``, ``unit_counters_vl``)
-Debug                     halt, step, breakpoints, watchpoints, counters                      planned
+Debug                     CTRL.HALT and RUN in tight mode, in loose mode with a kernel        built
+                          running and with the SU held on ``wait``, in a handler, in an
+                          interrupt window and with a line pending at RUN, steps in both
+                          modes, with the SU held, into a pending interrupt, a decode trap
+                          and a precise trap with and without TRAP_HALT, SU and kernel
+                          breakpoints on loops, a branch target, a held ``wait``, a pop of
+                          the empty queue, START_PC and two streams in one cycle, resumed
+                          past, and one dropped by a trap, DMEM and VMEM watchpoints for
+                          loads, stores and both at their edges, a wrapping access, a
+                          predicated store, ``vld.m``, a kernel packet, trapping and
+                          cancelled accesses, register writes in *t* + 1 and *t* + 2,
+                          DBG_CAUSE and START_PC after every halt, HALT and a breakpoint
+                          before a trigger's first packet, reset in a triggered kernel with
+                          an access in the first cycle after reset, CTRL writes without
+                          effect, random halts, steps and breakpoints on coupling programs
+                          (``dbg_*``, ``bus_dbg_reset``, ``rand_dbg``)
 Benchmarks                ``fft4096`` cycles and SQNR over 30 seeds, chained demap            planned
 ========================  ==================================================================  ========
 

@@ -170,6 +170,7 @@ struct PrefetchJob {
   uint32_t copied = 0;
   int64_t accept = 0;
   int64_t enter = 0;
+  bool trigger = false;
 };
 
 // State of the SU's DI stage in one cycle, which decides whether fetch reads
@@ -213,9 +214,13 @@ struct Entry {
 constexpr int DEBUG_BREAKPOINTS = 4;
 constexpr int DEBUG_WATCHPOINTS = 2;
 
-// Watchpoints matched by a packet, raised 3 cycles after its issue
+// An access of a packet issued in t, compared with the watchpoints of t + 2
+// and raised in t + 3
 struct WatchHit {
   int64_t issue = 0;
+  bool vmem = false;
+  bool store = false;
+  std::vector<uint32_t> bytes;
   uint32_t bits = 0;
 };
 
@@ -371,7 +376,7 @@ class Model {
   void trigger_prefetch_step();
   bool overlaps(const Kernel &first, const Kernel &second) const;
   bool overwrites_live_kernel(const Kernel &kernel) const;
-  bool request_prefetch(const Kernel &kernel);
+  bool request_prefetch(const Kernel &kernel, bool trigger = false);
   Kernel kernel_of(uint32_t word) const;
 
   // Operations
@@ -500,8 +505,13 @@ class Model {
   void debug_prepare();
   void debug_halt_reached();
   bool debug_finished() const;
+  bool debug_blocks() const;
+  bool debug_blocks_entry() const;
+  bool debug_issue_block() const;
   void debug_request(uint32_t cause);
+  void debug_open(int64_t cycle, bool again);
   void debug_after_trap();
+  void debug_entry_taken();
   bool breakpoint_hit(int index, uint32_t pc, bool kernel) const;
   void debug_begin();
   void debug_end();
@@ -516,21 +526,22 @@ class Model {
   std::vector<WatchHit> watch_hits_;
   uint32_t debug_cause_ = 0;
   bool debug_window_ = false;
+  bool debug_again_ = false;
+  bool debug_deferred_ = false;
   int64_t debug_cycle_ = -1;
+  int64_t watch_block_ = -1;
   bool halted_ = false;
   int64_t last_halt_ = -1;
   int64_t final_halt_ = -1;
   int64_t last_start_ = 0;
   int64_t last_event_ = 0;
   int64_t restart_cycle_ = -1;
+  int64_t run_release_ = -1;
   bool restart_step_ = false;
   bool step_armed_ = false;
   int64_t step_request_ = -1;
   int64_t halt_write_request_ = -1;
-  bool su_exempt_ = false;
-  uint32_t su_exempt_pc_ = 0;
-  bool seq_exempt_ = false;
-  uint32_t seq_exempt_pc_ = 0;
+  bool breakpoint_masked_[2] = {};
   bool seq_issued_ = false;
   uint32_t seq_issued_pc_ = 0;
 

@@ -37,7 +37,10 @@ module mvd_csr
 
     // Control
     input  logic                    i_run_req,
+    input  logic                    i_step_req,
     input  logic                    i_halt_req,
+    input  logic                    i_break_req,
+    input  logic                    i_watch_req,
     input  logic                    i_trap_halt,
     output logic                    o_halted,
     output logic                    o_running,
@@ -47,6 +50,11 @@ module mvd_csr
     output logic [TRAP_CAUSE_W-1:0] o_trap_cause,
     output pc_t                     o_trap_pc,
     output logic [      WORD_W-1:0] o_trap_tval,
+
+    // Debug unit
+    output logic o_active,
+    output logic o_window,
+    output logic o_precise,
 
     // Coupling control
     input  logic                     i_seq_dec_trap_valid,
@@ -197,9 +205,24 @@ module mvd_csr
   logic [  WORD_W-1:0] tval_r;
   logic [ CYCLE_W-1:0] cycle_r;
 
+  // Commit writes, decoded once
+  logic                wr_status;
+  logic                wr_epc;
+  logic                wr_estatus;
+  logic                wr_eseq;
+  logic                wr_ivec;
+  logic                wr_tvec;
+
   function automatic logic csr_hit(logic valid, csr_addr_t write_addr, csr_addr_t addr);
     return valid && write_addr == addr;
   endfunction
+
+  assign wr_status  = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_STATUS);
+  assign wr_epc     = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_EPC);
+  assign wr_estatus = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS);
+  assign wr_eseq    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ);
+  assign wr_ivec    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC);
+  assign wr_tvec    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC);
 
   // A write in its commit cycle is forwarded, so a packet issuing in that
   // cycle and an entry taken at its end both see it
@@ -209,21 +232,11 @@ module mvd_csr
   pc_t                 ivec_view;
   pc_t                 tvec_view;
 
-  assign epc_view = csr_hit(
-      i_csr_wr.valid, i_csr_wr.addr, CSR_EPC
-  ) ? i_csr_wr.data[PC_W-1:0] : epc_r;
-  assign estatus_view = csr_hit(
-      i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS
-  ) ? i_csr_wr.data[STATUS_W-1:0] : estatus_r;
-  assign eseq_view = csr_hit(
-      i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ
-  ) ? i_csr_wr.data[ESEQ_W-1:0] : eseq_r;
-  assign ivec_view = csr_hit(
-      i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC
-  ) ? i_csr_wr.data[PC_W-1:0] : ivec_r;
-  assign tvec_view = csr_hit(
-      i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC
-  ) ? i_csr_wr.data[PC_W-1:0] : tvec_r;
+  assign epc_view     = wr_epc ? i_csr_wr.data[PC_W-1:0] : epc_r;
+  assign estatus_view = wr_estatus ? i_csr_wr.data[STATUS_W-1:0] : estatus_r;
+  assign eseq_view    = wr_eseq ? i_csr_wr.data[ESEQ_W-1:0] : eseq_r;
+  assign ivec_view    = wr_ivec ? i_csr_wr.data[PC_W-1:0] : ivec_r;
+  assign tvec_view    = wr_tvec ? i_csr_wr.data[PC_W-1:0] : tvec_r;
 
   // MODE, SEQ_BUSY and SUSPENDED are held by the coupling control, which
   // also restores MODE when rti issues
@@ -239,8 +252,7 @@ module mvd_csr
       status_written[STATUS_IE]      = estatus_view[STATUS_IE];
       status_written[STATUS_HANDLER] = estatus_view[STATUS_HANDLER];
     end
-    if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_STATUS))
-      status_written[STATUS_IE] = i_csr_wr.data[STATUS_IE];
+    if (wr_status) status_written[STATUS_IE] = i_csr_wr.data[STATUS_IE];
   end
 
   // A boundary taken in the cycle of an older commit lands on top of it
@@ -260,12 +272,11 @@ module mvd_csr
       cycle_r          <= cycle_r + CYCLE_W'(1);
       status_ie_r      <= status_written[STATUS_IE];
       status_handler_r <= status_written[STATUS_HANDLER];
-      if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS))
-        estatus_r <= i_csr_wr.data[STATUS_W-1:0];
-      if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_EPC)) epc_r <= i_csr_wr.data[PC_W-1:0];
-      if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ)) eseq_r <= i_csr_wr.data[ESEQ_W-1:0];
-      if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC)) ivec_r <= i_csr_wr.data[PC_W-1:0];
-      if (csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC)) tvec_r <= i_csr_wr.data[PC_W-1:0];
+      if (wr_estatus) estatus_r <= i_csr_wr.data[STATUS_W-1:0];
+      if (wr_epc) epc_r <= i_csr_wr.data[PC_W-1:0];
+      if (wr_eseq) eseq_r <= i_csr_wr.data[ESEQ_W-1:0];
+      if (wr_ivec) ivec_r <= i_csr_wr.data[PC_W-1:0];
+      if (wr_tvec) tvec_r <= i_csr_wr.data[PC_W-1:0];
 
       if (take_trap) begin
         cause_r                <= WORD_W'(trap_cause);
@@ -317,12 +328,24 @@ module mvd_csr
   logic       debug_start;
   logic       irq_start;
 
+  logic       debug_req;
+  logic       start_hold_r;
+
   // A request blocks issue from its first cycle, even when an older trap is
-  // taken at the end of that cycle and the window never opens.
-  assign debug_start = (i_halt_req || halt_pending_r) && state_r == ST_RUNNING && !window_active_r;
+  // taken at the end of that cycle and the window never opens. HALT, STEP and
+  // watchpoint requests then stay pending for a window after the entry, while
+  // a breakpoint request is dropped, and so is a watchpoint request whose own
+  // packet traps in its cycle.
+  assign debug_req = i_halt_req || (i_watch_req && !precise);
+  assign debug_start = (i_halt_req || i_break_req || i_watch_req || halt_pending_r)
+      && state_r == ST_RUNNING && !window_active_r;
   assign irq_start = i_irq_req && status_written[STATUS_IE] && state_r == ST_RUNNING
       && !window_active_r && !debug_start;
-  assign o_block = state_r != ST_RUNNING || window_active_r || debug_start || irq_start;
+
+  // Both streams are released together from the second running cycle, when
+  // the SU's first packet reaches DI
+  assign o_block = state_r != ST_RUNNING || start_hold_r || window_active_r || debug_start
+      || irq_start;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -370,7 +393,7 @@ module mvd_csr
   pc_t        halt_pc_r;
   logic       halt_pc_valid_r;
 
-  assign o_start = state_r == ST_HALTED && i_run_req;
+  assign o_start = state_r == ST_HALTED && (i_run_req || i_step_req);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -379,13 +402,15 @@ module mvd_csr
       halt_pc_r       <= '0;
       halt_pc_valid_r <= 1'b0;
       halt_pending_r  <= 1'b0;
+      start_hold_r    <= 1'b0;
     end else begin
       halt_pc_valid_r <= 1'b0;
-      if (i_halt_req && state_r == ST_RUNNING) halt_pending_r <= 1'b1;
+      start_hold_r    <= o_start;
+      if (debug_req && state_r == ST_RUNNING) halt_pending_r <= 1'b1;
       case (state_r)
         ST_HALTED: begin
           halt_pending_r <= 1'b0;
-          if (i_run_req) state_r <= ST_RUNNING;
+          if (o_start) state_r <= ST_RUNNING;
         end
         ST_RUNNING: begin
           if (trap_halt_now || halt_now) begin
@@ -412,6 +437,9 @@ module mvd_csr
   assign o_running       = state_r != ST_HALTED;
   assign o_halt_pc_valid = halt_pc_valid_r;
   assign o_halt_pc       = halt_pc_r;
+  assign o_active        = state_r == ST_RUNNING;
+  assign o_window        = window_active_r;
+  assign o_precise       = precise;
 
   // ===========================================================================
   // Fetch control
@@ -510,7 +538,8 @@ module mvd_csr
 
   a_issue_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_issue, i_dec_trap_valid, i_halt_op, i_run_req, i_halt_req, i_irq_req}
+      {i_issue, i_dec_trap_valid, i_halt_op, i_run_req, i_step_req, i_halt_req, i_break_req,
+       i_watch_req, i_irq_req}
   ) && (!i_issue || !$isunknown(
       i_issue_pc
   )));
@@ -522,6 +551,9 @@ module mvd_csr
 
   a_no_trap_when_halted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_HALTED |-> !take_trap);
+
+  a_released_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start |=> o_block);
 
   a_quiet_after_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_STOPPING |-> !precise);
