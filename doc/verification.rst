@@ -414,11 +414,14 @@ testbench, and it compares only results that do not depend on that cycle:
 * the O events, which give every change of ``o_irq`` from cycle *E* on.
 
 These events are compared as sorted lists without their cycle. A missing,
-doubled or misplaced interrupt entry, a wrong final STATUS and a wrong number
-of rises of ``o_irq`` therefore fail the test, and so does a copy that the
-program made after reading DONE if DONE read 1 before the data were in place.
-The test also fails when the model's log holds no H or G event or the check
-list is empty. The rest of the commit log is not compared.
+doubled or misplaced interrupt entry, a wrong final STATUS and a wrong number of
+rises of ``o_irq`` therefore fail the test, and so does a copy that the program
+made after reading DONE if DONE read 1 before the data were in place. The test
+also fails when the model's log holds no H or G event or the check list is
+empty. The rest of the commit log is not compared. Because entries are counted,
+a program must make their number independent of timing, for example by a handler
+that waits for every channel it started and then clears the pending bit, and the
+same holds for the rises of ``o_irq``.
 
 In this mode the model ends each transfer in the first cycle in which the
 Meilen-VDSP DMA Engine datasheet, section 6.3, allows it to end: an invalid
