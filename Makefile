@@ -145,7 +145,23 @@ test:
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) test-run
 	@$(SUMMARIZE)
 
-test-run: $(addprefix test-,$(TESTS))
+# Longest first: the shared builds of the program tests, then the tests that
+# build a Verilator model of their own (the two longest ahead), the
+# other unit tests, the simulator's program tests, and last the Verilator
+# program tests, which need the longest shared build.
+DV_VL_RUNS     = $(addsuffix _vl,$(DV_VLT_TESTS))
+UNIT_TESTS     = $(filter-out $(DV_TESTS) $(DV_VL_RUNS),$(TESTS))
+UNIT_VL_TESTS  = $(filter %_vl %_vlt,$(UNIT_TESTS))
+LONG_VL_TESTS := unit_sys_top_vl vmem_unit_vlt
+TEST_ORDER     = $(filter $(LONG_VL_TESTS),$(UNIT_VL_TESTS)) \
+  $(filter-out $(LONG_VL_TESTS),$(UNIT_VL_TESTS)) $(filter-out $(UNIT_VL_TESTS),$(UNIT_TESTS)) \
+  $(DV_TESTS) $(DV_VL_RUNS)
+
+ifneq ($(sort $(TEST_ORDER)),$(sort $(TESTS)))
+$(error TEST_ORDER does not hold every test of TESTS and no other)
+endif
+
+test-run: $(DV_PREBUILDS) $(addprefix test-,$(TEST_ORDER))
 
 sim:
 	@[ -n "$(TEST)" ] || { echo "usage: make sim TEST=name"; exit 2; }

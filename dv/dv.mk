@@ -20,13 +20,15 @@ TB_DEPENDS = $(TB_SOURCES) dv/tb/tb_bus_tests.svh $(wildcard $(RTL_DIR)/*/*.sv) 
   $(wildcard $(RTL_DIR)/*.f)
 TB_FILES   = -F $(RTL_DIR)/mvd_top_sim.f +incdir+dv/tb $(TB_SOURCES)
 
-MODEL_BIN  = $(BUILD_DIR)/model/mvd_model
+# The model reads no RTL, so the mutant runs point this at the product build
+MODEL_BUILD_DIR ?= $(BUILD_DIR)
+MODEL_BIN        = $(MODEL_BUILD_DIR)/model/mvd_model
 
 # ------------------------------------------------------------------------------
 # Builds
 # ------------------------------------------------------------------------------
 
-$(TB_BUILD)/main/elab.stamp: $(TB_DEPENDS)
+$(TB_BUILD)/main/elab.stamp: $(TB_DEPENDS) tools/sim.mk
 	@mkdir -p $(@D)
 	$(call TB_MAIN_ELAB,$(TB_FILES),$(TB_BUILD)/main)
 	@touch $@
@@ -46,25 +48,64 @@ tb-build: $(TB_BUILD)/main/elab.stamp $(TB_BUILD)/verilator/Vtb_top
 # The model is built from dv/model when its Makefile is there. A missing
 # binary fails every program test in the runner.
 model-build:
-	@if [ -f dv/model/Makefile ]; then $(MAKE) --no-print-directory -C dv/model; \
+	@if [ -f dv/model/Makefile ]; then \
+	  $(MAKE) --no-print-directory -C dv/model BUILD_DIR=$(abspath $(MODEL_BUILD_DIR)); \
 	else echo "dv/model/Makefile not found, so the reference model is not built"; fi
+
+# ------------------------------------------------------------------------------
+# Shared builds of the program tests
+# ------------------------------------------------------------------------------
+
+# Each shared build has a lock of its own, so a program test never waits on
+# a build that it does not use. A build that fails leaves the run's number
+# beside its lock, and the later tests of the same make call report NOBUILD
+# at once instead of each trying the build again.
+ifndef DV_RUN
+DV_RUN := $(shell date +%s%N)
+export DV_RUN
+endif
+
+DV_BUILD_main      = $(TB_BUILD)/main/elab.stamp
+DV_BUILD_verilator = $(TB_BUILD)/verilator/Vtb_top
+DV_BUILD_model     = model-build
+DV_LOCK_main       = $(TB_BUILD)/main
+DV_LOCK_verilator  = $(TB_BUILD)/verilator
+DV_LOCK_model      = $(MODEL_BUILD_DIR)/model
+DV_BUILD_KINDS    := main verilator model
+
+# $(1) build kind, $(2) log
+define DV_BUILD
+mkdir -p $(dir $(DV_LOCK_$(1))); \
+flock $(DV_LOCK_$(1)).lock bash -c ' \
+  if [ "$$(cat $(DV_LOCK_$(1)).failed 2> /dev/null)" = "$$DV_RUN" ]; then \
+    echo "the $(1) build failed earlier in this run"; exit 1; \
+  fi; \
+  $(MAKE) --no-print-directory $(DV_BUILD_$(1)) || { echo "$$DV_RUN" > $(DV_LOCK_$(1)).failed; exit 1; }' \
+  >> $(2) 2>&1 || built=1
+endef
+
+# Started ahead of every test, the Verilator build first because it is the
+# longest. Their failures are reported by the tests that need them.
+.PHONY: dv-prebuild-main dv-prebuild-verilator dv-prebuild-model
+DV_PREBUILDS := dv-prebuild-verilator dv-prebuild-model dv-prebuild-main
+
+$(addprefix dv-prebuild-,$(DV_BUILD_KINDS)): dv-prebuild-%:
+	@mkdir -p $(BUILD_DIR)/prebuild; built=0; \
+	$(call DV_BUILD,$*,$(BUILD_DIR)/prebuild/$*.log); \
+	[ $$built -eq 0 ] || echo "the $* build failed, see $(BUILD_DIR)/prebuild/$*.log"
 
 # ------------------------------------------------------------------------------
 # Tests
 # ------------------------------------------------------------------------------
-
-# Parallel tests share one build, so the builds are taken under a lock
-define DV_BUILD
-flock $(BUILD_DIR)/.dv_build.lock $(MAKE) --no-print-directory $(1) model-build \
-  > $(BUILD_DIR)/tests/$(2)/build.log 2>&1 || built=$$?
-endef
 
 # Any program in dv/tests/cases, any rand_<kind>_<seed> and any bus_<test> can
 # be run by name, listed or not. The more specific unit test rules win.
 test-%:
 	@mkdir -p $(BUILD_DIR)/tests/$*
 	@log=$(BUILD_DIR)/tests/$*/run.log; built=0; status=0; \
-	$(call DV_BUILD,$(TB_BUILD)/main/elab.stamp,$*); \
+	: > $(BUILD_DIR)/tests/$*/build.log; \
+	$(call DV_BUILD,model,$(BUILD_DIR)/tests/$*/build.log); \
+	$(call DV_BUILD,main,$(BUILD_DIR)/tests/$*/build.log); \
 	if [ $$built -eq 0 ]; then \
 	  python3 dv/run_test.py $* --sim main --seed $(SEED) --max-cycles $(DV_MAX_CYCLES) \
 	    --model $(MODEL_BIN) --results $(RESULTS_DIR) --work $(abspath $(BUILD_DIR))/tests/$*/work \
@@ -75,7 +116,9 @@ test-%:
 test-%_vl:
 	@mkdir -p $(BUILD_DIR)/tests/$*_vl
 	@log=$(BUILD_DIR)/tests/$*_vl/run.log; built=0; status=0; \
-	$(call DV_BUILD,$(TB_BUILD)/verilator/Vtb_top,$*_vl); \
+	: > $(BUILD_DIR)/tests/$*_vl/build.log; \
+	$(call DV_BUILD,model,$(BUILD_DIR)/tests/$*_vl/build.log); \
+	$(call DV_BUILD,verilator,$(BUILD_DIR)/tests/$*_vl/build.log); \
 	if [ $$built -eq 0 ]; then \
 	  python3 dv/run_test.py $* --sim verilator --seed $(SEED) --max-cycles $(DV_MAX_CYCLES) \
 	    --model $(MODEL_BIN) --results $(RESULTS_DIR) --result-name $*_vl --work $(abspath $(BUILD_DIR))/tests/$*_vl/work \
