@@ -205,11 +205,15 @@ prove-%:
 # Mutants
 # -----------------------------------------------------------------------------
 
+# A mutant changes only the RTL, so every row runs the product build of the
+# reference model, built once here
 .PHONY: mutants mutants-ci mutant-build
-mutants:
+mutants mutants-ci: export MODEL_BUILD_DIR := $(abspath $(MODEL_BUILD_DIR))
+
+mutants: model-build
 	python3 mutants/run.py --all --jobs $(JOBS)
 
-mutants-ci:
+mutants-ci: model-build
 	python3 mutants/run.py --ci mutants/ci_units.txt --jobs $(JOBS)
 
 # Build check of a mutated copy of the RTL folder, so that a
