@@ -145,23 +145,41 @@ STARTL_TESTS := couple_startl_resident couple_startl_absent couple_startl_partia
   couple_prefetch_overlap couple_wait_loose couple_slp_loops couple_bcq_kernel \
   couple_pipeline
 
+IRQ_LATENCY_TESTS    = $(addprefix rand_irqlat_,$(IRQ_LATENCY_SEEDS))
+TRIG_LATENCY_TESTS   = $(addprefix rand_triglat_,$(TRIG_LATENCY_SEEDS))
+LATENCY_TESTS        = $(IRQ_LATENCY_TESTS) $(TRIG_LATENCY_TESTS) $(STARTL_TESTS)
+
+# The runs of all three trials share one parallel make, the long interrupt
+# seeds first, and every check then runs even when an earlier one fails.
+# With LATENCY_RUN=no a trial target only checks the logs already written.
+LATENCY_RUN ?= yes
+
 .PHONY: latency irq-latency trig-latency startl-latency
 latency:
-	@$(MAKE) --no-print-directory startl-latency
-	@$(MAKE) --no-print-directory irq-latency
-	@$(MAKE) --no-print-directory trig-latency
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(LATENCY_TESTS))
+	@failed=0; \
+	for trial in startl irq trig; do \
+	  $(MAKE) --no-print-directory $$trial-latency LATENCY_RUN=no || failed=1; \
+	done; \
+	exit $$failed
 
 startl-latency:
+ifeq ($(LATENCY_RUN),yes)
 	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-,$(STARTL_TESTS))
+endif
 	python3 dv/check_latency.py startl --min-trials 10 \
 	  $(foreach test,$(STARTL_TESTS),--run $(LATENCY_WORK)/$(test)/work/$(test).load:$(LATENCY_WORK)/$(test)/work/sim_main.commit)
 
 irq-latency:
-	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-rand_irqlat_,$(IRQ_LATENCY_SEEDS))
+ifeq ($(LATENCY_RUN),yes)
+	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-,$(IRQ_LATENCY_TESTS))
+endif
 	python3 dv/check_latency.py irq --ivec 0x700 --min-trials 1000 \
 	  $(foreach seed,$(IRQ_LATENCY_SEEDS),--run $(LATENCY_WORK)/rand_irqlat_$(seed)/work/rand_irqlat_$(seed).stim:$(LATENCY_WORK)/rand_irqlat_$(seed)/work/sim_main.commit)
 
 trig-latency:
-	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-rand_triglat_,$(TRIG_LATENCY_SEEDS))
+ifeq ($(LATENCY_RUN),yes)
+	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-,$(TRIG_LATENCY_TESTS))
+endif
 	python3 dv/check_latency.py trig --min-trials 1000 \
 	  $(foreach seed,$(TRIG_LATENCY_SEEDS),--run $(LATENCY_WORK)/rand_triglat_$(seed)/work/rand_triglat_$(seed).stim:$(LATENCY_WORK)/rand_triglat_$(seed)/work/sim_main.commit:$(LATENCY_WORK)/rand_triglat_$(seed)/work/rand_triglat_$(seed).s)
