@@ -24,6 +24,10 @@ TB_FILES   = -F $(RTL_DIR)/mvd_top_sim.f +incdir+dv/tb $(TB_SOURCES)
 MODEL_BUILD_DIR ?= $(BUILD_DIR)
 MODEL_BIN        = $(MODEL_BUILD_DIR)/model/mvd_model
 
+# A program runs for a few seconds in Verilator, while the generated code of
+# the core takes minutes to compile at Verilator's -Os, so it takes -O1
+DV_VERILATOR_OPT ?= -O1
+
 # ------------------------------------------------------------------------------
 # Builds
 # ------------------------------------------------------------------------------
@@ -35,10 +39,11 @@ $(TB_BUILD)/main/elab.stamp: $(TB_DEPENDS) tools/sim.mk
 
 # Unknown values start random, so that a missing reset shows up as a mismatch.
 # Warnings stay non-fatal here because the lint target already holds the RTL.
-$(TB_BUILD)/verilator/Vtb_top: $(TB_DEPENDS)
+$(TB_BUILD)/verilator/Vtb_top: $(TB_DEPENDS) dv/dv.mk
 	@mkdir -p $(@D)
 	verilator --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
 	  --x-assign unique --x-initial unique -Wno-fatal \
+	  -MAKEFLAGS OPT_FAST=$(DV_VERILATOR_OPT) -MAKEFLAGS OPT_GLOBAL=$(DV_VERILATOR_OPT) \
 	  --Mdir $(TB_BUILD)/verilator --top-module tb_top \
 	  -F $(RTL_DIR)/mvd_top_sim.f -Idv/tb $(TB_SOURCES)
 
