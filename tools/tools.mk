@@ -21,6 +21,8 @@ ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches \
 # Unit testbenches
 # -----------------------------------------------------------------------------
 
-# $(1) top module, $(2) sources, $(3) seed, $(4) plusargs
-UNIT_ELAB_CMD = poppy elab --timescale 1ns/1ps --top $(1) $(2)
-UNIT_SIM_CMD  = poppy sim --timescale 1ns/1ps --seed $(3) --top $(1) $(2) $(4)
+# $(1) top module, $(2) sources, $(3) seed, $(4) plusargs. Unit benches run
+# side by side as the system testbench does, with the same thread options.
+UNIT_THREAD_OPTIONS ?= --threads 1 --build-threads 1
+UNIT_ELAB_CMD = poppy elab --timescale 1ns/1ps $(UNIT_THREAD_OPTIONS) --top $(1) $(2)
+UNIT_SIM_CMD  = poppy sim --timescale 1ns/1ps $(UNIT_THREAD_OPTIONS) --seed $(3) --top $(1) $(2) $(4)
