@@ -4,7 +4,7 @@
 
 # Many tests run side by side, one make job each, so every run takes a single
 # simulation thread and a single build thread. With --threads alone a run
-# still kept six more threads busy and often spent more CPU time than with
+# still ran seven more threads and often spent more CPU time than with
 # both options. The elaboration takes the same options because the cache
 # keeps a separate image for each setting.
 TB_THREAD_OPTIONS ?= --threads 1 --build-threads 1
