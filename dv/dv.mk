@@ -20,23 +20,30 @@ TB_DEPENDS = $(TB_SOURCES) dv/tb/tb_bus_tests.svh $(wildcard $(RTL_DIR)/*/*.sv) 
   $(wildcard $(RTL_DIR)/*.f)
 TB_FILES   = -F $(RTL_DIR)/mvd_top_sim.f +incdir+dv/tb $(TB_SOURCES)
 
-MODEL_BIN  = $(BUILD_DIR)/model/mvd_model
+# The model reads no RTL, so the mutant runs point this at the product build
+MODEL_BUILD_DIR ?= $(BUILD_DIR)
+MODEL_BIN        = $(MODEL_BUILD_DIR)/model/mvd_model
+
+# A program runs for a few seconds in Verilator, while the generated code of
+# the core takes minutes to compile at Verilator's -Os, so it takes -O1
+DV_VERILATOR_OPT ?= -O1
 
 # ------------------------------------------------------------------------------
 # Builds
 # ------------------------------------------------------------------------------
 
-$(TB_BUILD)/main/elab.stamp: $(TB_DEPENDS)
+$(TB_BUILD)/main/elab.stamp: $(TB_DEPENDS) tools/sim.mk
 	@mkdir -p $(@D)
 	$(call TB_MAIN_ELAB,$(TB_FILES),$(TB_BUILD)/main)
 	@touch $@
 
 # Unknown values start random, so that a missing reset shows up as a mismatch.
 # Warnings stay non-fatal here because the lint target already holds the RTL.
-$(TB_BUILD)/verilator/Vtb_top: $(TB_DEPENDS)
+$(TB_BUILD)/verilator/Vtb_top: $(TB_DEPENDS) dv/dv.mk
 	@mkdir -p $(@D)
 	verilator --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
 	  --x-assign unique --x-initial unique -Wno-fatal \
+	  -MAKEFLAGS OPT_FAST=$(DV_VERILATOR_OPT) -MAKEFLAGS OPT_GLOBAL=$(DV_VERILATOR_OPT) \
 	  --Mdir $(TB_BUILD)/verilator --top-module tb_top \
 	  -F $(RTL_DIR)/mvd_top_sim.f -Idv/tb $(TB_SOURCES)
 
@@ -46,25 +53,64 @@ tb-build: $(TB_BUILD)/main/elab.stamp $(TB_BUILD)/verilator/Vtb_top
 # The model is built from dv/model when its Makefile is there. A missing
 # binary fails every program test in the runner.
 model-build:
-	@if [ -f dv/model/Makefile ]; then $(MAKE) --no-print-directory -C dv/model; \
+	@if [ -f dv/model/Makefile ]; then \
+	  $(MAKE) --no-print-directory -C dv/model BUILD_DIR=$(abspath $(MODEL_BUILD_DIR)); \
 	else echo "dv/model/Makefile not found, so the reference model is not built"; fi
+
+# ------------------------------------------------------------------------------
+# Shared builds of the program tests
+# ------------------------------------------------------------------------------
+
+# Each shared build has a lock of its own, so a program test never waits on
+# a build that it does not use. A build that fails leaves the run's number
+# beside its lock, and the later tests of the same make call report NOBUILD
+# at once instead of each trying the build again.
+ifndef DV_RUN
+DV_RUN := $(shell date +%s%N)
+export DV_RUN
+endif
+
+DV_BUILD_main      = $(TB_BUILD)/main/elab.stamp
+DV_BUILD_verilator = $(TB_BUILD)/verilator/Vtb_top
+DV_BUILD_model     = model-build
+DV_LOCK_main       = $(TB_BUILD)/main
+DV_LOCK_verilator  = $(TB_BUILD)/verilator
+DV_LOCK_model      = $(MODEL_BUILD_DIR)/model
+DV_BUILD_KINDS    := main verilator model
+
+# $(1) build kind, $(2) log
+define DV_BUILD
+mkdir -p $(dir $(DV_LOCK_$(1))); \
+flock $(DV_LOCK_$(1)).lock bash -c ' \
+  if [ "$$(cat $(DV_LOCK_$(1)).failed 2> /dev/null)" = "$$DV_RUN" ]; then \
+    echo "the $(1) build failed earlier in this run"; exit 1; \
+  fi; \
+  $(MAKE) --no-print-directory $(DV_BUILD_$(1)) || { echo "$$DV_RUN" > $(DV_LOCK_$(1)).failed; exit 1; }' \
+  >> $(2) 2>&1 || built=1
+endef
+
+# Started ahead of every test, the Verilator build first because it is the
+# longest. Their failures are reported by the tests that need them.
+.PHONY: dv-prebuild-main dv-prebuild-verilator dv-prebuild-model
+DV_PREBUILDS := dv-prebuild-verilator dv-prebuild-model dv-prebuild-main
+
+$(addprefix dv-prebuild-,$(DV_BUILD_KINDS)): dv-prebuild-%:
+	@mkdir -p $(BUILD_DIR)/prebuild; built=0; \
+	$(call DV_BUILD,$*,$(BUILD_DIR)/prebuild/$*.log); \
+	[ $$built -eq 0 ] || echo "the $* build failed, see $(BUILD_DIR)/prebuild/$*.log"
 
 # ------------------------------------------------------------------------------
 # Tests
 # ------------------------------------------------------------------------------
-
-# Parallel tests share one build, so the builds are taken under a lock
-define DV_BUILD
-flock $(BUILD_DIR)/.dv_build.lock $(MAKE) --no-print-directory $(1) model-build \
-  > $(BUILD_DIR)/tests/$(2)/build.log 2>&1 || built=$$?
-endef
 
 # Any program in dv/tests/cases, any rand_<kind>_<seed> and any bus_<test> can
 # be run by name, listed or not. The more specific unit test rules win.
 test-%:
 	@mkdir -p $(BUILD_DIR)/tests/$*
 	@log=$(BUILD_DIR)/tests/$*/run.log; built=0; status=0; \
-	$(call DV_BUILD,$(TB_BUILD)/main/elab.stamp,$*); \
+	: > $(BUILD_DIR)/tests/$*/build.log; \
+	$(call DV_BUILD,model,$(BUILD_DIR)/tests/$*/build.log); \
+	$(call DV_BUILD,main,$(BUILD_DIR)/tests/$*/build.log); \
 	if [ $$built -eq 0 ]; then \
 	  python3 dv/run_test.py $* --sim main --seed $(SEED) --max-cycles $(DV_MAX_CYCLES) \
 	    --model $(MODEL_BIN) --results $(RESULTS_DIR) --work $(abspath $(BUILD_DIR))/tests/$*/work \
@@ -75,7 +121,9 @@ test-%:
 test-%_vl:
 	@mkdir -p $(BUILD_DIR)/tests/$*_vl
 	@log=$(BUILD_DIR)/tests/$*_vl/run.log; built=0; status=0; \
-	$(call DV_BUILD,$(TB_BUILD)/verilator/Vtb_top,$*_vl); \
+	: > $(BUILD_DIR)/tests/$*_vl/build.log; \
+	$(call DV_BUILD,model,$(BUILD_DIR)/tests/$*_vl/build.log); \
+	$(call DV_BUILD,verilator,$(BUILD_DIR)/tests/$*_vl/build.log); \
 	if [ $$built -eq 0 ]; then \
 	  python3 dv/run_test.py $* --sim verilator --seed $(SEED) --max-cycles $(DV_MAX_CYCLES) \
 	    --model $(MODEL_BIN) --results $(RESULTS_DIR) --result-name $*_vl --work $(abspath $(BUILD_DIR))/tests/$*_vl/work \
@@ -102,23 +150,41 @@ STARTL_TESTS := couple_startl_resident couple_startl_absent couple_startl_partia
   couple_prefetch_overlap couple_wait_loose couple_slp_loops couple_bcq_kernel \
   couple_pipeline
 
+IRQ_LATENCY_TESTS    = $(addprefix rand_irqlat_,$(IRQ_LATENCY_SEEDS))
+TRIG_LATENCY_TESTS   = $(addprefix rand_triglat_,$(TRIG_LATENCY_SEEDS))
+LATENCY_TESTS        = $(IRQ_LATENCY_TESTS) $(TRIG_LATENCY_TESTS) $(STARTL_TESTS)
+
+# The runs of all three trials share one parallel make, the long interrupt
+# seeds first, and every check then runs even when an earlier one fails.
+# With LATENCY_RUN=no a trial target only checks the logs already written.
+LATENCY_RUN ?= yes
+
 .PHONY: latency irq-latency trig-latency startl-latency
 latency:
-	@$(MAKE) --no-print-directory startl-latency
-	@$(MAKE) --no-print-directory irq-latency
-	@$(MAKE) --no-print-directory trig-latency
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(LATENCY_TESTS))
+	@failed=0; \
+	for trial in startl irq trig; do \
+	  $(MAKE) --no-print-directory $$trial-latency LATENCY_RUN=no || failed=1; \
+	done; \
+	exit $$failed
 
 startl-latency:
+ifeq ($(LATENCY_RUN),yes)
 	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-,$(STARTL_TESTS))
+endif
 	python3 dv/check_latency.py startl --min-trials 10 \
 	  $(foreach test,$(STARTL_TESTS),--run $(LATENCY_WORK)/$(test)/work/$(test).load:$(LATENCY_WORK)/$(test)/work/sim_main.commit)
 
 irq-latency:
-	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-rand_irqlat_,$(IRQ_LATENCY_SEEDS))
+ifeq ($(LATENCY_RUN),yes)
+	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-,$(IRQ_LATENCY_TESTS))
+endif
 	python3 dv/check_latency.py irq --ivec 0x700 --min-trials 1000 \
 	  $(foreach seed,$(IRQ_LATENCY_SEEDS),--run $(LATENCY_WORK)/rand_irqlat_$(seed)/work/rand_irqlat_$(seed).stim:$(LATENCY_WORK)/rand_irqlat_$(seed)/work/sim_main.commit)
 
 trig-latency:
-	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-rand_triglat_,$(TRIG_LATENCY_SEEDS))
+ifeq ($(LATENCY_RUN),yes)
+	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-,$(TRIG_LATENCY_TESTS))
+endif
 	python3 dv/check_latency.py trig --min-trials 1000 \
 	  $(foreach seed,$(TRIG_LATENCY_SEEDS),--run $(LATENCY_WORK)/rand_triglat_$(seed)/work/rand_triglat_$(seed).stim:$(LATENCY_WORK)/rand_triglat_$(seed)/work/sim_main.commit:$(LATENCY_WORK)/rand_triglat_$(seed)/work/rand_triglat_$(seed).s)
