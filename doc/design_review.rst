@@ -88,3 +88,65 @@ The cases of the second reading are listed in the following table.
      armed trigger would start a kernel that drains            is held while any trigger entry is armed.
      the queue.
 ===  ==============================================  ========  ==================================================  ==================================
+
+4 Debug Review
+==============
+
+The debug features (halt, step, breakpoints, watchpoints and their cause
+register) were specified after the other units had been built, so their text
+had the same review. Its cases are listed in the following table.
+
+===  ==============================================  ========  ==================================================  ==================================
+#    Failing case                                    Severity  Fix or outcome                                      Coverage
+===  ==============================================  ========  ==================================================  ==================================
+1    A step that never issues (a push to a full      high      RUN and STEP take effect only while halted, HALT    ``dbg_step_loose``,
+     queue held by an armed trigger) cannot be                 only while the core runs, judged by STATUS.HALTED   ``dbg_err_read_running``,
+     ended, because HALT was said to have no                   in the write cycle.                                 ``rand_dbg_*``
+     effect while the core runs.
+2    START_PC after a kernel decode trap with        high      START_PC takes the PC that the trap reports, its    ``couple_trap_kernel_illegal``,
+     TRAP_HALT was given as the kernel packet, so              EPC, in both documents.                             ``dbg_step_precise``
+     RUN would run kernel code on the SU.
+3    A breakpoint in the cycle of an interrupt       medium    A window counts from the cycle after its request.   ``dbg_bp_irq``, ``dbg_bp_decode``,
+     request, a HALT or its own packet's decode                A breakpoint wins over an interrupt request of its  ``dbg_bp_two``
+     trap has no defined outcome.                              cycle, and its packet raises no decode trap.
+4    Debug requests and interrupts meeting in one    medium    A HALT, STEP or watchpoint request in an interrupt  ``dbg_halt_irq``,
+     window, and an interrupt pending at RUN, have             window turns it into a debug halt with the same     ``dbg_halt_irq_late``,
+     no timing.                                                boundary and the line stays pending. A line         ``dbg_wp_irq``, ``dbg_wp_irq_late``,
+                                                               pending at RUN is taken as if it rose in *E* + 1.   ``dbg_step_irq``
+5    A debug request in a decode-trap window, or     medium    The request is raised again in the cycle after the  ``dbg_trap_meet``,
+     one whose window a precise trap closes, has no            trap is taken. A breakpoint request is dropped.     ``dbg_step_trap``
+     request cycle.
+6    A watchpoint fires for a packet that a trap     medium    A packet cancelled by any precise trap raises no    ``dbg_wp_trap``, ``unit_dbg_s1``
+     of the other stream's packet of the same                  request.
+     cycle cancels.
+7    "Whatever the predicate" contradicts a scalar   medium    A scalar access with a false predicate never        ``dbg_wp_dmem``
+     load whose predicate is false.                            matches. The vector predicate is ignored.
+8    A DBG_CAUSE bit readable in its request cycle   medium    Bits are set at the end of the request cycle, and   ``dbg_wp_timing``, ``unit_dbg_s1``
+     puts the VMEM parity check on the APB read                a RUN or STEP that takes effect clears them at the
+     path.                                                     end of its access cycle.
+9    RUN, STEP and HALT written while the core       medium    Judged by STATUS.HALTED in the write cycle. A HALT  ``dbg_err_read_running``,
+     stops or just after RUN have no defined                   that reaches a stopping core has no effect.         ``rand_dbg_*``
+     effect, and an ignored RUN clears the cause.
+10   A breakpoint on a triggered kernel's first      medium    Stated: the packet cannot issue on time, so the     ``dbg_trig_bp``, ``dbg_trig_halt``
+     packet cancels the start.                                 trigger is late.
+11   Triggers, prefetch and traps while halted are   medium    Issue is blocked from the boundary to *E* + 2, a    ``dbg_trig_halt``, ``dbg_halt_loose``
+     not specified.                                            due trigger is late, the prefetch goes on and no
+                                                               trap is raised.
+12   An exemption after RUN skips a breakpoint of    medium    A stream matches no breakpoint after one has        ``dbg_bp_start``, ``dbg_bp_kernel``
+     the other stream that never fired.                        matched its next packet, until it issues or an
+                                                               entry is taken.
+13   "Next to issue" during the refetch after        low       The resume packet is next to issue in the cycle in  not covered: no program puts a
+     ``rti`` is ambiguous.                                     which it would issue.                               breakpoint on a refetched kernel
+14   STEP leaves STATUS.TRAPPED set.                 low       RUN and STEP clear TRAPPED.                         ``dbg_step_precise``
+15   WP address bits [17:16] in DMEM mode are        low       The DMEM address is zero-extended to 18 bits.       ``dbg_wp_space``
+     undefined.
+16   Watchpoint registers written while a matching   low       The compare uses the values of cycle *t* + 2.       ``dbg_wp_timing``
+     access is in flight.
+17   Overlapping debug and ``halt`` windows.         low       A later request joins the open boundary and only    ``dbg_trap_meet``, ``rand_dbg_*``
+                                                               sets its bit.
+18   RUN and HALT in one write while halted.         low       RUN wins, and HALT is ignored.                      ``dbg_err_read_running``
+19   A trigger prefetch waiting at the queue head    high      A trigger prefetch at the head that overlaps the    ``couple_trig_pf_suspend``,
+     for a suspended kernel blocks that kernel's               suspended kernel is dropped, so its entry may go    ``couple_trig_pf_wait``
+     own request after ``rti``, and the sequencer              late.
+     waits for ever with no trap.
+===  ==============================================  ========  ==================================================  ==================================
