@@ -275,6 +275,8 @@ def main():
                         help="rows that left the table, whose lines are never drawn again")
     parser.add_argument("--seed", default=1, type=int)
     parser.add_argument("--units", nargs="*", help="draw from these units only")
+    parser.add_argument("--files", nargs="*",
+                        help="draw from these files under rtl/ only, as glob patterns")
     args = parser.parse_args()
 
     rows, header = read_table(args.table)
@@ -286,6 +288,8 @@ def main():
     candidates = {}
     for unit, file_name, number, text in candidate_lines(args.rtl):
         if args.units and unit not in args.units:
+            continue
+        if args.files and not any(fnmatch.fnmatch(file_name, pattern) for pattern in args.files):
             continue
         if (file_name, str(number)) not in taken:
             candidates[f"{file_name}:{number}"] = (unit, file_name, number, text)
