@@ -68,8 +68,9 @@ Coupling                  ``start_l`` to first packet with the kernel resident, 
                           LOOSE_VECTOR), the software pipeline, random programs
                           (``rand_couple``)
 Interrupts                entry state, priority, nesting, a line rising from 3 cycles before  built
-                          to 3 after ``start_l``, a kernel suspended and resumed, re-prefetch
-                          after ``rti``, a handler that saves and refills the queue, parity
+                          to 3 after ``start_l``, a kernel suspended and resumed,
+                          re-prefetch after ``rti``, a handler that saves and refills the
+                          queue, parity
                           traps in the interrupt window in both modes, SC0, SC1 and BEXP
                           writes cancelled by a trap, 6-cycle latency over 1,000 trials in
                           five states (``rand_irqlat``)

@@ -508,11 +508,124 @@ program masks them before it stores a SUMMARY value.
 7.5 Limits of the comparison
 ----------------------------
 
-Outside the final-state comparison a program cannot poll DONE, because the
-model does not know when a channel ends. A test compared by final state checks
-the data rule, the events and ``o_irq`` by their results, and never by the
-cycle in which DONE, an event or ``o_irq`` rises. The background channels share the manager port with the
-program's channels, so plusargs that slow the manager port slow both.
+Outside the final-state comparison a program cannot poll DONE, because the model
+does not know when a channel ends. A test compared by final state checks the
+data rule, the events and ``o_irq`` by their results, and never by the cycle in
+which DONE, an event or ``o_irq`` rises. The background channels share the
+manager port with the program's channels, so plusargs that slow the manager port
+slow both.
 
 8 FFT Benchmark
-========
+===============
+
+8.1 Program
+-----------
+
+The program ``fft4096`` computes a 4096-point radix-4 FFT with block floating
+point from VMEM to VMEM. The generator ``dv/gen/fft4096.py`` builds the
+operations of the six stages, schedules them packet by packet within the
+latencies and slot rules of the Programming Model, and writes one straight-line
+program with its data. The program is committed beside its generator, and
+``make sim TEST=fft4096`` runs it like any program test, beside the background
+DMA. Samples are complex 16-bit words with the real part in bits [15:0]. The
+input is 4096 QPSK samples from seed 1 whose parts are +5820 or -5820, which is
+-12 dBFS when full scale is a complex tone of amplitude 32767.
+
+The program uses the memory regions of the following table.
+
+================  =====================  ==========================================
+Region            Address                Contents
+================  =====================  ==========================================
+Input             VMEM 0x00000, 16 KiB   samples in natural order
+Output            VMEM 0x04000, 16 KiB   transform in natural order, scaled
+Stage buffer      VMEM 0x20000, 16 KiB   results of stages 0, 2 and 4
+Twiddles          VMEM 0x08000, 0x24000  one copy of the vector table in each half
+Scalar twiddles   DMEM 0x0008            words for ``vcmul`` in stages 3 and 5
+Block exponent    DMEM 0x0000            BEXP at the end, read with ``csrr``
+================  =====================  ==========================================
+
+The transform is the output times 2 to the power BEXP. Stages 1 and 3 write
+the output region before stage 5 overwrites it.
+
+8.2 Stages
+----------
+
+Each stage combines one radix-4 digit of the sample index, in groups of four
+vectors that stay in registers across both radix-2 layers. The first layer
+pairs x0 with x2 and x1 with x3 through ``vcbfly`` with the twiddle W^2j and
+the scale SC0. The second pairs the results through ``vcbfly`` with W^j and,
+for the odd outputs, -jW^j, with the scale SC1. A butterfly writes an even
+register pair, so two ``vmov`` in one packet exchange the middle results
+between the layers. Stage 0 needs no twiddles and uses ``vbfly``. After the
+last butterfly of a stage, one packet holds ``vbfp.red0`` and ``vbfp.red1``, so
+both layers of the next stage take the scale of the whole stage output and BEXP
+adds it twice. The program starts with SC0 at 0, SC1 at 1 and BEXP at 1, so
+that the second layer of stage 0 halves its results and no input part below
+2^14 saturates in stage 0.
+
+A vector holds 16 samples whose two lowest digits select the lane, so two
+digits must leave the lanes before the stages that combine them. Stage 0
+writes its results through the MMRF in the 4x4 order (``mrow.wr``, then
+``vst.m`` of columns), which moves the lowest digit out of the lanes. Stage 4
+reads its inputs the same way (``vld.m``, then ``mcol.rd``) for the second
+digit. Stages 1 and 5 exchange the two lane digits with ``vshuf`` between their
+layers, which also takes the place of the register exchange and leaves the
+output in natural order. A twiddle is loaded from the table as data, or formed
+by ``vcmul`` from a per-lane base vector and a scalar loaded from the DMEM,
+which moves work from the load slots to the V slots in the stages with free V
+slots. The stages are listed in the following table.
+
+=====  =========  ====================  ======================================
+Stage  Digit      MMRF or lanes         Twiddles
+=====  =========  ====================  ======================================
+0      d5         4x4 turn on store     none
+1      d4         lane swap             two vectors for the whole stage
+2      d3                               four pairs, each kept for 16 groups
+3      d2                               sixteen pairs, each formed by ``vcmul``
+                                        and kept for 4 groups
+4      d1         4x4 turn on load      sixteen pairs, each kept for 4 groups
+5      d0         lane swap             one pair per group, every other pair
+                                        formed by ``vcmul``
+=====  =========  ====================  ======================================
+
+Each packet holds at most one access to each VMEM half. Every stage reads one
+half and writes the other, and the twiddle table has a copy in each half, so
+that a twiddle load can take the free one. The address registers are moved by
+``csrw`` in packets whose CTL slot is free.
+
+8.3 Check
+---------
+
+``dv/tests/cases/fft4096.py`` takes the input from the load image and the
+output and BEXP from the simulator's memory image. It computes the SQNR
+against NumPy's double-precision FFT of the input, with the output scaled by
+2^BEXP, and requires at least 60 dB. It counts the cycles from the first packet
+issue to the last vector store commit (the M event) in the simulator's commit
+log and requires at most 2,500. It then runs the same program on the model with
+the inputs of seeds 2 to 30 and requires at least 60 dB and the same cycle
+count for each. A missing log, image or model binary fails the check.
+
+8.4 Results
+-----------
+
+The figures of the following table were measured with
+``make sim TEST=fft4096``, and ``make sim TEST=fft4096_vl`` gives the same in
+Verilator. The cycle count does not depend on the data.
+
+====================================================  ==========================
+Measure                                               Result
+====================================================  ==========================
+Cycles, first packet to last vector store commit      1,783 (target 2,500)
+SQNR, seed 1 on the simulator                         67.13 dB (target 60 dB)
+SQNR, seeds 1 to 30 (2 to 30 on the model)            63.28 dB minimum,
+                                                      65.17 dB mean
+BEXP, seed 1                                          7
+Packets of the program                                1,779 of 2,048
+====================================================  ==========================
+
+The scale rule of ``vbfp`` is coarse, so the SQNR depends on where the peak of
+each stage falls between powers of two and varies by 4 dB over the seeds. With
+parts of +8231 or -8231 (-12 dBFS if full scale is taken per part) the same
+program gives 60.54 dB on the model for seed 1 without saturating. The program
+fills most of the IMEM because it is unrolled, and it runs in tight mode, not
+as a kernel.
