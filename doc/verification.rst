@@ -41,7 +41,9 @@ back directly from it.
 The APB set-up file (``.apb``) has one write per line, as a register offset and
 a value in hexadecimal. The testbench performs the writes in order before it
 writes CTRL.RUN, and the model applies them at the start. It is used to clear
-CTRL.TRAP_HALT and to set START_PC.
+CTRL.TRAP_HALT and to set START_PC. A set-up write to the counter window has no
+lasting effect, because the testbench clears the counters after the set-up
+(section 2.11).
 
 2.4 Stimulus
 ------------
@@ -69,17 +71,18 @@ Event                           Meaning
 Without a ``time`` event ``i_sys_time`` is 0 in cycle *E* and counts up by 1.
 An ``apb`` or ``apbr`` event needs c of 3 or more, and two of them must lie at
 least 2 cycles apart. The model follows writes to CTRL, START_PC,
-PARITY_INJECT, PARITY_INJ_HI, the debug group and the DMA window, and any other
-offset is a program error. It answers reads of ID, CTRL, STATUS, TRAP_CAUSE,
-TRAP_PC, START_PC, TRAP_TVAL, PARITY_INJECT, PARITY_INJ_HI and the debug group.
+PARITY_INJECT, PARITY_INJ_HI, the debug group, the DMA window and CNT_CTRL, and
+any other offset is a program error. It answers reads of ID, CTRL, STATUS,
+TRAP_CAUSE, TRAP_PC, START_PC, TRAP_TVAL, PARITY_INJECT, PARITY_INJ_HI and the
+debug group.
 
 A run can halt several times, because a stimulus write of RUN or STEP starts the
 core again. Every rise of ``o_halted`` is logged as an H event. The test ends at
 the first H after the last stimulus write to CTRL with RUN or STEP set, once
 every ``apb`` and ``apbr`` event has been performed, so a program may read and
 write registers after its last halt. A program without such writes ends at its
-first halt, as before. The testbench then reads the S and G lines and the
-checked regions, and logs S and G at the cycle of that final H.
+first halt. The testbench then reads the registers of the S, G and K lines and
+the checked regions, and logs those lines at the cycle of that final H.
 
 An AXI event has no fixed cycle at the memory, so it owns a window of 64 cycles
 from c. The testbench starts each event after its cycle, with an ID of its own,
@@ -127,6 +130,8 @@ B      offset (3), data (8)                         APB read of an ``apbr`` even
 G      channel (1), STATUS (2)                      DMA channel status read once every channel
                                                     is idle after the halt, logged at the
                                                     cycle of H
+K      CSR number (3), value (8)                    debug counter read after the halt, logged
+                                                    at the cycle of H (section 2.11)
 =====  ===========================================  ==========================================
 
 An interrupt entry is logged as a T event whose cause is 0x20 plus the line,
@@ -218,6 +223,67 @@ random later cycle. The generator places each halt on the model's timeline, so
 it needs the model built, and it retries a HALT that the model cannot follow.
 After 14 halts it clears the breakpoints and watchpoints and lets the program
 run to its end.
+
+2.11 Debug counters
+-------------------
+
+The testbench writes CNT_CTRL with RUN and CLEAR set in an APB access whose
+access phase is cycle *E* - 3, after the set-up writes and just before the RUN
+write, and it fails the test when the two are not exactly 3 cycles apart. Every
+counter therefore starts from zero at a cycle that the model knows, and
+CNT_HOLD_DEBUG reads 5 from *E* + 3 on.
+
+After the last halt (H), and before it waits for the DMA, the testbench reads
+CNT_CTRL, CNT_CYCLE_LO, CNT_CYCLE_HI and CNT_ISSUE_SU to CNT_LATE_TRIG through
+APB and logs one K event for each, with the value that the register holds in
+cycle H + 1. From H + 1 on, while RUN is set, CNT_CYCLE and CNT_HOLD_DEBUG of the
+halted core gain exactly one a cycle and no other counter moves. A read whose
+access phase is in cycle *r* is therefore logged less *r* - H - 1 for these
+two counters and as read for the others. The model counts the events of the
+following table with the rules of the Meilen-VDSP Interface, section 2.6, and
+logs the values that it holds in H + 1.
+
+==================  ==============================================================
+Counter             Event of cycle *t* in the model
+==================  ==============================================================
+CNT_ISSUE_SU        an SU packet issues (an I event of stream 0)
+CNT_ISSUE_SEQ       a kernel packet issues (an I event of stream 1)
+CNT_HOLD_WAIT       the SU packet is held by ``wait``
+CNT_HOLD_START      the SU packet is held by ``start_l``
+CNT_HOLD_PUSH       the SU packet is held by a push to a full queue
+CNT_HOLD_DEBUG      ``o_halted`` is high
+CNT_HOLD_POP        the kernel packet is held by an empty pop
+CNT_HOLD_REFILL     the kernel that an ``rti`` resumes is not yet resident, from the
+                    cycle after the ``rti``
+CNT_LATE_TRIG       one event for each trigger entry with a late event
+==================  ==============================================================
+
+A ``csrr`` of a counter returns the value held in its issue cycle and is
+compared through its R event. A ``csrw`` of CNT_CTRL takes effect at the end of
+its commit cycle and wins over an APB write of the same cycle. A stimulus
+``apb`` write of CNT_CTRL takes effect at the end of its access cycle.
+
+CNT_DMA_BEATS counts the background DMA, whose timing is not architected, so
+no model value exists for it while the background runs. Once every channel is
+idle after the halt, the testbench reads it and requires it to equal the beats
+that it saw on the manager port since reset, counted with the same rules for
+RUN, CLEAR and the delay of one cycle. This compares the counter with the port
+in every program test, but not with the model. In a program that runs without
+the background DMA the total is fixed by the program's transfers, so the
+testbench also logs it as a K event and the model gives ACNT / 32 x BCNT x
+CCNT beats for each AXI side of every transfer that ended with DONE (none for
+an invalid descriptor). The model reports a program error when such a total is
+not fixed: a transfer that ends with an AXI or parity error, a channel started
+in the APB set-up, or a CNT_CTRL write while a program channel may run. A
+``csrr`` of CNT_DMA_BEATS is a program error while any channel may move beats,
+which includes every program with the background DMA.
+
+The following are not compared. A test compared by final state (section 7.4)
+compares no K event, because its packet count depends on the DMA timing. The
+carry of CNT_CYCLE into its upper word and the wrap of the 32-bit counters need
+2^32 cycles, and they are checked by the counter unit test only. A late trigger event between H and the reads would be
+counted by the RTL but not by the model, so a program must not leave an entry
+armed at the halt whose time is reached before the reads.
 
 3 Test Programs
 ===============
