@@ -117,6 +117,8 @@ C      CSR number (3), data (8)                     CSR write, VAGU update, ``vb
 X      column (1), matrix (1), index (1),           MMRF write by ``mwr`` or ``vld.m``
        data (128)
 W      template (2), data (96)                      template write by ``vtm.wr``
+O      level (1)                                    ``o_irq`` changed, logged only in a test
+                                                    compared by final state (section 7.4)
 Y      address (8), data (16)                       AXI read beat of an ``axir`` event, logged
                                                     at the event's cycle
 T      cause (2), PC (3), TVAL (8)                  trap taken, or interrupt entry
@@ -130,8 +132,6 @@ G      channel (1), STATUS (2)                      DMA channel status read once
                                                     cycle of H
 K      CSR number (3), value (8)                    debug counter read after the halt, logged
                                                     at the cycle of H (section 2.11)
-O      level (1)                                    ``o_irq`` changed, logged only in a test
-                                                    compared by final state (section 7.4)
 =====  ===========================================  ==========================================
 
 An interrupt entry is logged as a T event whose cause is 0x20 plus the line,
@@ -480,32 +480,37 @@ testbench, and it compares only results that do not depend on that cycle:
 * the O events, which give every change of ``o_irq`` from cycle *E* on.
 
 These events are compared as sorted lists without their cycle. A missing,
-doubled or misplaced interrupt entry, a wrong final STATUS and a wrong number
-of rises of ``o_irq`` therefore fail the test, and so does a copy that the
-program made after reading DONE if DONE read 1 before the data were in place.
-The test also fails when the model's log holds no H or G event or the check
-list is empty. The rest of the commit log is not compared.
+doubled or misplaced interrupt entry, a wrong final STATUS and a wrong number of
+rises of ``o_irq`` therefore fail the test, and so does a copy that the program
+made after reading DONE if DONE read 1 before the data were in place. The test
+also fails when the model's log holds no H or G event or the check list is
+empty. The rest of the commit log is not compared. Because entries are counted,
+a program must make their number independent of timing, for example by a handler
+that waits for every channel it started and then clears the pending bit, and the
+same holds for the rises of ``o_irq``.
 
 In this mode the model ends each transfer in the first cycle in which the
 Meilen-VDSP DMA Engine datasheet, section 6.3, allows it to end: an invalid
 descriptor in the cycle after its START, and a valid transfer of *N* bytes in
-cycle *S* + 1 + *N* / 64, rounded up. In that cycle the model moves the data,
-sets STATUS, and pulses the done or error event when CFG enables it. Until the
-program reads the channel's STATUS or SUMMARY with DONE or ERROR set, the
-channel keeps its bytes and registers under the rules of section 7.2, and the
-bytes are released for the packets that issue after that read. A STOP that takes
-effect in a cycle after the START and before the channel could end is modelled,
-and it ends the channel with cause 5 and unknown destination bytes. A STOP after
-the program has read DONE or ERROR has no effect. Any other STOP is a program
-error, because its outcome depends on timing, and so is a STOP of a channel that
-meets an AXI or parity error. SUMMARY bits of the background channels read 0 in
-the model, so a program masks them before it stores a SUMMARY value.
+cycle *S* + 1 + *N* / 64, rounded up. A transfer started by the APB set-up ends
+in cycle 0. In its end cycle the model moves the data, sets STATUS, and pulses
+the done or error event when CFG enables it. Until the program reads the
+channel's STATUS or SUMMARY with DONE or ERROR set, the channel keeps its bytes
+and registers under the rules of section 7.2, and the bytes are released for the
+packets that issue after that read. A STOP that takes effect in a cycle after
+the START and before the channel could end is modelled, and it ends the channel
+with cause 5 and unknown destination bytes. A STOP after the program has read
+DONE or ERROR has no effect. Any other STOP is a program error, because its
+outcome depends on timing, and so is a STOP of a channel that meets an AXI or
+parity error. SUMMARY bits of the background channels read 0 in the model, so a
+program masks them before it stores a SUMMARY value.
 
 7.5 Limits of the comparison
 ----------------------------
 
-Outside the final-state comparison a program cannot poll DONE, because the
-model does not know when a channel ends. A test compared by final state checks
-the data rule, the events and ``o_irq`` by their results, and never by the
-cycle in which DONE, an event or ``o_irq`` rises. The background channels share the manager port with the
-program's channels, so plusargs that slow the manager port slow both.
+Outside the final-state comparison a program cannot poll DONE, because the model
+does not know when a channel ends. A test compared by final state checks the
+data rule, the events and ``o_irq`` by their results, and never by the cycle in
+which DONE, an event or ``o_irq`` rises. The background channels share the
+manager port with the program's channels, so plusargs that slow the manager port
+slow both.
