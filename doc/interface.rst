@@ -475,7 +475,9 @@ it but for a block. A kernel packet is next to issue in every cycle in which the
 sequencer holds it on an empty pop, or would issue it but for a block. The first
 packet of a kernel is therefore next to issue 2 cycles after its ``start_l``
 issues, and the resume packet after ``rti`` in the cycle in which it would
-issue. A breakpoint matches in every cycle in which the core runs and no window
+issue. After RUN or STEP the kernel packet at which the sequencer
+stopped is next to issue from *E* + 2, in which it is blocked, and the SU's
+first packet from *E* + 3. A breakpoint matches in every cycle in which the core runs and no window
 opened in an earlier cycle is open. It takes precedence over an interrupt
 request of the same cycle, which stays pending, and its packet does not issue,
 so the packet raises no decode trap. When the core halts, START_PC holds the SU
