@@ -49,10 +49,10 @@ The findings of the first review are listed in the following table.
      one, so an entry armed just after its time                already past at its first comparison is late.       ``trig_time_steps``
      starts late silently.
 9    The FFT's use of both halves leaves the DMA no  high      Per-half slot budget, FFT scheduled at about 1.45   ``unit_dma_s1`` (line joins, one
-     slots.                                                    accesses per cycle. The DMA joins beats into whole  beat a cycle each way); planned:
-                                                               64-byte lines (built).                              ``bench_fft4096``
-10   One block floating point shift for both         medium    Two scale registers, one per layer, with one        ``vec_bfly``; SQNR over 30 seeds
-     radix-2 layers misses 60 dB SQNR on some                  rounding.                                           planned
+     slots.                                                    accesses per cycle. The DMA joins beats into whole  beat a cycle each way);
+                                                               64-byte lines (built).                              ``fft4096``
+10   One block floating point shift for both         medium    Two scale registers, one per layer, with one        ``vec_bfly``; ``fft4096``, SQNR
+     radix-2 layers misses 60 dB SQNR on some                  rounding.                                           over 30 seeds
      seeds.
 11   ``start_l`` of a kernel that is not resident    medium    ``start_l`` holds at issue until the kernel is      ``couple_startl_resident``,
      cannot issue its first packet 2 cycles later.             resident.                                           ``couple_startl_partial``,

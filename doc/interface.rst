@@ -157,8 +157,8 @@ Offsets            Window                      Response
 0x040 to 0x070     debug group                 OKAY, ``o_pslverr`` for a
                                                reserved word
 0x074 to 0x3FF     unused                      ``o_pslverr``
-0x400 to 0x7FF     DMA registers               from the DMA, ``o_pslverr`` while
-                                               the DMA is not built
+0x400 to 0x7FF     DMA registers               from the DMA, ``o_pslverr`` for a
+                                               reserved word
 0x800 to 0x8FF     interrupt and trigger       from the TIU, ``o_pslverr`` for a
                    registers                   reserved word
 0x900 to 0x93F     debug counters              from the counters, ``o_pslverr``
@@ -217,8 +217,8 @@ Bit    Field       Reset  Description
 0      HALTED      1      the level of ``o_halted``
 1      RUNNING     0      the core issues packets
 2      TRAPPED     0      a trap halted the core, cleared by a RUN write
-3      MODE        0      1 in loose coupling, 0 until the sequencer is built
-4      SEQ_BUSY    0      the sequencer runs a kernel, 0 until the sequencer is built
+3      MODE        0      1 in loose coupling
+4      SEQ_BUSY    0      the sequencer runs a kernel
 31:5   --          0      reserved
 =====  ==========  =====  ==============================================================
 
@@ -350,8 +350,7 @@ counts the cycles from the one after ``rti`` in which the resumed kernel is not
 yet resident, so a resident kernel counts none. After a RUN or STEP written in
 cycle *E*, ``o_halted`` is high up to *E* + 1 and low from *E* + 2.
 
-While the DMA is not built, CNT_DMA_BEATS stays 0, because its event net is tied off in
-``mvd_top``. The counters meet
+The counters meet
 425 MHz with 222 ps of slack in ``make synth-unit UNIT=mvd_counters`` (2,210
 cells, 399 registers).
 

@@ -37,7 +37,7 @@ Control           ``mvd_ctrl``                    APB4 registers, run, halt and 
                                                   parity injection
 Debug             ``mvd_dbg``                     breakpoints, watchpoints, DBG_CAUSE, step and
                                                   debug halt requests
-Top               ``mvd_top``                     ports, unit instances, idle ties of units not built
+Top               ``mvd_top``                     ports, unit instances
 ================  ==============================  =================================================
 
 2 Pipeline

@@ -201,6 +201,6 @@ MMRF row writes read back by column,        ``formal/mmrf_readback.sby``    buil
 and column writes by row, in every order
 Decompressed template equals its pattern    ``formal/shuf_pattern.sby``     built
 at every grain, for any template bits
-No packet lost or duplicated across         planned                         planned
+No packet lost or duplicated across         ``formal/couple_order.sby``     built
 ``start_l``, ``wait`` and interrupts
 ==========================================  ==============================  ===========
