@@ -734,6 +734,14 @@ package mvd_pkg;
     logic        slverr;
   } apb_win_rsp_t;
 
+  // A register word after an APB write with byte strobes
+  function automatic logic [31:0] apb_merge(logic [31:0] old_value, logic [31:0] wdata,
+                                            logic [3:0] strb);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+    return (old_value & ~mask) | (wdata & mask);
+  endfunction
+
   // ===========================================================================
   // Registers of the interrupt and trigger unit
   // ===========================================================================

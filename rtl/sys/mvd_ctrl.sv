@@ -55,8 +55,6 @@ module mvd_ctrl
     input  apb_win_rsp_t i_cnt_apb_rsp
 );
 
-  localparam int BYTES = 4;
-
   // Decoded window ends, inclusive
   localparam logic [APB_ADDR_W-1:0] CTRL_GROUP_LAST = APB_PARITY_INJ_HI;
 
@@ -65,7 +63,6 @@ module mvd_ctrl
   logic                    rd_access;
   logic [  APB_ADDR_W-1:0] offset;
   logic                    mapped;
-  logic [            31:0] wr_mask;
 
   logic                    run_req_r;
   logic                    run_req_nxt;
@@ -105,15 +102,6 @@ module mvd_ctrl
   assign rd_access = access && !i_pwrite;
   assign offset    = {i_paddr[APB_ADDR_W-1:2], 2'b00};
 
-  always_comb begin
-    for (int b = 0; b < BYTES; b++) wr_mask[8*b+:8] = {8{i_pstrb[b]}};
-  end
-
-  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] new_value,
-                                        logic [31:0] mask);
-    return (old_value & ~mask) | (new_value & mask);
-  endfunction
-
   // ===========================================================================
   // Register updates
   // ===========================================================================
@@ -146,13 +134,13 @@ module mvd_ctrl
           end
         end
         APB_START_PC: begin
-          start_pc_nxt = PC_W'(merge(32'(start_pc_r), i_pwdata, wr_mask));
+          start_pc_nxt = PC_W'(apb_merge(32'(start_pc_r), i_pwdata, i_pstrb));
         end
         APB_PARITY_INJ_LO: begin
-          parity_inject_nxt[31:0] = merge(parity_inject_r[31:0], i_pwdata, wr_mask);
+          parity_inject_nxt[31:0] = apb_merge(parity_inject_r[31:0], i_pwdata, i_pstrb);
         end
         APB_PARITY_INJ_HI: begin
-          parity_inject_nxt[63:32] = merge(parity_inject_r[63:32], i_pwdata, wr_mask);
+          parity_inject_nxt[63:32] = apb_merge(parity_inject_r[63:32], i_pwdata, i_pstrb);
         end
         default: ;
       endcase

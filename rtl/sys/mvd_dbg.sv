@@ -74,16 +74,10 @@ module mvd_dbg
     return WP_OFFSET + ADDR_W'(APB_WP_STRIDE * index + field);
   endfunction
 
-  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] new_value,
-                                        logic [31:0] mask);
-    return (old_value & ~mask) | (new_value & mask);
-  endfunction
-
   // ===========================================================================
   // Registers
   // ===========================================================================
 
-  logic       [        31:0] wr_mask;
   logic       [    BP_W-1:0] bp_sel;
   logic       [    WP_W-1:0] lo_sel;
   logic       [    WP_W-1:0] hi_sel;
@@ -102,10 +96,6 @@ module mvd_dbg
   logic       [    WP_W-1:0] cause_wp_r;
   logic                      cause_step_r;
   logic                      cause_halt_r;
-
-  always_comb begin
-    for (int b = 0; b < BYTES; b++) wr_mask[8*b+:8] = {8{i_apb_req.strb[b]}};
-  end
 
   always_comb begin
     for (int i = 0; i < BP_W; i++) bp_sel[i] = i_apb_req.addr == bp_offset(i);
@@ -144,7 +134,8 @@ module mvd_dbg
       for (int i = 0; i < BP_W; i++) begin
         if (bp_sel[i]) begin
           logic [31:0] word;
-          word = merge(bp_word(bp_addr_r[i], bp_kernel_r[i], bp_en_r[i]), i_apb_req.wdata, wr_mask);
+          word = apb_merge(bp_word(bp_addr_r[i], bp_kernel_r[i], bp_en_r[i]), i_apb_req.wdata,
+                           i_apb_req.strb);
           bp_addr_r[i]   <= word[BP_ADDR_LSB+:PC_W];
           bp_kernel_r[i] <= word[BP_KERNEL];
           bp_en_r[i]     <= word[BP_EN];
@@ -152,13 +143,13 @@ module mvd_dbg
       end
       for (int w = 0; w < WP_W; w++) begin
         if (lo_sel[w]) begin
-          wp_lo_r[w] <= VMEM_ADDR_W'(merge(32'(wp_lo_r[w]), i_apb_req.wdata, wr_mask));
+          wp_lo_r[w] <= VMEM_ADDR_W'(apb_merge(32'(wp_lo_r[w]), i_apb_req.wdata, i_apb_req.strb));
         end
         if (hi_sel[w]) begin
-          wp_hi_r[w] <= VMEM_ADDR_W'(merge(32'(wp_hi_r[w]), i_apb_req.wdata, wr_mask));
+          wp_hi_r[w] <= VMEM_ADDR_W'(apb_merge(32'(wp_hi_r[w]), i_apb_req.wdata, i_apb_req.strb));
         end
         if (cfg_sel[w]) begin
-          wp_cfg_r[w] <= WP_CFG_W'(merge(32'(wp_cfg_r[w]), i_apb_req.wdata, wr_mask));
+          wp_cfg_r[w] <= WP_CFG_W'(apb_merge(32'(wp_cfg_r[w]), i_apb_req.wdata, i_apb_req.strb));
         end
       end
     end
