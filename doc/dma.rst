@@ -231,7 +231,7 @@ cycle from a local memory to AXI. Line-aligned VMEM traffic needs one access per
 two beats in each direction. In the DMEM the two directions use their own ports
 when their lines lie in different halves. When both lie in one half, they share
 its port and move one beat a cycle together. The measured rates are given in
-section 9. Transfers from AXI to AXI and from a local memory to a local memory
+section 10. Transfers from AXI to AXI and from a local memory to a local memory
 pass through one buffer, whose read port the two sinks share, and rows shorter
 than two beats give one burst per row.
 
@@ -244,7 +244,8 @@ than two beats give one burst per row.
 A channel is BUSY from START until its last burst has completed. A burst to AXI
 completes with its B response, and a burst to a local memory with the grant of
 its last line write. When the last burst completes, the channel sets DONE, and
-the done event pulses in the same cycle if CFG.DONE_IE is set. A program that
+the done event pulses in the first cycle in which DONE reads 1 if CFG.DONE_IE
+is set. Section 7 gives these cycles. A program that
 reads DONE as 1 therefore finds every byte of the transfer in its destination.
 
 6.2 Errors
@@ -282,7 +283,8 @@ A program learns that a channel has ended by reading its STATUS or SUMMARY, or
 by taking interrupt line 29 or 30, and the SoC learns it from ``o_irq``. The
 cycle in which a transfer ends depends on the memory cycles that the core
 leaves idle and on the AXI latency, so a program waits in a loop or in a
-handler and never for a fixed number of cycles. What each observation
+handler and never for a fixed number of cycles. Section 7 gives that cycle
+from the AXI responses and the free memory cycles. What each observation
 guarantees is listed in the following table.
 
 ======================================  ========================================================
@@ -330,7 +332,241 @@ effect at the end of cycle *S*, reads DONE as 1 no earlier than cycle
 and before that cycle ends the channel with ERROR and cause 5, and the
 destination is then undefined, as after any error.
 
-7 Register Access
+7 Timing
+========
+
+7.1 Conventions
+---------------
+
+This section gives the cycle of every change of STATUS, SUMMARY, CTRL.START,
+the events and ``o_irq`` that a transfer causes. A handshake takes place in
+cycle *t* when VALID and READY are both high in *t*, and a register written in
+*t* reads its new value from *t* + 1. The engine's timing follows from the
+inputs of the following table and from the rules of sections 7.2 to 7.9, and
+from nothing else.
+
+=====================================  ===========================================================
+Input                                  Source
+=====================================  ===========================================================
+ARREADY, AWREADY, WREADY               the AXI subordinate, in any cycle
+RVALID with its beat, ID and RRESP     the AXI subordinate, for an address already handshaken
+BVALID with its ID and BRESP           the AXI subordinate, for a burst whose last beat has
+                                       been handshaken
+VMEM grant                             given in cycle *t* to the request presented in *t* when
+                                       the VMEM leaves its DMA port free in *t* (Meilen-VDSP
+                                       Vector Memory datasheet, section 6)
+DMEM grants                            given in *t* to each presented request whose half is left
+                                       free in *t* and whose turn it is (Meilen-VDSP Scalar Unit
+                                       datasheet, section 7.2)
+=====================================  ===========================================================
+
+RREADY and BREADY are high in every cycle from the second cycle after reset,
+so an R beat or a B response is taken in the cycle in which it is presented.
+Every queue named below takes an entry in cycle *t* only if it is not full at
+the start of *t*, and an entry pushed in *t* can leave from *t* + 1.
+
+7.2 Start and Check
+-------------------
+
+A write of 1 to CTRL.START of an idle channel in cycle *c* (the commit cycle
+of the ``csrw`` or the APB access cycle) has the effects of the following
+table.
+
+==============  ===========================================================================
+Cycle           Effect
+==============  ===========================================================================
+*c* + 1         BUSY and CTRL.START read 1, DONE, ERROR and CAUSE read 0, the channel
+                checks its descriptor
+*c* + 2         valid descriptor: the channel offers its first burst
+*c* + 2         invalid descriptor: BUSY and CTRL.START read 0, ERROR reads 1 with CAUSE 4,
+                the error event pulses if CFG.ERR_IE is set
+==============  ===========================================================================
+
+7.3 Scheduling
+--------------
+
+A channel offers its next burst in every cycle from *c* + 2 until its last
+burst is scheduled. It offers no burst in a cycle after the one in which an
+error report (section 7.8) reaches it or a STOP is written to it, but it still
+offers in that cycle itself.
+
+In each cycle the scheduler takes at most one burst. An offered burst fits
+when its source buffer has a free slot, the queue of its source engine is not
+full, and the credits are at least the number of its AXI sides. Of the
+channels whose burst fits, the first at or above the round-robin pointer is
+taken, and otherwise the lowest. The pointer is reset to channel 0 and is set
+to the channel above the taken one in every cycle with a burst taken.
+
+The buffer, queue and credit counts change as listed in the following table.
+Each count is updated at the end of the cycle named, so a change in *t* is seen
+by the scheduler from *t* + 1.
+
+================================  ========================  ====================================
+Count                             Taken in cycle            Given back in cycle
+================================  ========================  ====================================
+AXI read buffer slots, 16         burst from AXI taken      the cycle after its release
+local read buffer slots, 8        burst from a local        the cycle after its release
+                                  memory taken
+AR queue, 2 entries               burst from AXI taken      load into the AR register
+local reader queue, 2 entries     burst from a local        the reader takes it (section 7.5)
+                                  memory taken
+credits, 16                       burst taken, one for      *r* + 1 for the last R beat in *r*,
+                                  each AXI side             *b* + 1 for the B response in *b*,
+                                                            *d* for a burst to AXI discarded
+                                                            in *d*
+================================  ========================  ====================================
+
+A slot is released by its sink in the cycle of the buffer read of its last
+beat, or in the cycle in which the sink discards it, so a slot released in
+*t* can be taken again from *t* + 2.
+
+7.4 AXI Read
+------------
+
+The AR register is loaded from the head of the AR queue in a cycle in which it
+is empty or has its AR handshake, and ARVALID is then high from the next cycle
+until the handshake. A burst taken in *t* into an empty queue and an empty
+register therefore shows ARVALID from *t* + 2. Read addresses leave in the order
+in which their bursts were taken.
+
+An R beat taken in cycle *r* is written into its slot in *r* + 1. When it is
+the last beat, the slot is full in *r* + 1 and is placed at the end of the
+queue of its sink, whose head it can be from *r* + 2.
+
+7.5 Local Read
+--------------
+
+The reader takes the head of its queue in a cycle in which it holds no burst or
+the last request of its burst is granted, and it presents the first request of
+the new burst from the next cycle. Each request is held until it is granted,
+and the next request of the burst is presented in the cycle after the grant.
+A VMEM request covers two beats when the beat's address has bit 5 clear and at
+least two beats of the burst are left, and one beat otherwise. A DMEM request
+covers one beat.
+
+The data of a request granted in cycle *g* is written into the slot in *g* + 4,
+from either memory. The slot is full in the cycle in which the data of its last
+request is written, and it can be the head of its sink's queue from the next
+cycle.
+
+7.6 AXI Write
+-------------
+
+The AXI write engine takes its bursts from the heads of its queues in the two
+buffers. When both queues have a head, it takes them in turn, starting with the
+AXI read buffer after reset, and the turn passes each time it takes a burst
+while both have a head. It takes a head in cycle *t* under the following
+conditions.
+
+* A head to be discarded (section 7.8) is taken when the engine holds no burst
+  whose beats are still being read.
+* Any other head is taken when the engine holds no such burst or the read of
+  its last beat is granted in *t*, and the AW register is empty or has its AW
+  handshake in *t*.
+
+A burst taken in *t* shows AWVALID from *t* + 1 until the handshake. Its beats
+are read from the buffer from *t* + 1, one request a cycle while fewer than 4
+beats are between their read grant and their W handshake. A beat read in
+*g* enters a three-entry queue at the end of *g* + 1, is loaded into the W
+register in the first cycle from *g* + 2 in which it is at the head of that
+queue and the W register is empty or has its W handshake, and shows WVALID
+from the next cycle until its handshake.
+
+A B response taken in *b* completes its burst in *b* + 1.
+
+7.7 Local Write and Buffer Reads
+--------------------------------
+
+The local writer chooses between the two buffers and takes its heads under the
+rules of section 7.6 without the condition on the AW register. It reads one or
+two beats per request from *t* + 1, while fewer than 3 line writes are between
+their read grant and their memory grant. A read covers two beats when the
+destination is the VMEM, the destination address of the beat has bit 5 clear,
+the beat lies at an even position of its slot and at least two beats of the
+burst are left. The position of beat *k* is *k* + *p*, where *p* is bit 5 of
+the first VMEM or DMEM address of the burst (section 1), so for a transfer
+between two local memories it follows the source address.
+
+A read granted in *g* gives a line write that is presented from *g* + 2 and
+held until its grant. Line writes are presented in the order of their reads.
+The grant of the last line write of a burst completes the burst in the cycle of
+that grant.
+
+Each buffer grants its read port to one sink a cycle. When both sinks request
+it, the grant goes to the sink whose turn it is, starting with the AXI write
+engine after reset, and the turn passes in every cycle in which both request.
+
+On the VMEM port the reader and the writer take turns. A request that was
+presented and not granted in *t* - 1 is presented again in *t* ahead of the
+other one. Otherwise, when both request, the request whose turn it is goes
+first. The turn starts with the reader after reset and passes, after every
+grant, to the requester that was not granted. The DMEM read port serves the
+reader and the write port the writer.
+
+7.8 Errors, Discards and STOP
+-----------------------------
+
+Errors reach the channel in the cycles of the following table. Of errors that
+reach a channel in one cycle, an R response is kept ahead of a B response and a
+B response ahead of a parity error.
+
+===========================================  =================  ====================
+Error                                        Engine reports in  Reaches the channel
+===========================================  =================  ====================
+R beat with SLVERR or DECERR taken in *r*    *r* + 1            *r* + 2
+B response with SLVERR or DECERR in *b*      *b* + 1            *b* + 2
+VMEM read with bad parity granted in *g*     *g* + 4            *g* + 5
+===========================================  =================  ====================
+
+A slot whose read failed is marked at the end of the cycle in which the engine
+reports the error. A sink discards a head whose slot is marked, and every head
+of a channel that an error or a STOP has reached, from the cycle in which it
+reached the channel until the channel finishes. A discarded burst is released
+and completes in the cycle in which its sink takes it, and nothing of it is
+written. A burst that its sink took in an earlier cycle is written in full.
+
+A write of 1 to CTRL.STOP in cycle *s* reaches a busy channel in *s*, and its
+bursts are discarded from *s* + 1. A STOP in the cycle of the START, or in the
+check cycle *c* + 1 of an invalid descriptor, has no effect.
+
+7.9 Finish, Status and Events
+-----------------------------
+
+A channel counts the completions of its bursts one cycle after they complete,
+and several in one cycle. It finishes in the first cycle *F* in which the
+count of its completions up to and including *F* equals the count of its bursts
+taken, provided that *F* comes after a cycle in which it took its last burst,
+an error reached it or a STOP was written to it. A STOP or an error that reaches a channel with no
+burst outstanding therefore ends it in the next cycle. The end of a channel is
+seen as listed in the following table.
+
+==============  ===========================================================================
+Cycle           Effect
+==============  ===========================================================================
+*F* + 1         BUSY and CTRL.START read 0, DONE reads 1 or ERROR reads 1 with CAUSE, the
+                done or error event pulses if its CFG enable is set
+*F* + 2         pending bit 29 or 30 reads 1, ``o_irq`` is high if that bit is set in
+                IRQ_OUT_EN
+==============  ===========================================================================
+
+The CAUSE is that of the first error that reached the channel, STOPPED if
+none did and a STOP was written, and the transfer ends with DONE otherwise.
+From *c* + 1 to *F* STATUS reads BUSY 1, DONE 0, ERROR 0 and CAUSE 0, even
+after an error has reached the channel, and SUMMARY shows the same bits. Events
+of several channels in one cycle give one pulse. The event acts on the
+interrupt unit as a line that rises in *F* + 1 (Meilen-VDSP Trigger and
+Interrupt Unit datasheet, section 3), so with the line enabled and interrupts
+open the handler's first packet issues in *F* + 7. A W1C write of DONE or ERROR
+in cycle *F* leaves the bit set.
+
+For example, a transfer of one 32-byte beat from AXI to the DMEM started in
+cycle *c*, with ARREADY high, the beat returned in *r* and the DMEM half free,
+is taken in *c* + 2, shows ARVALID in *c* + 4, writes the slot in *r* + 1, is
+taken by the local writer in *r* + 2, read in *r* + 3 and presented and
+granted in *r* + 5. It completes in *F* - 1 = *r* + 5, and DONE reads 1 from
+*r* + 7.
+
+8 Register Access
 =================
 
 The SU writes a register with ``csrw`` at commit and reads it with ``csrr``, and
@@ -341,7 +577,23 @@ reads its descriptor from the next cycle, so a descriptor write in the same
 cycle as START is used. While a channel is busy, writes to its descriptor
 registers and to CTRL.START are ignored without an error.
 
-8 Reset
+A ``csrr`` in the commit cycle of a ``csrw`` to the same register returns the
+register with that write applied, as the following table lists. Other changes
+of that cycle, such as a finish, are seen from the next cycle.
+
+=====================================  ==================================================
+Register written                       ``csrr`` in the same cycle returns
+=====================================  ==================================================
+descriptor registers and CFG           the written fields, or the old value while the
+                                       channel is busy
+CTRL                                   START as 1 when the write starts the channel,
+                                       otherwise BUSY
+STATUS                                 BUSY, and DONE, ERROR and CAUSE after the clear
+                                       of the bits written as 1
+SUMMARY                                the value before the write, which it ignores
+=====================================  ==================================================
+
+9 Reset
 =======
 
 ``i_rst_n`` clears every register and every control state of the engine and
@@ -352,8 +604,8 @@ reset can leave its destination partly written. Bursts in flight on the manager
 port are abandoned, and the SoC resets its AXI interconnect with the core, so no
 response of them arrives afterwards.
 
-9 Verification
-==============
+10 Verification
+===============
 
 The unit testbench ``tb_dma`` drives the engine through the CSR and APB ports
 against a 256-bit AXI memory with random ready and valid delays on all five

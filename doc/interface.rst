@@ -667,6 +667,9 @@ APB write of RUN while the core runs             no effect
 APB write of HALT while the core is halted       no effect
 ``csrw`` and APB write to one DMA register in    the ``csrw`` is kept, the APB write is lost
 one cycle
+``csrr`` of a TIU, DMA or counter register in    the value that the register would hold in the
+the commit cycle of a ``csrw`` to it             next cycle if that write were the only change
+                                                 in the cycle, as for the core CSRs
 ``csrw`` and APB write to two DMA registers in   both writes land
 one cycle
 write to a DMA descriptor register or to         ignored without an error
