@@ -61,14 +61,25 @@ module mvd_dma_chan
   logic   [            2:0] cause_r;
   logic                     stop_r;
 
+  logic   [    BEATS_W-1:0] length_r;
+  logic                     row_end_r;
+  logic                     frame_end_r;
+  logic                     last_burst_r;
+
   logic                     invalid;
   logic   [ROW_BEATS_W-1:0] acnt_beats;
-  logic   [            7:0] src_page_left;
-  logic   [            7:0] dst_page_left;
   logic   [ROW_BEATS_W-1:0] length;
   logic                     row_end;
   logic                     frame_end;
   logic                     last_burst;
+  logic                     advance;
+  logic   [ROW_BEATS_W-1:0] row_left_nxt;
+  logic   [DMA_COUNT_W-1:0] rows_left_nxt;
+  logic   [DMA_COUNT_W-1:0] frames_left_nxt;
+  logic   [            6:0] src_page_nxt;
+  logic   [            6:0] dst_page_nxt;
+  logic   [    BEATS_W-1:0] length_nxt;
+  logic                     row_end_nxt;
   logic   [ AXI_ADDR_W-1:0] src_step;
   logic   [ AXI_ADDR_W-1:0] dst_step;
   logic   [ AXI_ADDR_W-1:0] src_next_row;
@@ -94,28 +105,73 @@ module mvd_dma_chan
   // Burst length
   // ===========================================================================
 
-  // Beats left before the next 4 KiB boundary of an AXI-side address
-  assign src_page_left = PAGE_BEATS - {1'b0, src_cur_r[11:5]};
-  assign dst_page_left = PAGE_BEATS - {1'b0, dst_cur_r[11:5]};
+  // The length of the next burst and its row and frame ends are found one
+  // cycle ahead and registered, so that an address step starts from flops.
+  // Only bits [11:5] of the next addresses matter for the 4 KiB limit, and
+  // they come from 7-bit adds beside the full ones.
+  assign advance = o_req && i_grant;
 
   always_comb begin
-    length = ROW_BEATS_W'(DMA_BURST_MAX);
-    if (row_left_r < length) length = row_left_r;
-    if (i_desc.src_ep == DMA_EP_AXI && ROW_BEATS_W'(src_page_left) < length) begin
-      length = ROW_BEATS_W'(src_page_left);
-    end
-    if (i_desc.dst_ep == DMA_EP_AXI && ROW_BEATS_W'(dst_page_left) < length) begin
-      length = ROW_BEATS_W'(dst_page_left);
+    row_left_nxt    = row_left_r;
+    rows_left_nxt   = rows_left_r;
+    frames_left_nxt = frames_left_r;
+    src_page_nxt    = src_cur_r[11:5];
+    dst_page_nxt    = dst_cur_r[11:5];
+    if (state_r == CHECK) begin
+      row_left_nxt    = acnt_beats;
+      rows_left_nxt   = i_desc.bcnt;
+      frames_left_nxt = i_desc.ccnt;
+      src_page_nxt    = i_desc.src[11:5];
+      dst_page_nxt    = i_desc.dst[11:5];
+    end else if (advance) begin
+      if (!row_end) begin
+        row_left_nxt = row_left_r - length;
+        src_page_nxt = src_cur_r[11:5] + 7'(length);
+        dst_page_nxt = dst_cur_r[11:5] + 7'(length);
+      end else if (!frame_end) begin
+        row_left_nxt  = acnt_beats;
+        rows_left_nxt = rows_left_r - 1'b1;
+        src_page_nxt  = src_row_r[11:5] + i_desc.src_bstride[11:5];
+        dst_page_nxt  = dst_row_r[11:5] + i_desc.dst_bstride[11:5];
+      end else begin
+        row_left_nxt    = acnt_beats;
+        rows_left_nxt   = i_desc.bcnt;
+        frames_left_nxt = frames_left_r - 1'b1;
+        src_page_nxt    = src_frame_r[11:5] + i_desc.src_cstride[11:5];
+        dst_page_nxt    = dst_frame_r[11:5] + i_desc.dst_cstride[11:5];
+      end
     end
   end
 
-  // The row ends with this burst when nothing else limits it, compared in
-  // parallel with the length rather than after it
-  assign row_end = (row_left_r <= ROW_BEATS_W'(DMA_BURST_MAX)) &&
-      (i_desc.src_ep != DMA_EP_AXI || row_left_r <= ROW_BEATS_W'(src_page_left)) &&
-      (i_desc.dst_ep != DMA_EP_AXI || row_left_r <= ROW_BEATS_W'(dst_page_left));
-  assign frame_end = row_end && (rows_left_r == DMA_COUNT_W'(1));
-  assign last_burst = frame_end && (frames_left_r == DMA_COUNT_W'(1));
+  // Beats left before the next 4 KiB boundary of an AXI-side address
+  always_comb begin
+    logic [7:0] src_left;
+    logic [7:0] dst_left;
+    src_left   = PAGE_BEATS - {1'b0, src_page_nxt};
+    dst_left   = PAGE_BEATS - {1'b0, dst_page_nxt};
+    length_nxt = BEATS_W'(DMA_BURST_MAX);
+    if (row_left_nxt < ROW_BEATS_W'(length_nxt)) length_nxt = BEATS_W'(row_left_nxt);
+    if (i_desc.src_ep == DMA_EP_AXI && src_left < 8'(length_nxt)) length_nxt = BEATS_W'(src_left);
+    if (i_desc.dst_ep == DMA_EP_AXI && dst_left < 8'(length_nxt)) length_nxt = BEATS_W'(dst_left);
+    row_end_nxt = (row_left_nxt <= ROW_BEATS_W'(DMA_BURST_MAX)) &&
+        (i_desc.src_ep != DMA_EP_AXI || row_left_nxt <= ROW_BEATS_W'(src_left)) &&
+        (i_desc.dst_ep != DMA_EP_AXI || row_left_nxt <= ROW_BEATS_W'(dst_left));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == CHECK || advance) begin
+      length_r     <= length_nxt;
+      row_end_r    <= row_end_nxt;
+      frame_end_r  <= row_end_nxt && (rows_left_nxt == DMA_COUNT_W'(1));
+      last_burst_r <= row_end_nxt && (rows_left_nxt == DMA_COUNT_W'(1)) &&
+          (frames_left_nxt == DMA_COUNT_W'(1));
+    end
+  end
+
+  assign length     = ROW_BEATS_W'(length_r);
+  assign row_end    = row_end_r;
+  assign frame_end  = frame_end_r;
+  assign last_burst = last_burst_r;
 
   assign o_req = (state_r == RUN) && !error_r && !stop_r;
 
@@ -151,11 +207,11 @@ module mvd_dma_chan
       row_left_r    <= acnt_beats;
       rows_left_r   <= i_desc.bcnt;
       frames_left_r <= i_desc.ccnt;
-    end else if (o_req && i_grant) begin
+    end else if (advance) begin
       if (!row_end) begin
         src_cur_r  <= src_step;
         dst_cur_r  <= dst_step;
-        row_left_r <= row_left_r - length;
+        row_left_r <= row_left_nxt;
       end else if (!frame_end) begin
         src_row_r   <= src_next_row;
         dst_row_r   <= dst_next_row;
@@ -187,9 +243,13 @@ module mvd_dma_chan
     state_nxt = state_r;
     case (state_r)
       IDLE:    if (i_start) state_nxt = CHECK;
-      CHECK:   state_nxt = invalid ? IDLE : RUN;
+      CHECK: begin
+        if (invalid) state_nxt = IDLE;
+        else if (i_stop) state_nxt = DRAIN;
+        else state_nxt = RUN;
+      end
       RUN: begin
-        if ((o_req && i_grant && last_burst) || i_err.valid || error_r || stop_r || i_stop) begin
+        if ((advance && last_burst) || i_err.valid || error_r || stop_r || i_stop) begin
           state_nxt = DRAIN;
         end
       end
@@ -209,7 +269,7 @@ module mvd_dma_chan
       stop_r        <= 1'b0;
     end else begin
       state_r       <= state_nxt;
-      outstanding_r <= outstanding_r + OUTSTAND_W'(o_req && i_grant) - OUTSTAND_W'(i_complete);
+      outstanding_r <= outstanding_r + OUTSTAND_W'(advance) - OUTSTAND_W'(i_complete);
       if (state_r == IDLE) begin
         error_r <= 1'b0;
         cause_r <= DMA_CAUSE_NONE;
