@@ -121,6 +121,8 @@ module mvd_dma
   logic          [                1:0] rb_release;
   logic          [                1:0] lb_release;
   logic          [                3:0] release_slot    [           2];
+  logic                                rb_empty;
+  logic                                lb_empty;
 
   // Engines
   logic                                ar_space;
@@ -351,7 +353,8 @@ module mvd_dma
       .o_rd_grant    (rb_rd_grant),
       .o_rdata       (buf_rdata[0]),
       .i_release     (rb_release),
-      .i_release_slot(release_slot)
+      .i_release_slot(release_slot),
+      .o_empty       (rb_empty)
   );
 
   mvd_dma_buf #(
@@ -383,7 +386,8 @@ module mvd_dma
       .o_rd_grant    (lb_rd_grant),
       .o_rdata       (buf_rdata[1]),
       .i_release     (lb_release),
-      .i_release_slot(release_slot)
+      .i_release_slot(release_slot),
+      .o_empty       (lb_empty)
   );
 
   // Sink SINK_AXI is the AXI write engine, SINK_LOCAL the local writer. Each
@@ -649,6 +653,10 @@ module mvd_dma
   assert property (dmem_read.valid && !i_dmem_grant[READER] |=> dmem_read.valid && $stable(
       dmem_read
   ));
+
+  // A slot lost by a sink would show only once every slot is gone
+  a_slots_free_when_idle :
+  assert property (busy == '0 |-> rb_empty && lb_empty);
 
   a_dmem_write_held :
   assert property (dmem_write.valid && !i_dmem_grant[WRITER] |=> dmem_write.valid && $stable(

@@ -41,7 +41,9 @@ module mvd_dma_buf
     output logic      [               1:0] o_rd_grant,
     output logic      [AXI_M_DATA_W*2-1:0] o_rdata,
     input  logic      [               1:0] i_release,
-    input  logic      [               3:0] i_release_slot[2]
+    input  logic      [               3:0] i_release_slot[2],
+    // Every slot free, for the idle check
+    output logic                           o_empty
 );
 
   localparam int SLOT_IDX_W = $clog2(SLOT_COUNT);
@@ -140,6 +142,7 @@ module mvd_dma_buf
 
   assign o_free      = free_r;
   assign o_free_slot = free_slot_r;
+  assign o_empty     = used_r == '0;
 
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
