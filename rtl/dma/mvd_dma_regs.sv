@@ -125,14 +125,66 @@ module mvd_dma_regs
   // Reads
   // ===========================================================================
 
+  // A csrr in the commit cycle of a csrw to the same register sees that
+  // write alone, as the core CSRs do. The written value or the cleared bits
+  // are chosen from the write port beside the read multiplexer, so that only
+  // a final select and mask follow it.
+  logic                csr_same_word;
+  logic [DMA_CH_W-1:0] csr_wr_ch;
+  logic                csr_fwd_valid;
+  logic [  WORD_W-1:0] csr_fwd;
+  logic [  WORD_W-1:0] csr_keep;
+  logic [  WORD_W-1:0] csr_rd_view;
+
+  assign csr_same_word = i_csr_wr.valid && csr_in_window && csr_rd_in_window &&
+      csr_word == csr_rd_word && !csr_word[7];
+  assign csr_wr_ch = csr_word[6:4];
+
   always_comb begin
-    o_csr_rd_data    = '0;
+    csr_fwd_valid = 1'b0;
+    csr_fwd       = '0;
+    csr_keep      = '1;
+    if (csr_same_word) begin
+      case (csr_word[3:0])
+        R_SRC, R_DST, R_SRC_BSTRIDE, R_DST_BSTRIDE, R_SRC_CSTRIDE, R_DST_CSTRIDE: begin
+          csr_fwd_valid = !i_busy[csr_wr_ch];
+          csr_fwd       = i_csr_wr.data;
+        end
+        R_ACNT, R_BCNT, R_CCNT: begin
+          csr_fwd_valid = !i_busy[csr_wr_ch];
+          csr_fwd[15:0] = i_csr_wr.data[15:0];
+        end
+        R_CFG: begin
+          csr_fwd_valid              = !i_busy[csr_wr_ch];
+          csr_fwd[DMA_CFG_SRC_EP+:2] = i_csr_wr.data[DMA_CFG_SRC_EP+:2];
+          csr_fwd[DMA_CFG_DST_EP+:2] = i_csr_wr.data[DMA_CFG_DST_EP+:2];
+          csr_fwd[DMA_CFG_DONE_IE]   = i_csr_wr.data[DMA_CFG_DONE_IE];
+          csr_fwd[DMA_CFG_ERR_IE]    = i_csr_wr.data[DMA_CFG_ERR_IE];
+        end
+        R_CTRL: begin
+          csr_fwd_valid           = i_csr_wr.data[DMA_CTRL_START];
+          csr_fwd[DMA_CTRL_START] = 1'b1;
+        end
+        R_STATUS: begin
+          csr_keep[DMA_STATUS_DONE]     = !i_csr_wr.data[DMA_STATUS_DONE];
+          csr_keep[DMA_STATUS_ERROR]    = !i_csr_wr.data[DMA_STATUS_ERROR];
+          csr_keep[DMA_STATUS_CAUSE+:3] = {3{!i_csr_wr.data[DMA_STATUS_ERROR]}};
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign o_csr_rd_data = csr_fwd_valid ? csr_fwd : (csr_rd_view & csr_keep);
+
+  always_comb begin
+    csr_rd_view      = '0;
     o_apb_rsp        = '0;
     o_apb_rsp.slverr = i_apb_req.sel && !word_valid(apb_word);
     for (int ch = 0; ch < DMA_CHANNELS; ch++) begin
       for (int index = 0; index < REGS; index++) begin
         if (csr_rd_in_window && in_channel(csr_rd_word, DMA_CH_W'(ch), REG_W'(index))) begin
-          o_csr_rd_data = view[ch][index];
+          csr_rd_view = view[ch][index];
         end
         if (i_apb_req.sel && !i_apb_req.write && in_channel(
                 apb_word, DMA_CH_W'(ch), REG_W'(index)
@@ -142,7 +194,7 @@ module mvd_dma_regs
       end
     end
     if (csr_rd_in_window && csr_rd_word == DMA_SUMMARY[APB_WIN_ADDR_W-1:2]) begin
-      o_csr_rd_data = summary;
+      csr_rd_view = summary;
     end
     if (i_apb_req.sel && !i_apb_req.write && apb_word == DMA_SUMMARY[APB_WIN_ADDR_W-1:2]) begin
       o_apb_rsp.rdata = summary;

@@ -160,7 +160,20 @@ module mvd_counters
   assign o_apb_rsp.rdata = view[apb_word];
   assign o_apb_rsp.slverr = i_apb_req.sel && !apb_mapped;
 
-  assign o_csr_rd_data = (i_csr_rd_addr[CSR_ADDR_W-1-:CSR_PAGE_W] == CSR_PAGE) ?
+  // A csrr of CTRL in the commit cycle of a csrw to it sees the written RUN,
+  // as the core CSRs do
+  logic              csr_ctrl_fwd;
+  logic [WORD_W-1:0] ctrl_written;
+
+  assign csr_ctrl_fwd = core_ctrl && i_csr_rd_addr == CSR_CNT_BASE + csr_addr_t'(W_CTRL);
+
+  always_comb begin
+    ctrl_written               = '0;
+    ctrl_written[CNT_CTRL_RUN] = i_csr_wr.data[CNT_CTRL_RUN];
+  end
+
+  assign o_csr_rd_data = csr_ctrl_fwd ? ctrl_written :
+      (i_csr_rd_addr[CSR_ADDR_W-1-:CSR_PAGE_W] == CSR_PAGE) ?
       view[i_csr_rd_addr[WORD_INDEX_W-1:0]] : '0;
 
   logic unused_inputs;

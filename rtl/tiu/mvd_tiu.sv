@@ -194,8 +194,48 @@ module mvd_tiu
     end
   end
 
-  assign o_csr_rd_data = (i_csr_rd_addr[CSR_ADDR_W-1-:CSR_PAGE_W] == CSR_PAGE) ?
-      view[i_csr_rd_addr[TIU_WORD_W-1:0]] : '0;
+  // A csrr in the commit cycle of a csrw to the same word sees that write
+  // alone, as the core CSRs do. Events of the same cycle show one cycle later.
+  logic              csr_rd_in_page;
+  logic              csr_same_word;
+  logic              csr_fwd_valid;
+  logic [WORD_W-1:0] csr_fwd;
+  logic [WORD_W-1:0] csr_keep;
+
+  assign csr_rd_in_page = i_csr_rd_addr[CSR_ADDR_W-1-:CSR_PAGE_W] == CSR_PAGE;
+  assign csr_same_word = wr_core.valid && csr_rd_in_page &&
+      wr_core.word == i_csr_rd_addr[TIU_WORD_W-1:0];
+
+  always_comb begin
+    csr_fwd_valid = 1'b0;
+    csr_fwd       = wr_core.data;
+    csr_keep      = '1;
+    if (csr_same_word) begin
+      if (wr_core.word == W_IRQ_PENDING) csr_keep = ~wr_core.data;
+      if (wr_core.word == W_TRIG_LATE) csr_keep = ~WORD_W'(wr_core.data[TRIG_ENTRIES-1:0]);
+      if (wr_core.word == W_IRQ_ENABLE) csr_fwd_valid = 1'b1;
+      if (wr_core.word == W_IRQ_OUT_EN) begin
+        csr_fwd_valid = 1'b1;
+        csr_fwd       = wr_core.data & IRQ_OUT_LINES;
+      end
+      // Time and descriptor of an armed entry are read-only
+      for (int e = 0; e < TRIG_ENTRIES; e++) begin
+        if (!armed_mask[e]) begin
+          if (wr_core.word == W_TRIG_TIME_LO + TIU_WORD_W'(e * TRIG_STRIDE_WORDS) ||
+              wr_core.word == W_TRIG_TIME_HI + TIU_WORD_W'(e * TRIG_STRIDE_WORDS)) begin
+            csr_fwd_valid = 1'b1;
+          end
+          if (wr_core.word == W_TRIG_DESC + TIU_WORD_W'(e * TRIG_STRIDE_WORDS)) begin
+            csr_fwd_valid = 1'b1;
+            csr_fwd       = WORD_W'(wr_core.data[KDESC_W-1:0]);
+          end
+        end
+      end
+    end
+  end
+
+  assign o_csr_rd_data = !csr_rd_in_page ? '0 :
+      csr_fwd_valid ? csr_fwd : (view[i_csr_rd_addr[TIU_WORD_W-1:0]] & csr_keep);
 
   assign o_apb_rsp.rdata = view[apb_word];
   assign o_apb_rsp.slverr = i_apb_req.sel && !apb_in_range;

@@ -372,6 +372,21 @@ module tb_dma;
     csr_rd_addr = CSR_DMA_BASE + csr_addr_t'(R_SUMMARY >> 2);
   endtask
 
+  // A csrw and a csrr of one register in one cycle
+  task automatic csr_write_read(logic [9:0] addr, logic [31:0] data, output logic [31:0] rdata);
+    @(negedge clk);
+    csr_wr.valid = 1'b1;
+    csr_wr.addr  = CSR_DMA_BASE + csr_addr_t'(addr >> 2);
+    csr_wr.data  = data;
+    csr_rd_addr  = CSR_DMA_BASE + csr_addr_t'(addr >> 2);
+    #1;
+    rdata = csr_rd_data;
+    @(posedge clk);
+    #1;
+    csr_wr      = '0;
+    csr_rd_addr = CSR_DMA_BASE + csr_addr_t'(R_SUMMARY >> 2);
+  endtask
+
   function automatic logic [9:0] reg_of(int ch, logic [9:0] offset);
     return 10'(64 * ch) + offset;
   endfunction
@@ -848,6 +863,26 @@ module tb_dma;
     csr_read(10'h3FC, data);
     check(data == 32'h0, "undecoded CSR read is not zero");
 
+    // A csrr in the commit cycle of a csrw to the same register sees it
+    csr_write_read(reg_of(3, R_DST), 32'h1111_2220, data);
+    check(data == 32'h1111_2220, $sformatf("same-cycle read of DST gave 0x%08h", data));
+    csr_write_read(reg_of(3, R_ACNT), 32'hFFFF_0040, data);
+    check(data == 32'h0000_0040, $sformatf("same-cycle read of ACNT gave 0x%08h", data));
+    csr_write_read(reg_of(3, R_CFG), 32'hFFFF_FFFF, data);
+    check(data == 32'h0000_003F, $sformatf("same-cycle read of CFG gave 0x%08h", data));
+    csr_write_read(reg_of(3, R_CFG), 32'h0, data);
+    check(data == 32'h0, $sformatf("same-cycle read of CFG gave 0x%08h", data));
+    csr_write_read(reg_of(3, R_CTRL), 32'h2, data);
+    check(data == 32'h0, $sformatf("same-cycle read of CTRL after a STOP gave 0x%08h", data));
+    csr_write(reg_of(3, R_BCNT), 32'h0);
+    csr_write_read(reg_of(3, R_CTRL), 32'h1, data);
+    check(data == 32'h1, $sformatf("same-cycle read of CTRL after a START gave 0x%08h", data));
+    wait_idle(3, data);
+    check(data[2:0] == 3'b100 && data[6:4] == 3'd4, $sformatf(
+          "START with BCNT 0 ended with STATUS 0x%08h", data));
+    csr_write_read(reg_of(3, R_STATUS), 32'h0000_0004, data);
+    check(data == 32'h0, $sformatf("same-cycle read of a cleared ERROR gave 0x%08h", data));
+
     // Writes to a running channel are ignored
     d = make(0, EP_AXI, 32'h7900_0000, EP_VMEM, 32'h0001_0000, 1024, 32, 1);
     program_channel(d, 1'b0);
@@ -860,9 +895,13 @@ module tb_dma;
     check(data == 32'h0000_0400, "CSR write to a running channel landed");
     apb_read(reg_of(0, R_CTRL), data);
     check(data[0], "CTRL does not read busy while running");
+    csr_write_read(reg_of(0, R_BCNT), 32'h0000_0007, data);
+    check(data == 32'h0000_0020, $sformatf("same-cycle read of a running BCNT gave 0x%08h", data));
     expect_transfer(d);
     wait_idle(0, data);
     check(data[2:0] == 3'b010, "channel written while running did not finish");
+    csr_write_read(reg_of(0, R_STATUS), 32'h0000_0002, data);
+    check(data[2:0] == 3'b000, $sformatf("same-cycle read of a cleared STATUS gave 0x%08h", data));
     check_expected("written while running");
   endtask
 

@@ -159,8 +159,13 @@ module tb_counters;
 
       // Checks of this cycle
       #2;
-      expect_eq($sformatf("CSR read %h", csr_rd_addr), csr_rd_data,
-                csr_rd_addr[11:4] == 8'h30 ? ref_word(int'(csr_rd_addr[3:0])) : 32'd0);
+      // A csrw of CTRL in this cycle is seen by a read of CTRL
+      if (csr_wr.valid && csr_wr.addr == CSR_CNT_BASE && csr_rd_addr == CSR_CNT_BASE) begin
+        expect_eq($sformatf("CSR read %h", csr_rd_addr), csr_rd_data, {31'd0, csr_wr.data[0]});
+      end else begin
+        expect_eq($sformatf("CSR read %h", csr_rd_addr), csr_rd_data,
+                  csr_rd_addr[11:4] == 8'h30 ? ref_word(int'(csr_rd_addr[3:0])) : 32'd0);
+      end
       if (apb_req.sel) begin
         word = int'(apb_req.addr[9:2]);
         expect_eq($sformatf("pslverr of word %0d", word), apb_rsp.slverr, !word_mapped(word));

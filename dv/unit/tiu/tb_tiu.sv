@@ -489,8 +489,18 @@ module tb_tiu;
       expect_eq("late count", late_count, late);
     end
 
-    // CSR read
+    // CSR read, which sees a csrw of the same word in this cycle alone
     expected = (csr_rd_addr[11:6] == 6'h08) ? ref_word(int'(csr_rd_addr[5:0])) : 32'd0;
+    if (csr_wr.valid && csr_wr.addr == csr_rd_addr && csr_rd_addr[11:6] == 6'h08) begin
+      word = int'(csr_rd_addr[5:0]);
+      if (word == 0) expected = ref_pending & ~csr_wr.data;
+      if (word == 1) expected = csr_wr.data;
+      if (word == 4) expected = csr_wr.data & 32'hE000_0000;
+      if (word == 11) expected = expected & ~{24'd0, csr_wr.data[7:0]};
+      if (word >= 16 && word < 48 && (word % 4) != 3 && !ref_armed[(word-16)/4]) begin
+        expected = ((word - 16) % 4 == 2) ? {14'd0, csr_wr.data[17:0]} : csr_wr.data;
+      end
+    end
     expect_eq($sformatf("CSR read %h", csr_rd_addr), csr_rd_data, expected);
 
     // Bus access answer
