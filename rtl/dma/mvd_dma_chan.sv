@@ -80,6 +80,7 @@ module mvd_dma_chan
   logic   [            6:0] dst_page_nxt;
   logic   [    BEATS_W-1:0] length_nxt;
   logic                     row_end_nxt;
+  logic                     frame_end_nxt;
   logic   [ AXI_ADDR_W-1:0] src_step;
   logic   [ AXI_ADDR_W-1:0] dst_step;
   logic   [ AXI_ADDR_W-1:0] src_next_row;
@@ -158,13 +159,14 @@ module mvd_dma_chan
         (i_desc.dst_ep != DMA_EP_AXI || row_left_nxt <= ROW_BEATS_W'(dst_left));
   end
 
+  assign frame_end_nxt = row_end_nxt && (rows_left_nxt == DMA_COUNT_W'(1));
+
   always_ff @(posedge i_clk) begin
     if (state_r == CHECK || advance) begin
       length_r     <= length_nxt;
       row_end_r    <= row_end_nxt;
-      frame_end_r  <= row_end_nxt && (rows_left_nxt == DMA_COUNT_W'(1));
-      last_burst_r <= row_end_nxt && (rows_left_nxt == DMA_COUNT_W'(1)) &&
-          (frames_left_nxt == DMA_COUNT_W'(1));
+      frame_end_r  <= frame_end_nxt;
+      last_burst_r <= frame_end_nxt && (frames_left_nxt == DMA_COUNT_W'(1));
     end
   end
 
@@ -173,7 +175,7 @@ module mvd_dma_chan
   assign frame_end  = frame_end_r;
   assign last_burst = last_burst_r;
 
-  assign o_req = (state_r == RUN) && !error_r && !stop_r;
+  assign o_req      = (state_r == RUN) && !error_r && !stop_r;
 
   always_comb begin
     o_burst          = '0;
