@@ -532,26 +532,46 @@ breakpoint inside a handler behave as outside, and RUN returns to the handler.
 3.1 Bursts
 ----------
 
-The subordinate accepts INCR bursts of 1 to 256 beats with 1, 2, 4 or 8 bytes
-per beat. The first beat may be unaligned, and every later beat is aligned to
-the beat size, as the AXI protocol defines. A narrow beat moves the bytes of its
-active byte lanes. Write strobes outside the active lanes are ignored, and read
-data outside the active lanes holds the other bytes of the aligned 8-byte word.
-The subordinate counts the beats of a write burst itself. The manager must
-still drive ``i_s_wlast`` correctly.
+The subordinate accepts the three burst types of AXI4 with 1, 2, 4 or 8 bytes
+per beat. Their beat addresses are listed in the following table, where *A* is
+the burst's address, *S* the beat size in bytes and *N* the number of beats.
+
+=====  ============  ===========================================================
+Type   Beats *N*     Address of beat *k* > 0
+=====  ============  ===========================================================
+FIXED  1 to 16       *A*, so every beat uses the byte lanes of the first
+INCR   1 to 256      *A* rounded down to a multiple of *S*, plus *k* x *S*
+WRAP   2, 4, 8, 16   *A* + *k* x *S*, wrapped inside the aligned block of
+                     *N* x *S* bytes that holds *A*
+=====  ============  ===========================================================
+
+The first beat of a FIXED or INCR burst may be unaligned, and a WRAP burst
+must start at a multiple of *S*. A WRAP burst of eight 8-byte beats is the
+line fill of a 64-byte cache line, which starts with the requested word. A
+narrow or unaligned beat moves the bytes of its active byte lanes, from *A* to
+the end of its *S*-byte container. Write strobes outside the active lanes are
+ignored, and read data outside the active lanes holds the other bytes of the
+aligned 8-byte word. The beats of a FIXED write are applied in order, so the
+last beat that enables a byte gives its value. The subordinate counts the beats
+of a write burst itself. The manager must still drive ``i_s_wlast`` correctly.
 
 A whole burst is checked when it starts, against the AXI subordinate map of the
-Meilen-VDSP Memory Map, section 3. A burst that fails the check gets one error response for all its
-beats, and none of its beats reaches a memory. FIXED and WRAP bursts are not
-supported. The checks and their responses are listed in the following table in
-order of priority.
+Meilen-VDSP Memory Map, section 3. A burst that fails the check gets one error
+response for all its beats, and none of its beats reaches a memory. An INCR
+burst is checked at its first and last byte. FIXED and WRAP bursts stay inside
+an aligned block of at most 128 bytes, which never crosses a region boundary,
+so they are checked at their first byte. The checks and their responses are
+listed in the following table in order of priority.
 
 =====================================================  ========  =====================
 Condition                                              Response  Read data
 =====================================================  ========  =====================
 first or last byte outside every region                DECERR    zero
 first and last byte in different regions               DECERR    zero
-burst type FIXED, WRAP or reserved                     SLVERR    zero
+reserved burst type (3)                                SLVERR    zero
+FIXED burst of more than 16 beats                      SLVERR    zero
+WRAP burst of other than 2, 4, 8 or 16 beats, or with  SLVERR    zero
+an address that is not a multiple of the beat size
 beat size above 8 bytes                                SLVERR    zero
 template region while the template memory is absent    SLVERR    zero
 VMEM read of a byte with bad parity                    SLVERR    data read
@@ -581,7 +601,8 @@ Templates    template, address [11:6]     384 bits          byte enables
 
 The IMEM macros have no write mask, so the subordinate always writes whole
 packets. Write beats are gathered into a packet buffer until the burst ends or
-moves to the next packet. A packet whose 32 bytes were all written is written
+its next beat lies in another packet, which a WRAP burst also reaches when it
+wraps. A packet whose 32 bytes were all written is written
 in one request. Otherwise the packet is read, the new bytes are merged in, and
 the result is written back. This read-merge-write takes five cycles when every
 grant is given, so single-beat writes to the IMEM run at a fraction of the rate
@@ -610,6 +631,36 @@ read beats are in flight. A read and a write to different memories proceed in
 the same cycle, and a read and a write to the same memory take its port in
 turn. A request that is not granted is presented again unchanged until the
 memory grants it.
+
+3.4 Unit Testbench
+------------------
+
+The testbench ``tb_axi_sub`` drives the subordinate through its AXI port
+against byte-array models of the four memories with random grants and
+parity errors, and compares every response and read beat with a reference of
+the AXI4 beat addresses. ``make test-unit_sys_axi_s1`` to ``_s3`` and
+``test-unit_sys_axi_vl`` run it. Its cases are listed in the following table.
+
+=============================  ==============================================================
+Case                           Content
+=============================  ==============================================================
+reset                          readies low in reset, a write and a read in the first cycle
+                               after it, reset with traffic in flight
+burst kinds                    on each memory, WRAP reads of 8 beats of 8 bytes and 4 beats
+                               of 4 bytes from inside the block, FIXED reads and writes of
+                               narrow unaligned beats, WRAP writes of 8 and 16 beats and a
+                               narrow unaligned INCR write, each read back
+random epochs                  twelve epochs of FIXED, INCR and WRAP bursts of 1 to 8 bytes
+                               per beat with aligned and unaligned starts, random strobes,
+                               grants and ready and valid delays, at least 20 of each kind
+                               answered OKAY in each direction
+errors                         unmapped and region-crossing INCR bursts, the reserved type,
+                               FIXED longer than 16 beats, WRAP of a bad length or with an
+                               unaligned address, sizes above 8 bytes, the template memory
+                               absent, parity errors
+4 KiB boundary                 INCR bursts across a 4 KiB boundary inside a region
+throughput                     256-beat bursts and single beats at one beat a cycle
+=============================  ==============================================================
 
 4 Shared Resources
 ==================

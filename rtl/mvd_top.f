@@ -4,6 +4,7 @@ lane/mvd_lane_pkg.sv
 mmrf/mvd_mmrf_pkg.sv
 common/mvd_ram_pkg.sv
 tiu/mvd_tiu_pkg.sv
+sys/mvd_axi_sub_pkg.sv
 common/mvd_ram_sp_tile.sv
 common/mvd_ram_sp.sv
 common/mvd_ram_1r1w_tile.sv
@@ -64,5 +65,8 @@ tiu/mvd_tiu.sv
 sys/mvd_ctrl.sv
 sys/mvd_dbg.sv
 sys/mvd_counters.sv
+sys/mvd_axi_sub_rd.sv
+sys/mvd_axi_sub_wr.sv
+sys/mvd_axi_sub_imem.sv
 sys/mvd_axi_sub.sv
 top/mvd_top.sv

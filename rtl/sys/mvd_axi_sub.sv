@@ -5,6 +5,7 @@
 
 module mvd_axi_sub
   import mvd_pkg::*;
+  import mvd_axi_sub_pkg::*;
 #(
     parameter int RD_DEPTH = 8
 ) (
@@ -77,173 +78,8 @@ module mvd_axi_sub
     input  logic      [TEMPLATE_W-1:0] i_tmem_rdata
 );
 
-  // ===========================================================================
-  // Local types and sizes
-  // ===========================================================================
-
-  localparam int OFFSET_W = VMEM_ADDR_W;
-  localparam int BEAT_B = AXI_S_DATA_W / 8;
-  localparam int NUM_MEMS = 4;
   localparam int REQ_DEPTH = 2;
   localparam int B_DEPTH = 2;
-  localparam int CREDIT_W = $clog2(RD_DEPTH + 1);
-  localparam int IMEM_WORDS = PACKET_W / AXI_S_DATA_W;
-  localparam int TMEM_WORDS = TEMPLATE_W / AXI_S_DATA_W;
-  localparam int PIPE_LEN = VMEM_RD_LATENCY;
-  localparam int IMEM_REGION_W = $clog2(AXI_IMEM_SIZE);
-  localparam int DMEM_REGION_W = $clog2(AXI_DMEM_SIZE);
-  localparam int VMEM_REGION_W = $clog2(AXI_VMEM_SIZE);
-  localparam int TMEM_REGION_W = $clog2(AXI_TMEM_SIZE);
-  localparam logic [1:0] BURST_INCR = 2'b01;
-  localparam logic [2:0] MAX_SIZE = 3'($clog2(BEAT_B));
-  localparam int BLOCK_W = 12;
-  localparam int PORT_IMEM = 0;
-  localparam int PORT_DMEM = 1;
-  localparam int PORT_VMEM = 2;
-  localparam int PORT_TMEM = 3;
-
-  // Values double as the index of the memory port
-  typedef enum logic [2:0] {
-    TGT_IMEM = 3'd0,
-    TGT_DMEM = 3'd1,
-    TGT_VMEM = 3'd2,
-    TGT_TMEM = 3'd3,
-    TGT_NONE = 3'd4
-  } target_e;
-
-  typedef struct packed {
-    logic                  valid;
-    logic [AXI_S_ID_W-1:0] id;
-    target_e               target;
-    axi_resp_e             resp;
-    logic [OFFSET_W-1:0]   offset;
-    logic [2:0]            size;
-    logic [7:0]            count;
-  } burst_t;
-
-  typedef struct packed {
-    logic [AXI_S_ID_W-1:0] id;
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [7:0]            len;
-    logic [2:0]            size;
-    logic [1:0]            burst;
-  } addr_beat_t;
-
-  typedef struct packed {
-    logic [AXI_S_DATA_W-1:0] data;
-    logic [BEAT_B-1:0]       strb;
-    logic                    last;
-  } wr_beat_t;
-
-  typedef struct packed {
-    logic                    valid;
-    target_e                 target;
-    logic [2:0]              dword;
-    logic [BEAT_B-1:0]       lanes;
-    logic [AXI_S_ID_W-1:0]   id;
-    logic                    last;
-    axi_resp_e               resp;
-    logic [AXI_S_DATA_W-1:0] data;
-  } rd_tag_t;
-
-  typedef struct packed {
-    logic [AXI_S_ID_W-1:0]   id;
-    logic [AXI_S_DATA_W-1:0] data;
-    axi_resp_e               resp;
-    logic                    last;
-  } rd_rsp_t;
-
-  typedef struct packed {
-    logic [AXI_S_ID_W-1:0] id;
-    axi_resp_e             resp;
-  } wr_rsp_t;
-
-  typedef enum logic [1:0] {
-    FL_IDLE,
-    FL_READ,
-    FL_WAIT,
-    FL_WRITE
-  } flush_state_e;
-
-  // ===========================================================================
-  // Burst decode
-  // ===========================================================================
-
-  // Every region is a whole number of 4 KiB blocks and a burst spans at most
-  // 2 KiB, so a burst leaves its region only by carrying out of the region's
-  // last block
-  function automatic logic fits(logic [AXI_ADDR_W-1:0] addr, logic carry,
-                                logic [AXI_ADDR_W-1:0] base, int region_w);
-    logic [AXI_ADDR_W-1:0] region_mask;
-    logic [AXI_ADDR_W-1:0] block_mask;
-    region_mask = ~((AXI_ADDR_W'(1) << region_w) - 1'b1);
-    block_mask  = ~region_mask & ~AXI_ADDR_W'((1 << BLOCK_W) - 1);
-    if ((addr & region_mask) != (base & region_mask)) return 1'b0;
-    return !carry || ((addr & block_mask) != block_mask);
-  endfunction
-
-  // The whole burst is checked up front, so every beat of a burst that
-  // fails shares one response and no beat of it reaches a memory
-  function automatic burst_t decode(addr_beat_t ab, logic tmem_present);
-    burst_t               result;
-    logic   [BLOCK_W-1:0] aligned;
-    logic   [BLOCK_W-1:0] span;
-    logic   [  BLOCK_W:0] end_in_block;
-    logic                 carry;
-    logic                 size_ok;
-    logic   [        2:0] size;
-
-    size_ok       = (ab.size <= MAX_SIZE);
-    size          = size_ok ? ab.size : MAX_SIZE;
-    aligned       = ab.addr[BLOCK_W-1:0] & ~BLOCK_W'((1 << size) - 1);
-    span          = (BLOCK_W'(ab.len) + 1'b1) << size;
-    end_in_block  = {1'b0, aligned} + {1'b0, span} - 1'b1;
-    carry         = end_in_block[BLOCK_W];
-
-    result.valid  = 1'b1;
-    result.id     = ab.id;
-    result.offset = ab.addr[OFFSET_W-1:0];
-    result.size   = size;
-    result.count  = ab.len;
-    result.resp   = AXI_RESP_OKAY;
-    result.target = TGT_NONE;
-
-    if (fits(ab.addr, carry, AXI_IMEM_BASE, IMEM_REGION_W)) result.target = TGT_IMEM;
-    else if (fits(ab.addr, carry, AXI_DMEM_BASE, DMEM_REGION_W)) result.target = TGT_DMEM;
-    else if (fits(ab.addr, carry, AXI_VMEM_BASE, VMEM_REGION_W)) result.target = TGT_VMEM;
-    else if (fits(ab.addr, carry, AXI_TMEM_BASE, TMEM_REGION_W)) result.target = TGT_TMEM;
-
-    if (result.target == TGT_NONE) result.resp = AXI_RESP_DECERR;
-    else if (ab.burst != BURST_INCR || !size_ok) result.resp = AXI_RESP_SLVERR;
-    else if (result.target == TGT_TMEM && !tmem_present) result.resp = AXI_RESP_SLVERR;
-
-    if (result.resp != AXI_RESP_OKAY) result.target = TGT_NONE;
-    return result;
-  endfunction
-
-  // Byte lanes of the 64-bit bus that one beat moves
-  function automatic logic [BEAT_B-1:0] beat_lanes(logic [2:0] low, logic [2:0] size);
-    logic [       2:0] top;
-    logic [BEAT_B-1:0] lanes;
-    top = low | 3'((1 << size) - 1);
-    for (int lane = 0; lane < BEAT_B; lane++) begin
-      lanes[lane] = (3'(lane) >= low) && (3'(lane) <= top);
-    end
-    return lanes;
-  endfunction
-
-  function automatic logic [OFFSET_W-1:0] next_offset(logic [OFFSET_W-1:0] offset,
-                                                      logic [2:0] size);
-    logic [OFFSET_W-1:0] step;
-    step = OFFSET_W'(1) << size;
-    return (offset & ~(step - 1'b1)) + step;
-  endfunction
-
-  // Template bytes 48 to 63 have no storage, so beats there skip the port
-  function automatic target_e beat_target(target_e target, logic [2:0] dword);
-    if (target == TGT_TMEM && dword >= 3'(TMEM_WORDS)) return TGT_NONE;
-    return target;
-  endfunction
 
   // ===========================================================================
   // Channel buffers
@@ -345,6 +181,7 @@ module mvd_axi_sub
   // request that was not granted is presented again unchanged.
   logic [NUM_MEMS-1:0] rd_want;
   logic [NUM_MEMS-1:0] wr_want;
+  logic [NUM_MEMS-1:0] wr_data_want;
   logic [NUM_MEMS-1:0] rd_pick;
   logic [NUM_MEMS-1:0] mem_grant;
   logic [NUM_MEMS-1:0] rd_first_r;
@@ -354,8 +191,14 @@ module mvd_axi_sub
   logic [NUM_MEMS-1:0] waiting_rd_r;
   logic [NUM_MEMS-1:0] rd_granted;
   logic [NUM_MEMS-1:0] wr_granted;
+  logic                flush_want;
 
   assign mem_grant = {i_tmem_grant, i_vmem_grant, i_dmem_grant, i_imem_grant};
+
+  always_comb begin
+    wr_want            = wr_data_want;
+    wr_want[PORT_IMEM] = flush_want;
+  end
 
   always_comb begin
     for (int m = 0; m < NUM_MEMS; m++) begin
@@ -384,460 +227,115 @@ module mvd_axi_sub
   end
 
   // ===========================================================================
-  // Read bursts
+  // Read path
   // ===========================================================================
 
-  burst_t                 rd_burst_r;
-  burst_t                 rd_burst_nxt;
-  target_e                rd_target;
-  logic                   rd_beat_valid;
-  logic                   rd_beat_last;
-  logic                   rd_beat_go;
-  logic    [CREDIT_W-1:0] rd_credits_used_r;
-  logic    [CREDIT_W-1:0] rd_credits_used_nxt;
-  logic                   rd_rsp_pop;
-  rd_tag_t                rd_tag              [PIPE_LEN+1];
-  rd_tag_t                rd_captured         [PIPE_LEN+1];
-  rd_tag_t                rd_stage_r          [1:PIPE_LEN];
+  logic [OFFSET_W-1:5] rd_line;
+  logic                flush_read_due;
 
-  // Every beat in flight owns a slot of the response FIFO, so returning
-  // data never meets a full FIFO
-  assign rd_beat_valid = rd_burst_r.valid && (rd_credits_used_r != CREDIT_W'(RD_DEPTH));
-  assign rd_beat_last  = (rd_burst_r.count == '0);
-  assign rd_target     = beat_target(rd_burst_r.target, rd_burst_r.offset[5:3]);
-
-  always_comb begin
-    rd_want = '0;
-    if (rd_beat_valid && rd_target != TGT_NONE) rd_want[rd_target[1:0]] = 1'b1;
-  end
-
-  assign rd_beat_go = rd_beat_valid && (rd_target == TGT_NONE || rd_granted[rd_target[1:0]]);
-  assign ar_pop     = ar_head_valid && (!rd_burst_r.valid || (rd_beat_go && rd_beat_last));
-
-  always_comb begin
-    rd_burst_nxt = rd_burst_r;
-    if (rd_beat_go) begin
-      rd_burst_nxt.offset = next_offset(rd_burst_r.offset, rd_burst_r.size);
-      rd_burst_nxt.count  = rd_burst_r.count - 1'b1;
-      if (rd_beat_last) rd_burst_nxt.valid = 1'b0;
-    end
-    if (ar_pop) rd_burst_nxt = ar_head;
-  end
-
-  always_comb begin
-    rd_credits_used_nxt = rd_credits_used_r;
-    if (rd_beat_go && !rd_rsp_pop) rd_credits_used_nxt = rd_credits_used_r + 1'b1;
-    if (!rd_beat_go && rd_rsp_pop) rd_credits_used_nxt = rd_credits_used_r - 1'b1;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_burst_r.valid  <= 1'b0;
-      rd_credits_used_r <= '0;
-    end else begin
-      rd_burst_r.valid  <= rd_burst_nxt.valid;
-      rd_credits_used_r <= rd_credits_used_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rd_burst_r.id     <= rd_burst_nxt.id;
-    rd_burst_r.target <= rd_burst_nxt.target;
-    rd_burst_r.resp   <= rd_burst_nxt.resp;
-    rd_burst_r.offset <= rd_burst_nxt.offset;
-    rd_burst_r.size   <= rd_burst_nxt.size;
-    rd_burst_r.count  <= rd_burst_nxt.count;
-  end
-
-  // ===========================================================================
-  // Read return pipeline
-  // ===========================================================================
-
-  // Every read beat, served or not, runs through the same number of stages,
-  // so beats leave in issue order whatever the latency of their memory. Each
-  // memory's data is captured at the stage that matches its latency.
-  always_comb begin
-    rd_tag[0] = '{
-        valid: rd_beat_go,
-        target: rd_target,
-        dword: rd_burst_r.offset[5:3],
-        lanes: beat_lanes(rd_burst_r.offset[2:0], rd_burst_r.size),
-        id: rd_burst_r.id,
-        last: rd_beat_last,
-        resp: rd_burst_r.resp,
-        data: '0
-    };
-    for (int k = 1; k <= PIPE_LEN; k++) rd_tag[k] = rd_stage_r[k];
-  end
-
-  always_comb begin
-    for (int k = 0; k <= PIPE_LEN; k++) begin
-      rd_captured[k] = rd_tag[k];
-      if (rd_tag[k].valid) begin
-        unique case (rd_tag[k].target)
-          TGT_IMEM: begin
-            if (k == IMEM_RD_LATENCY) begin
-              rd_captured[k].data = i_imem_rdata[AXI_S_DATA_W*rd_tag[k].dword[1:0]+:AXI_S_DATA_W];
-            end
-          end
-          TGT_DMEM: begin
-            if (k == DMEM_RD_LATENCY) begin
-              rd_captured[k].data = i_dmem_rdata[AXI_S_DATA_W*rd_tag[k].dword[1:0]+:AXI_S_DATA_W];
-            end
-          end
-          TGT_VMEM: begin
-            if (k == VMEM_RD_LATENCY) begin
-              rd_captured[k].data = i_vmem_rdata[AXI_S_DATA_W*rd_tag[k].dword+:AXI_S_DATA_W];
-              if (|(i_vmem_rerror[BEAT_B*rd_tag[k].dword+:BEAT_B] & rd_tag[k].lanes)) begin
-                rd_captured[k].resp = AXI_RESP_SLVERR;
-              end
-            end
-          end
-          TGT_TMEM: begin
-            if (k == TMEM_RD_LATENCY) begin
-              for (int word = 0; word < TMEM_WORDS; word++) begin
-                if (rd_tag[k].dword == 3'(word)) begin
-                  rd_captured[k].data = i_tmem_rdata[AXI_S_DATA_W*word+:AXI_S_DATA_W];
-                end
-              end
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int k = 1; k <= PIPE_LEN; k++) rd_stage_r[k].valid <= 1'b0;
-    end else begin
-      for (int k = 1; k <= PIPE_LEN; k++) rd_stage_r[k].valid <= rd_captured[k-1].valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 1; k <= PIPE_LEN; k++) begin
-      rd_stage_r[k].target <= rd_captured[k-1].target;
-      rd_stage_r[k].dword  <= rd_captured[k-1].dword;
-      rd_stage_r[k].lanes  <= rd_captured[k-1].lanes;
-      rd_stage_r[k].id     <= rd_captured[k-1].id;
-      rd_stage_r[k].last   <= rd_captured[k-1].last;
-      rd_stage_r[k].resp   <= rd_captured[k-1].resp;
-      rd_stage_r[k].data   <= rd_captured[k-1].data;
-    end
-  end
-
-  // Read response FIFO
-  rd_rsp_t rd_rsp_in;
-  rd_rsp_t rd_rsp_head;
-  logic    rd_rsp_ready;
-
-  assign rd_rsp_in = '{
-          id: rd_captured[PIPE_LEN].id,
-          data: rd_captured[PIPE_LEN].data,
-          resp: rd_captured[PIPE_LEN].resp,
-          last: rd_captured[PIPE_LEN].last
-      };
-
-  mvd_fifo #(
-      .DEPTH(RD_DEPTH),
-      .WIDTH($bits(rd_rsp_t))
-  ) u_r_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(rd_captured[PIPE_LEN].valid),
-      .o_ready(rd_rsp_ready),
-      .i_data (rd_rsp_in),
-      .o_valid(o_s_rvalid),
-      .i_ready(i_s_rready),
-      .o_data (rd_rsp_head)
+  mvd_axi_sub_rd #(
+      .RD_DEPTH(RD_DEPTH)
+  ) u_rd (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ar_head       (ar_head),
+      .i_ar_head_valid (ar_head_valid),
+      .o_ar_pop        (ar_pop),
+      .o_want          (rd_want),
+      .i_granted       (rd_granted),
+      .o_line          (rd_line),
+      .i_imem_rvalid   (i_imem_rvalid),
+      .i_imem_rdata    (i_imem_rdata),
+      .i_dmem_rvalid   (i_dmem_rvalid),
+      .i_dmem_rdata    (i_dmem_rdata),
+      .i_vmem_rvalid   (i_vmem_rvalid),
+      .i_vmem_rdata    (i_vmem_rdata),
+      .i_vmem_rerror   (i_vmem_rerror),
+      .i_tmem_rvalid   (i_tmem_rvalid),
+      .i_tmem_rdata    (i_tmem_rdata),
+      .i_flush_read_due(flush_read_due),
+      .o_s_rid         (o_s_rid),
+      .o_s_rdata       (o_s_rdata),
+      .o_s_rresp       (o_s_rresp),
+      .o_s_rlast       (o_s_rlast),
+      .o_s_rvalid      (o_s_rvalid),
+      .i_s_rready      (i_s_rready)
   );
 
-  assign rd_rsp_pop = o_s_rvalid && i_s_rready;
-  assign o_s_rid    = rd_rsp_head.id;
-  assign o_s_rdata  = rd_rsp_head.data;
-  assign o_s_rresp  = rd_rsp_head.resp;
-  assign o_s_rlast  = rd_rsp_head.last;
-
   // ===========================================================================
-  // Write bursts
+  // Write path
   // ===========================================================================
 
-  burst_t               wr_burst_r;
-  burst_t               wr_burst_nxt;
-  target_e              wr_target;
-  logic                 wr_beat_valid;
-  logic                 wr_beat_last;
-  logic                 wr_beat_go;
-  logic    [BEAT_B-1:0] wr_lanes;
-  logic                 wr_rsp_room;
-  logic                 wr_direct_rsp;
-  logic                 imem_rsp_pending;
-  logic                 collect_take;
-  logic                 flush_want;
-  logic                 b_push;
-  wr_rsp_t              b_in;
-  wr_rsp_t              b_head;
-  logic                 b_fifo_ready;
+  // The collector and the requests read the address fields only
+  /* verilator lint_off UNUSEDSIGNAL */
+  burst_t                 wr_burst;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [  BEAT_B-1:0] wr_lanes;
+  logic                   imem_beat;
+  logic                   wr_beat_last;
+  logic                   imem_take;
+  logic                   imem_rsp_pending;
+  logic                   b_ready;
+  logic                   imem_b_push;
+  wr_rsp_t                imem_b;
+  logic                   flush_write;
+  pc_t                    flush_packet;
+  logic    [PACKET_W-1:0] flush_data;
 
-  assign wr_beat_valid = wr_burst_r.valid && w_head_valid;
-  assign wr_beat_last  = (wr_burst_r.count == '0);
-  assign wr_target     = beat_target(wr_burst_r.target, wr_burst_r.offset[5:3]);
-  assign wr_lanes      = w_head.strb & beat_lanes(wr_burst_r.offset[2:0], wr_burst_r.size);
-
-  // A response that a later packet flush will give must leave first, so a
-  // burst that ends here waits for it
-  assign wr_rsp_room   = b_fifo_ready && !imem_rsp_pending;
-  assign wr_direct_rsp = wr_beat_last && wr_burst_r.target != TGT_IMEM;
-
-  always_comb begin
-    wr_want = '0;
-    if (wr_beat_valid && wr_target != TGT_NONE && wr_target != TGT_IMEM
-        && (!wr_direct_rsp || wr_rsp_room)) begin
-      wr_want[wr_target[1:0]] = 1'b1;
-    end
-    wr_want[PORT_IMEM] = flush_want;
-  end
-
-  always_comb begin
-    wr_beat_go = 1'b0;
-    if (wr_beat_valid) begin
-      unique case (wr_target)
-        TGT_IMEM: wr_beat_go = collect_take;
-        TGT_NONE: wr_beat_go = !wr_direct_rsp || wr_rsp_room;
-        default:  wr_beat_go = wr_granted[wr_target[1:0]];
-      endcase
-    end
-  end
-
-  assign w_pop  = wr_beat_go;
-  assign aw_pop = aw_head_valid && (!wr_burst_r.valid || (wr_beat_go && wr_beat_last));
-
-  always_comb begin
-    wr_burst_nxt = wr_burst_r;
-    if (wr_beat_go) begin
-      wr_burst_nxt.offset = next_offset(wr_burst_r.offset, wr_burst_r.size);
-      wr_burst_nxt.count  = wr_burst_r.count - 1'b1;
-      if (wr_beat_last) wr_burst_nxt.valid = 1'b0;
-    end
-    if (aw_pop) wr_burst_nxt = aw_head;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) wr_burst_r.valid <= 1'b0;
-    else wr_burst_r.valid <= wr_burst_nxt.valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    wr_burst_r.id     <= wr_burst_nxt.id;
-    wr_burst_r.target <= wr_burst_nxt.target;
-    wr_burst_r.resp   <= wr_burst_nxt.resp;
-    wr_burst_r.offset <= wr_burst_nxt.offset;
-    wr_burst_r.size   <= wr_burst_nxt.size;
-    wr_burst_r.count  <= wr_burst_nxt.count;
-  end
-
-  // ===========================================================================
-  // IMEM packet collect and flush
-  // ===========================================================================
-
-  // The IMEM macros have no write mask. Beats are gathered into a packet
-  // buffer, a complete packet is written at once, and a partial packet is
-  // read, merged and written back by the flush stage.
-  logic                          collect_valid_r;
-  logic                          collect_valid_nxt;
-  logic                          collect_closed_r;
-  logic                          collect_closed_nxt;
-  logic                          collect_rsp_r;
-  logic                          collect_rsp_nxt;
-  wr_rsp_t                       collect_b_r;
-  wr_rsp_t                       collect_b_nxt;
-  pc_t                           collect_packet_r;
-  pc_t                           collect_packet_nxt;
-  logic         [  PACKET_W-1:0] collect_data_r;
-  logic         [  PACKET_W-1:0] collect_data_nxt;
-  logic         [PACKET_W/8-1:0] collect_mask_r;
-  logic         [PACKET_W/8-1:0] collect_mask_nxt;
-  logic                          handover;
-  logic                          beat_closes;
-  logic         [PACKET_W/8-1:0] beat_mask;
-  logic         [  PACKET_W-1:0] beat_bits;
-
-  flush_state_e                  flush_state_r;
-  flush_state_e                  flush_state_nxt;
-  logic         [           1:0] flush_wait_r;
-  logic         [           1:0] flush_wait_nxt;
-  logic                          flush_rsp_r;
-  logic                          flush_rsp_nxt;
-  wr_rsp_t                       flush_b_r;
-  wr_rsp_t                       flush_b_nxt;
-  pc_t                           flush_packet_r;
-  pc_t                           flush_packet_nxt;
-  logic         [  PACKET_W-1:0] flush_data_r;
-  logic         [  PACKET_W-1:0] flush_data_nxt;
-  logic         [PACKET_W/8-1:0] flush_mask_r;
-  logic         [PACKET_W/8-1:0] flush_mask_nxt;
-  logic                          flush_read_due;
-  logic                          flush_done;
-
-  assign handover = collect_valid_r && collect_closed_r && flush_state_r == FL_IDLE;
-  assign collect_take = !collect_valid_r || !collect_closed_r || handover;
-
-  assign beat_closes = wr_beat_last || (next_offset(
-      wr_burst_r.offset, wr_burst_r.size
-  ) >> 5) != (wr_burst_r.offset >> 5);
-
-  always_comb begin
-    beat_mask                                        = '0;
-    beat_mask[BEAT_B*wr_burst_r.offset[4:3]+:BEAT_B] = wr_lanes;
-    beat_bits                                        = {IMEM_WORDS{w_head.data}};
-  end
-
-  always_comb begin
-    collect_valid_nxt  = collect_valid_r;
-    collect_closed_nxt = collect_closed_r;
-    collect_rsp_nxt    = collect_rsp_r;
-    collect_b_nxt      = collect_b_r;
-    collect_packet_nxt = collect_packet_r;
-    collect_data_nxt   = collect_data_r;
-    collect_mask_nxt   = collect_mask_r;
-
-    if (handover) begin
-      collect_valid_nxt = 1'b0;
-      collect_rsp_nxt   = 1'b0;
-    end
-
-    if (wr_beat_go && wr_target == TGT_IMEM) begin
-      if (!collect_valid_r || handover) begin
-        collect_data_nxt = '0;
-        collect_mask_nxt = '0;
-      end
-      for (int b = 0; b < PACKET_W / 8; b++) begin
-        if (beat_mask[b]) collect_data_nxt[8*b+:8] = beat_bits[8*b+:8];
-      end
-      collect_mask_nxt   = collect_mask_nxt | beat_mask;
-      collect_valid_nxt  = 1'b1;
-      collect_closed_nxt = beat_closes;
-      collect_packet_nxt = wr_burst_r.offset[PC_W+4:5];
-      collect_rsp_nxt    = wr_beat_last;
-      collect_b_nxt      = '{id: wr_burst_r.id, resp: AXI_RESP_OKAY};
-    end
-  end
-
-  assign flush_read_due = (flush_state_r == FL_WAIT) && (flush_wait_r == '0);
-  assign flush_done     = (flush_state_r == FL_WRITE) && wr_granted[PORT_IMEM];
-
-  always_comb begin
-    flush_state_nxt  = flush_state_r;
-    flush_wait_nxt   = flush_wait_r;
-    flush_rsp_nxt    = flush_rsp_r;
-    flush_b_nxt      = flush_b_r;
-    flush_packet_nxt = flush_packet_r;
-    flush_data_nxt   = flush_data_r;
-    flush_mask_nxt   = flush_mask_r;
-
-    unique case (flush_state_r)
-      FL_IDLE: begin
-        if (handover) begin
-          flush_state_nxt  = (&collect_mask_r) ? FL_WRITE : FL_READ;
-          flush_rsp_nxt    = collect_rsp_r;
-          flush_b_nxt      = collect_b_r;
-          flush_packet_nxt = collect_packet_r;
-          flush_data_nxt   = collect_data_r;
-          flush_mask_nxt   = collect_mask_r;
-        end
-      end
-      FL_READ: begin
-        if (wr_granted[PORT_IMEM]) begin
-          flush_state_nxt = FL_WAIT;
-          flush_wait_nxt  = 2'(IMEM_RD_LATENCY - 1);
-        end
-      end
-      FL_WAIT: begin
-        if (flush_read_due) begin
-          for (int b = 0; b < PACKET_W / 8; b++) begin
-            if (!flush_mask_r[b]) flush_data_nxt[8*b+:8] = i_imem_rdata[8*b+:8];
-          end
-          flush_state_nxt = FL_WRITE;
-        end else begin
-          flush_wait_nxt = flush_wait_r - 1'b1;
-        end
-      end
-      FL_WRITE: begin
-        if (flush_done) begin
-          flush_state_nxt = FL_IDLE;
-          flush_rsp_nxt   = 1'b0;
-        end
-      end
-      default: flush_state_nxt = FL_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      collect_valid_r <= 1'b0;
-      collect_rsp_r   <= 1'b0;
-      flush_state_r   <= FL_IDLE;
-      flush_rsp_r     <= 1'b0;
-    end else begin
-      collect_valid_r <= collect_valid_nxt;
-      collect_rsp_r   <= collect_rsp_nxt;
-      flush_state_r   <= flush_state_nxt;
-      flush_rsp_r     <= flush_rsp_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    collect_closed_r <= collect_closed_nxt;
-    collect_b_r      <= collect_b_nxt;
-    collect_packet_r <= collect_packet_nxt;
-    collect_data_r   <= collect_data_nxt;
-    collect_mask_r   <= collect_mask_nxt;
-    flush_wait_r     <= flush_wait_nxt;
-    flush_b_r        <= flush_b_nxt;
-    flush_packet_r   <= flush_packet_nxt;
-    flush_data_r     <= flush_data_nxt;
-    flush_mask_r     <= flush_mask_nxt;
-  end
-
-  assign imem_rsp_pending = (collect_valid_r && collect_rsp_r)
-      || (flush_state_r != FL_IDLE && flush_rsp_r);
-
-  assign flush_want = (flush_state_r == FL_READ)
-      || (flush_state_r == FL_WRITE && (!flush_rsp_r || b_fifo_ready));
-
-  // ===========================================================================
-  // Write responses
-  // ===========================================================================
-
-  always_comb begin
-    b_push = 1'b0;
-    b_in   = '{id: wr_burst_r.id, resp: wr_burst_r.resp};
-    if (flush_done && flush_rsp_r) begin
-      b_push = 1'b1;
-      b_in   = flush_b_r;
-    end else if (wr_beat_go && wr_direct_rsp) begin
-      b_push = 1'b1;
-    end
-  end
-
-  mvd_fifo #(
-      .DEPTH(B_DEPTH),
-      .WIDTH($bits(wr_rsp_t))
-  ) u_b_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(b_push),
-      .o_ready(b_fifo_ready),
-      .i_data (b_in),
-      .o_valid(o_s_bvalid),
-      .i_ready(i_s_bready),
-      .o_data (b_head)
+  mvd_axi_sub_wr #(
+      .B_DEPTH(B_DEPTH)
+  ) u_wr (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_aw_head         (aw_head),
+      .i_aw_head_valid   (aw_head_valid),
+      .o_aw_pop          (aw_pop),
+      .i_w_strb          (w_head.strb),
+      .i_w_last          (w_head.last),
+      .i_w_head_valid    (w_head_valid),
+      .o_w_pop           (w_pop),
+      .o_want            (wr_data_want),
+      .i_granted         (wr_granted),
+      .o_burst           (wr_burst),
+      .o_lanes           (wr_lanes),
+      .o_imem_beat       (imem_beat),
+      .o_beat_last       (wr_beat_last),
+      .i_imem_take       (imem_take),
+      .i_imem_rsp_pending(imem_rsp_pending),
+      .o_b_ready         (b_ready),
+      .i_imem_b_push     (imem_b_push),
+      .i_imem_b          (imem_b),
+      .o_s_bid           (o_s_bid),
+      .o_s_bresp         (o_s_bresp),
+      .o_s_bvalid        (o_s_bvalid),
+      .i_s_bready        (i_s_bready)
   );
 
-  assign o_s_bid   = b_head.id;
-  assign o_s_bresp = b_head.resp;
+  mvd_axi_sub_imem u_imem (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_beat       (imem_beat),
+      .i_offset     (wr_burst.offset),
+      .i_size       (wr_burst.size),
+      .i_kind       (wr_burst.kind),
+      .i_wrap_mask  (wr_burst.wrap_mask),
+      .i_id         (wr_burst.id),
+      .i_beat_last  (wr_beat_last),
+      .i_lanes      (wr_lanes),
+      .i_data       (w_head.data),
+      .o_take       (imem_take),
+      .o_want       (flush_want),
+      .o_write      (flush_write),
+      .o_packet     (flush_packet),
+      .o_wdata      (flush_data),
+      .i_granted    (wr_granted[PORT_IMEM]),
+      .i_imem_rdata (i_imem_rdata),
+      .o_read_due   (flush_read_due),
+      .o_rsp_pending(imem_rsp_pending),
+      .i_b_ready    (b_ready),
+      .o_b_push     (imem_b_push),
+      .o_b          (imem_b)
+  );
 
   // ===========================================================================
   // Memory requests
@@ -847,34 +345,34 @@ module mvd_axi_sub
   // every bit still
   always_comb begin
     o_imem_req.valid  = rd_want[PORT_IMEM] || wr_want[PORT_IMEM];
-    o_imem_req.write  = !rd_pick[PORT_IMEM] && flush_state_r == FL_WRITE;
-    o_imem_req.packet = rd_pick[PORT_IMEM] ? rd_burst_r.offset[PC_W+4:5] : flush_packet_r;
-    o_imem_req.wdata  = o_imem_req.write ? flush_data_r : '0;
+    o_imem_req.write  = !rd_pick[PORT_IMEM] && flush_write;
+    o_imem_req.packet = rd_pick[PORT_IMEM] ? rd_line[PC_W+4:5] : flush_packet;
+    o_imem_req.wdata  = o_imem_req.write ? flush_data : '0;
     o_imem_req.wbe    = o_imem_req.write ? '1 : '0;
 
     o_dmem_req.valid  = rd_want[PORT_DMEM] || wr_want[PORT_DMEM];
     o_dmem_req.write  = !rd_pick[PORT_DMEM];
-    o_dmem_req.line   = wr_burst_r.offset[DMEM_ADDR_W-1:5];
-    if (rd_pick[PORT_DMEM]) o_dmem_req.line = rd_burst_r.offset[DMEM_ADDR_W-1:5];
+    o_dmem_req.line   = wr_burst.offset[DMEM_ADDR_W-1:5];
+    if (rd_pick[PORT_DMEM]) o_dmem_req.line = rd_line[DMEM_ADDR_W-1:5];
     o_dmem_req.wdata = o_dmem_req.write ? {(DMEM_LINE_W / AXI_S_DATA_W) {w_head.data}} : '0;
     o_dmem_req.wbe   = '0;
-    if (o_dmem_req.write) o_dmem_req.wbe[BEAT_B*wr_burst_r.offset[4:3]+:BEAT_B] = wr_lanes;
+    if (o_dmem_req.write) o_dmem_req.wbe[BEAT_B*wr_burst.offset[4:3]+:BEAT_B] = wr_lanes;
 
     o_vmem_req.valid = rd_want[PORT_VMEM] || wr_want[PORT_VMEM];
     o_vmem_req.write = !rd_pick[PORT_VMEM];
-    o_vmem_req.line  = wr_burst_r.offset[VMEM_ADDR_W-1:6];
-    if (rd_pick[PORT_VMEM]) o_vmem_req.line = rd_burst_r.offset[VMEM_ADDR_W-1:6];
+    o_vmem_req.line  = wr_burst.offset[VMEM_ADDR_W-1:6];
+    if (rd_pick[PORT_VMEM]) o_vmem_req.line = rd_line[VMEM_ADDR_W-1:6];
     o_vmem_req.wdata = o_vmem_req.write ? {(512 / AXI_S_DATA_W) {w_head.data}} : '0;
     o_vmem_req.wbe   = '0;
-    if (o_vmem_req.write) o_vmem_req.wbe[BEAT_B*wr_burst_r.offset[5:3]+:BEAT_B] = wr_lanes;
+    if (o_vmem_req.write) o_vmem_req.wbe[BEAT_B*wr_burst.offset[5:3]+:BEAT_B] = wr_lanes;
 
     o_tmem_req.valid = rd_want[PORT_TMEM] || wr_want[PORT_TMEM];
     o_tmem_req.write = !rd_pick[PORT_TMEM];
-    o_tmem_req.index = rd_pick[PORT_TMEM] ? rd_burst_r.offset[11:6] : wr_burst_r.offset[11:6];
+    o_tmem_req.index = rd_pick[PORT_TMEM] ? rd_line[11:6] : wr_burst.offset[11:6];
     o_tmem_req.wdata = o_tmem_req.write ? {TMEM_WORDS{w_head.data}} : '0;
     o_tmem_req.wbe   = '0;
     for (int word = 0; word < TMEM_WORDS; word++) begin
-      if (o_tmem_req.write && wr_burst_r.offset[5:3] == 3'(word))
+      if (o_tmem_req.write && wr_burst.offset[5:3] == 3'(word))
         o_tmem_req.wbe[BEAT_B*word+:BEAT_B] = wr_lanes;
     end
   end
@@ -898,31 +396,6 @@ module mvd_axi_sub
   a_w_held :
   assert property (i_s_wvalid && !o_s_wready |=> i_s_wvalid && $stable(w_in));
 
-  // Subordinate side
-  a_b_held :
-  assert property (o_s_bvalid && !i_s_bready |=> o_s_bvalid && $stable({o_s_bid, o_s_bresp}));
-
-  a_r_held :
-  assert property (o_s_rvalid && !i_s_rready |=> o_s_rvalid && $stable(
-      {o_s_rid, o_s_rdata, o_s_rresp, o_s_rlast}
-  ));
-
-  a_wlast_matches :
-  assert property (wr_beat_go |-> w_head.last == wr_beat_last);
-
-  a_resp_fifo_room :
-  assert property (rd_captured[PIPE_LEN].valid |-> rd_rsp_ready);
-
-  a_b_fifo_room :
-  assert property (b_push |-> b_fifo_ready);
-
-  a_one_b_push :
-  assert property (!(flush_done && flush_rsp_r && wr_beat_go && wr_direct_rsp));
-
-  a_collect_same_packet :
-  assert property (wr_beat_go && wr_target == TGT_IMEM && collect_valid_r && !collect_closed_r
-                   |-> collect_packet_r == wr_burst_r.offset[PC_W+4:5]);
-
   // A request that waits for its grant keeps its side and its content
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_waiting
     a_waiting_side_wants :
@@ -945,24 +418,6 @@ module mvd_axi_sub
   assert property (!(rd_granted[0] && wr_granted[0]) && !(rd_granted[1] && wr_granted[1])
                    && !(rd_granted[2] && wr_granted[2]) && !(rd_granted[3] && wr_granted[3]));
 
-  // Each memory returns data exactly when a read of this block is due
-  a_imem_rvalid_expected :
-  assert property (i_imem_rvalid == ((rd_tag[IMEM_RD_LATENCY].valid
-                                      && rd_tag[IMEM_RD_LATENCY].target == TGT_IMEM)
-                                     || flush_read_due));
-
-  a_dmem_rvalid_expected :
-  assert property (i_dmem_rvalid == (rd_tag[DMEM_RD_LATENCY].valid
-                                     && rd_tag[DMEM_RD_LATENCY].target == TGT_DMEM));
-
-  a_vmem_rvalid_expected :
-  assert property (i_vmem_rvalid == (rd_tag[VMEM_RD_LATENCY].valid
-                                     && rd_tag[VMEM_RD_LATENCY].target == TGT_VMEM));
-
-  a_tmem_rvalid_expected :
-  assert property (i_tmem_rvalid == (rd_tag[TMEM_RD_LATENCY].valid
-                                     && rd_tag[TMEM_RD_LATENCY].target == TGT_TMEM));
-
   // Response order and IDs. Burst IDs are recorded in acceptance order, and
   // every response must carry the ID of the oldest burst not yet answered.
   localparam int TRACK = 16;
@@ -980,7 +435,7 @@ module mvd_axi_sub
 
   assign ar_take     = i_s_arvalid && o_s_arready;
   assign aw_take     = i_s_awvalid && o_s_awready;
-  assign r_last_take = rd_rsp_pop && o_s_rlast;
+  assign r_last_take = o_s_rvalid && i_s_rready && o_s_rlast;
   assign b_take      = o_s_bvalid && i_s_bready;
 
   always_ff @(posedge i_clk) begin

@@ -43,6 +43,7 @@ module tb_axi_sub;
     logic [63:0] data;
     logic [7:0]  lanes;
     logic        last;
+    logic [31:0] addr;
   } rbeat_t;
 
   typedef struct {
@@ -325,6 +326,26 @@ module tb_axi_sub;
   // Expected behaviour of a burst
   // ===========================================================================
 
+  // Bytes of a WRAP burst's container
+  function automatic int wrap_span(burst_t bu);
+    return (int'(bu.len) + 1) << bu.size;
+  endfunction
+
+  function automatic bit kind_legal(burst_t bu);
+    int bytes = 1 << ((bu.size > 3) ? 3 : bu.size);
+    unique case (bu.burst)
+      2'b00:   return bu.len <= 8'd15;
+      2'b01:   return 1'b1;
+      2'b10: begin
+        return (bu.len == 8'd1 || bu.len == 8'd3 || bu.len == 8'd7 || bu.len == 8'd15) &&
+            (bu.addr % bytes) == 0;
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // FIXED and WRAP bursts stay in their first beat's region, so only INCR
+  // is checked at its last byte
   function automatic logic [1:0] expected_resp(burst_t bu);
     logic [32:0] first = {1'b0, bu.addr};
     logic [32:0] aligned;
@@ -332,15 +353,25 @@ module tb_axi_sub;
     int          bytes = 1 << ((bu.size > 3) ? 3 : bu.size);
     aligned = first & ~33'(bytes - 1);
     last    = aligned + 33'((int'(bu.len) + 1) * bytes) - 33'd1;
+    if (bu.burst != 2'b01) last = first;
     if (region_of(first) == REG_NONE || region_of(first) != region_of(last)) return AXI_RESP_DECERR;
-    if (bu.burst != 2'b01 || bu.size > 3) return AXI_RESP_SLVERR;
+    if (!kind_legal(bu) || bu.size > 3) return AXI_RESP_SLVERR;
     if (region_of(first) == REG_TMEM && !tmem_present) return AXI_RESP_SLVERR;
     return AXI_RESP_OKAY;
   endfunction
 
+  // AXI4 beat addresses: FIXED repeats the first, INCR steps to aligned
+  // containers, WRAP steps and wraps inside its container
   function automatic logic [31:0] beat_addr(burst_t bu, int beat);
-    int bytes = 1 << bu.size;
-    if (beat == 0) return bu.addr;
+    int          bytes = 1 << bu.size;
+    int          span;
+    logic [31:0] base;
+    if (beat == 0 || bu.burst == 2'b00) return bu.addr;
+    if (bu.burst == 2'b10) begin
+      span = wrap_span(bu);
+      base = bu.addr - (bu.addr % span);
+      return base + 32'((int'(bu.addr - base) + beat * bytes) % span);
+    end
     return (bu.addr & ~32'(bytes - 1)) + 32'(beat * bytes);
   endfunction
 
@@ -357,18 +388,23 @@ module tb_axi_sub;
   // Manager queues and drivers
   // ===========================================================================
 
-  burst_t aw_queue      [$];
-  wbeat_t w_queue       [$];
-  burst_t ar_queue      [$];
-  bresp_t b_expected    [$];
-  rbeat_t r_expected    [$];
+  burst_t aw_queue         [$];
+  wbeat_t w_queue          [$];
+  burst_t ar_queue         [$];
+  bresp_t b_expected       [$];
+  rbeat_t r_expected       [$];
   int     beats_read;
   int     beats_written;
+  int     kinds_written    [3];
+  int     kinds_read       [3];
+  int     narrow_unaligned;
 
   // Queue a write burst and apply it to the reference at once. Reads of the
   // same bytes are kept out of the same epoch.
   task automatic queue_write(burst_t bu, bit full_strobes);
     logic [1:0] resp = expected_resp(bu);
+    if (resp == AXI_RESP_OKAY) kinds_written[bu.burst]++;
+    if (resp == AXI_RESP_OKAY && bu.size < 3 && bu.addr % (1 << bu.size) != 0) narrow_unaligned++;
     aw_queue.push_back(bu);
     for (int beat = 0; beat <= int'(bu.len); beat++) begin
       wbeat_t        wb;
@@ -390,11 +426,13 @@ module tb_axi_sub;
 
   task automatic queue_read(burst_t bu);
     logic [1:0] resp = expected_resp(bu);
+    if (resp == AXI_RESP_OKAY) kinds_read[bu.burst]++;
     ar_queue.push_back(bu);
     for (int beat = 0; beat <= int'(bu.len); beat++) begin
       rbeat_t        rb;
       logic   [31:0] addr = beat_addr(bu, beat);
       rb.id    = bu.id;
+      rb.addr  = addr;
       rb.resp  = resp;
       rb.lanes = active_lanes(addr, (bu.size > 3) ? 3'd3 : bu.size);
       rb.data  = '0;
@@ -484,7 +522,7 @@ module tb_axi_sub;
         if (rid !== exp.id || rresp !== exp.resp || rlast !== exp.last
             || (rdata & mask) !== (exp.data & mask)) begin
           report($sformatf(
-                 "R id %h resp %0d last %b data %h, expected %h %0d %b %h (lanes %b)",
+                 "R id %h resp %0d last %b data %h, expected %h %0d %b %h (lanes %b, address %h)",
                  rid,
                  rresp,
                  rlast,
@@ -493,7 +531,8 @@ module tb_axi_sub;
                  exp.resp,
                  exp.last,
                  exp.data & mask,
-                 exp.lanes
+                 exp.lanes,
+                 exp.addr
                  ));
         end
       end
@@ -553,9 +592,11 @@ module tb_axi_sub;
     bu.id    = 4'($urandom());
     bu.size  = 3'($urandom_range(0, 3));
     bu.burst = 2'b01;
-    bytes    = 1 << bu.size;
+    if ($urandom_range(0, 4) == 0) bu.burst = 2'b00;
+    else if ($urandom_range(0, 3) == 0) bu.burst = 2'b10;
+    bytes = 1 << bu.size;
     // Mostly short bursts near a few hot spots, so reads hit written bytes
-    start    = base + (32'($urandom_range(0, 255)) << 3) + 32'($urandom_range(0, 7));
+    start = base + (32'($urandom_range(0, 255)) << 3) + 32'($urandom_range(0, 7));
     if ($urandom_range(0, 3) == 0) start = base + (32'($urandom()) % (half_size - 32'd64));
     if ($urandom_range(0, 1) == 0) start &= ~32'(bytes - 1);
     room    = base + half_size - (start & ~32'(bytes - 1));
@@ -564,6 +605,13 @@ module tb_axi_sub;
     bu.len = 8'($urandom_range(0, ($urandom_range(0, 7) == 0) ? 63 : 7));
     if (int'(bu.len) > max_len) bu.len = 8'(max_len);
     bu.addr = start;
+    // FIXED holds up to 16 beats on one container, WRAP 2, 4, 8 or 16 beats
+    // from a size-aligned address
+    if (bu.burst == 2'b00) bu.len = 8'($urandom_range(0, 15));
+    if (bu.burst == 2'b10) begin
+      bu.len  = 8'((2 << $urandom_range(0, 3)) - 1);
+      bu.addr = start & ~32'(bytes - 1);
+    end
     return bu;
   endfunction
 
@@ -576,20 +624,43 @@ module tb_axi_sub;
       0:       bu.addr = 32'h0002_0000 + 32'($urandom_range(0, 32'h1_FFF8));
       1:       bu.addr = 32'h0009_0000 + 32'($urandom());
       2: begin
-        bu.addr = IMEM_END - 32'd16;
-        bu.size = 3'd3;
-        bu.len  = 8'd3;
+        bu.addr  = IMEM_END - 32'd16;
+        bu.size  = 3'd3;
+        bu.len   = 8'd3;
+        bu.burst = 2'b01;
       end
       3: begin
-        bu.addr = VMEM_END - 32'd8;
-        bu.size = 3'd2;
-        bu.len  = 8'd4;
+        bu.addr  = VMEM_END - 32'd8;
+        bu.size  = 3'd2;
+        bu.len   = 8'd4;
+        bu.burst = 2'b01;
       end
-      4:       bu.burst = ($urandom_range(0, 1) == 0) ? 2'b00 : 2'b10;
+      4: begin
+        unique case ($urandom_range(
+            0, 3
+        ))
+          0: bu.burst = 2'b11;
+          1: begin
+            bu.burst = 2'b00;
+            bu.len   = 8'($urandom_range(16, 255));
+          end
+          2: begin
+            bu.burst = 2'b10;
+            bu.len   = 8'($urandom_range(0, 2) * 2);
+          end
+          default: begin
+            bu.burst = 2'b10;
+            bu.size  = 3'($urandom_range(1, 3));
+            bu.len   = 8'd3;
+            bu.addr  = (bu.addr & ~32'h7) | 32'd1;
+          end
+        endcase
+      end
       5: begin
-        bu.addr = TMEM_END - 32'd8;
-        bu.size = 3'd3;
-        bu.len  = 8'd1;
+        bu.addr  = TMEM_END - 32'd8;
+        bu.size  = 3'd3;
+        bu.len   = 8'd1;
+        bu.burst = 2'b01;
       end
       default: bu.size = 3'($urandom_range(4, 7));
     endcase
@@ -657,9 +728,14 @@ module tb_axi_sub;
   // ===========================================================================
 
   initial begin
-    errors         = 0;
-    checks         = 0;
-    beats_read     = 0;
+    errors           = 0;
+    checks           = 0;
+    beats_read       = 0;
+    narrow_unaligned = 0;
+    for (int kind = 0; kind < 3; kind++) begin
+      kinds_written[kind] = 0;
+      kinds_read[kind]    = 0;
+    end
     beats_written  = 0;
     awvalid        = 1'b0;
     wvalid         = 1'b0;
@@ -710,6 +786,31 @@ module tb_axi_sub;
     queue_read('{id: 4'h9, addr: AXI_VMEM_BASE + 32'h1_FFFA, len: 8'd9, size: 3'd1,
                burst: 2'b01});
     wait_idle();
+
+    // Burst kinds on every memory: a WRAP line fill from the middle of a
+    // 64-byte line, FIXED beats on one word, and narrow unaligned INCR
+    for (int m = 0; m < 4; m++) begin
+      automatic
+      logic [31:0]
+      base = (m == 0) ? 32'h100 : (m == 1) ? AXI_DMEM_BASE + 32'h100 :
+          (m == 2) ? AXI_VMEM_BASE + 32'h100 : AXI_TMEM_BASE + 32'h100;
+      queue_write('{id: 4'h1, addr: base, len: 8'd15, size: 3'd3, burst: 2'b01}, 1'b1);
+      wait_idle();
+      queue_read('{id: 4'h2, addr: base + 32'h28, len: 8'd7, size: 3'd3, burst: 2'b10});
+      queue_read('{id: 4'h3, addr: base + 32'h44, len: 8'd3, size: 3'd2, burst: 2'b10});
+      queue_read('{id: 4'h4, addr: base + 32'h13, len: 8'd5, size: 3'd0, burst: 2'b00});
+      wait_idle();
+      queue_write('{id: 4'h5, addr: base + 32'h30, len: 8'd7, size: 3'd3, burst: 2'b10}, 1'b0);
+      queue_write('{id: 4'h6, addr: base + 32'h5A, len: 8'd15, size: 3'd1, burst: 2'b10},
+                  1'b0);
+      queue_write('{id: 4'h7, addr: base + 32'h0B, len: 8'd9, size: 3'd2, burst: 2'b00}, 1'b0);
+      queue_write('{id: 4'h8, addr: base + 32'h65, len: 8'd12, size: 3'd1, burst: 2'b01},
+                  1'b0);
+      wait_idle();
+      queue_read('{id: 4'h9, addr: base, len: 8'd15, size: 3'd3, burst: 2'b01});
+      queue_read('{id: 4'hA, addr: base + 32'h2B, len: 8'd20, size: 3'd0, burst: 2'b01});
+      wait_idle();
+    end
 
     // Random epochs: writes and reads go to opposite halves of each region
     for (int epoch = 0; epoch < EPOCHS; epoch++) begin
@@ -828,6 +929,25 @@ module tb_axi_sub;
     queue_read('{id: 4'hD, addr: AXI_DMEM_BASE + 32'h800, len: 8'd3, size: 3'd3, burst: 2'b01
                });
     wait_idle();
+
+    // Every burst kind was answered OKAY both ways, and narrow unaligned
+    // writes were made
+    for (int kind = 0; kind < 3; kind++) begin
+      checks++;
+      if (kinds_written[kind] < 20 || kinds_read[kind] < 20) begin
+        report($sformatf(
+               "burst kind %0d: %0d writes and %0d reads with OKAY",
+               kind,
+               kinds_written[kind],
+               kinds_read[kind]
+               ));
+      end
+    end
+    checks++;
+    if (narrow_unaligned < 20) report($sformatf("%0d narrow unaligned writes", narrow_unaligned));
+    $display("OKAY bursts written FIXED %0d INCR %0d WRAP %0d, read FIXED %0d INCR %0d WRAP %0d",
+             kinds_written[0], kinds_written[1], kinds_written[2], kinds_read[0], kinds_read[1],
+             kinds_read[2]);
 
     checks++;
     if (u_imem.writes == 0 || u_imem.reads == 0 || u_vmem.writes == 0 || u_tmem.reads == 0) begin

@@ -13,7 +13,10 @@ SYS_VL_TESTS  := unit_sys_axi_vl unit_sys_ctrl_vl unit_sys_top_vl
 TESTS += $(SYS_SIM_TESTS) $(SYS_VL_TESTS)
 
 SYS_AXI_FILES = $(RTL_DIR)/pkg/mvd_pkg.sv $(RTL_DIR)/common/mvd_fifo.sv \
-  $(RTL_DIR)/sys/mvd_axi_sub.sv $(SYS_TB_DIR)/sys_mem_model.sv $(SYS_TB_DIR)/tb_axi_sub.sv
+  $(RTL_DIR)/sys/mvd_axi_sub_pkg.sv \
+  $(RTL_DIR)/sys/mvd_axi_sub_rd.sv $(RTL_DIR)/sys/mvd_axi_sub_wr.sv \
+  $(RTL_DIR)/sys/mvd_axi_sub_imem.sv $(RTL_DIR)/sys/mvd_axi_sub.sv \
+  $(SYS_TB_DIR)/sys_mem_model.sv $(SYS_TB_DIR)/tb_axi_sub.sv
 SYS_CTRL_FILES = $(RTL_DIR)/pkg/mvd_pkg.sv $(RTL_DIR)/sys/mvd_ctrl.sv $(SYS_TB_DIR)/tb_ctrl.sv
 SYS_TOP_FILES = -F $(RTL_DIR)/mvd_top_sim.f $(SYS_TB_DIR)/tb_top_smoke.sv
 
