@@ -696,15 +696,18 @@ port. The result is listed in the following table.
 ==========================================  ===============================================
 Figure                                      Result
 ==========================================  ===============================================
-cells, registers                            45,585, 9,696
-area, of which 16 RAM macros                10,439.5 um2, 4,036.1 um2
-slack, with the estimate of the layout      +18 ps, met
-slack, ideal clocks, before any repair      -56 ps
-worst paths, with the estimate              CSR read data from the CSR number and APB read
-                                            data from the APB request (port to port paths)
-worst paths, ideal clocks                   burst length of a channel to its next source
-                                            and destination address
+cells, registers                            46,353, 9,760
+area, of which 16 RAM macros                10,552.2 um2, 4,036.1 um2
+slack, with the estimate of the layout      +2 ps, met
+slack, ideal clocks, before any repair      +67 ps
+worst paths, with the estimate              CSR read data from the CSR number (port to
+                                            port) and the DMEM write request from reset
+worst paths, ideal clocks                   CSR read data from the CSR number (port to
+                                            port), then the next burst length of a channel
+                                            from the local reader's queue level (+96 ps)
 ==========================================  ===============================================
 
-Synthesis trades spare time for area, so the reported slack stays small on
-every path. The ideal-clock figure must be watched in layout.
+Each channel computes the length, row end and frame end of its next burst one
+cycle ahead and registers them, so the address steps start from flops. This
+adds no cycle to the timing of section 7. Synthesis trades spare time for area,
+so the reported slack stays small on every path.
