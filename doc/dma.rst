@@ -519,15 +519,16 @@ VMEM read with bad parity granted in *g*     *g* + 4            *g* + 5
 ===========================================  =================  ====================
 
 A slot whose read failed is marked at the end of the cycle in which the engine
-reports the error. A sink discards a head whose slot is marked, and every head
-of a channel that an error or a STOP has reached, from the cycle in which it
-reached the channel until the channel finishes. A discarded burst is released
-and completes in the cycle in which its sink takes it, and nothing of it is
-written. A burst that its sink took in an earlier cycle is written in full.
+reports the error. A sink discards a head whose slot is marked. It also
+discards every head of a channel from the cycle in which an error reaches the
+channel, or from the cycle after a STOP reaches it, until the channel
+finishes. A discarded burst is released and completes in the cycle in which
+its sink takes it, and nothing of it is written. A burst that its sink took in
+an earlier cycle is written in full.
 
-A write of 1 to CTRL.STOP in cycle *s* reaches a busy channel in *s*, and its
-bursts are discarded from *s* + 1. A STOP in the cycle of the START, or in the
-check cycle *c* + 1 of an invalid descriptor, has no effect.
+A write of 1 to CTRL.STOP in cycle *s* reaches a busy channel in *s*. A STOP
+in the cycle of the START, or in the check cycle *c* + 1 of an invalid
+descriptor, has no effect.
 
 7.9 Finish, Status and Events
 -----------------------------
