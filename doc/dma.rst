@@ -631,6 +631,9 @@ invalid descriptors                each condition of section 4.2, through SU and
 errors                             SLVERR, DECERR and VMEM parity beside a clean channel,
                                    error events, W1C of ERROR
 stop                               STOP of a running channel
+timing                             the cycles of section 7 for a transfer from AXI to the DMEM,
+                                   one from the DMEM to AXI and a STOP in the check cycle, with
+                                   every ready and grant given
 random                             ten rounds of eight channels at once, random endpoints and
                                    strides, two timing settings
 in flight                          long AXI latency, the limit of 16 reached

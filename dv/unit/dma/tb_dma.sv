@@ -905,6 +905,154 @@ module tb_dma;
     check_expected("written while running");
   endtask
 
+  // ===========================================================================
+  // Cycle timing of single transfers
+  // ===========================================================================
+
+  // First cycle at or after timing_mark of each port event
+  longint timing_mark;
+  longint first_arvalid;
+  longint first_r;
+  longint first_awvalid;
+  longint first_wvalid;
+  longint first_b;
+  longint first_dmem_read;
+  longint first_dmem_write;
+  longint first_done_event;
+  longint first_error_event;
+
+  task automatic clear_timing();
+    timing_mark       = cycle;
+    first_arvalid     = -1;
+    first_r           = -1;
+    first_awvalid     = -1;
+    first_wvalid      = -1;
+    first_b           = -1;
+    first_dmem_read   = -1;
+    first_dmem_write  = -1;
+    first_done_event  = -1;
+    first_error_event = -1;
+  endtask
+
+  function automatic void note(ref longint first, input logic seen);
+    if (seen && first < 0 && cycle >= timing_mark) first = cycle;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      note(first_arvalid, arvalid);
+      note(first_r, rvalid && rready);
+      note(first_awvalid, awvalid);
+      note(first_wvalid, wvalid);
+      note(first_b, bvalid && bready);
+      note(first_dmem_read, dmem_req[0].valid && dmem_grant[0]);
+      note(first_dmem_write, dmem_req[1].valid && dmem_grant[1]);
+      note(first_done_event, done_event);
+      note(first_error_event, error_event);
+    end
+  end
+
+  // SUMMARY, which the event monitor reads through the CSR port, is looked
+  // at in every cycle from the current one until the channel's DONE or ERROR
+  // reads 1. The first such cycle is returned once it has ended, with the
+  // channel's STATUS.
+  task automatic poll_every_cycle(int ch, output longint first_end, output logic [31:0] status);
+    int          polls;
+    logic [31:0] summary;
+    polls = 0;
+    do begin
+      @(negedge clk);
+      #1;
+      summary   = csr_rd_data;
+      first_end = cycle;
+      polls++;
+    end while (!summary[8+ch] && !summary[16+ch] && polls < 2000);
+    @(posedge clk);
+    #1;
+    apb_read(reg_of(ch, R_STATUS), status);
+  endtask
+
+  function automatic void check_cycle(string what, longint seen, longint expected);
+    check(seen == expected, $sformatf("%s in cycle %0d, expected %0d", what, seen, expected));
+  endfunction
+
+  // Cycles of the DMA datasheet's timing section, from a START that commits
+  // in cycle c, with every AXI ready and every memory grant given
+  task automatic test_timing();
+    desc_t         d;
+    longint        c;
+    longint        end_cycle;
+    logic   [31:0] status;
+    set_timing(100, 100, 0, 100);
+
+    // AXI to DMEM, one beat: ARVALID in c + 4, line write granted in r + 5,
+    // DONE and the event in r + 7
+    d = make(2, EP_AXI, 32'h7300_0000, EP_DMEM, 32'h0000_2000, 32, 1, 1);
+    program_channel(d, 1'b1);
+    @(negedge clk);
+    clear_timing();
+    c            = cycle;
+    csr_wr.valid = 1'b1;
+    csr_wr.addr  = CSR_DMA_BASE + csr_addr_t'(reg_of(2, R_CTRL) >> 2);
+    csr_wr.data  = 32'h1;
+    @(posedge clk);
+    #1;
+    csr_wr = '0;
+    expect_transfer(d);
+    poll_every_cycle(2, end_cycle, status);
+    check(status[2:0] == 3'b010, $sformatf("AXI to DMEM ended with STATUS 0x%08h", status));
+    check_cycle("AXI to DMEM: ARVALID", first_arvalid, c + 4);
+    check_cycle("AXI to DMEM: line write grant", first_dmem_write, first_r + 5);
+    check_cycle("AXI to DMEM: DONE", end_cycle, first_r + 7);
+    check_cycle("AXI to DMEM: done event", first_done_event, first_r + 7);
+    check_expected("timing AXI to DMEM");
+
+    // DMEM to AXI, one beat: line read granted in g = c + 4, AWVALID in
+    // g + 6, WVALID in g + 9, DONE and the event in b + 3
+    d = make(2, EP_DMEM, 32'h0000_3000, EP_AXI, 32'h7400_0000, 32, 1, 1);
+    program_channel(d, 1'b1);
+    @(negedge clk);
+    clear_timing();
+    c            = cycle;
+    csr_wr.valid = 1'b1;
+    csr_wr.addr  = CSR_DMA_BASE + csr_addr_t'(reg_of(2, R_CTRL) >> 2);
+    csr_wr.data  = 32'h1;
+    @(posedge clk);
+    #1;
+    csr_wr = '0;
+    expect_transfer(d);
+    poll_every_cycle(2, end_cycle, status);
+    check(status[2:0] == 3'b010, $sformatf("DMEM to AXI ended with STATUS 0x%08h", status));
+    check_cycle("DMEM to AXI: line read grant", first_dmem_read, c + 4);
+    check_cycle("DMEM to AXI: AWVALID", first_awvalid, first_dmem_read + 6);
+    check_cycle("DMEM to AXI: WVALID", first_wvalid, first_dmem_read + 9);
+    check_cycle("DMEM to AXI: DONE", end_cycle, first_b + 3);
+    check_cycle("DMEM to AXI: done event", first_done_event, first_b + 3);
+    check_expected("timing DMEM to AXI");
+
+    // STOP in the check cycle ends the channel in c + 2, seen in c + 3
+    d = make(2, EP_AXI, 32'h7300_0000, EP_DMEM, 32'h0000_2000, 32, 1, 1);
+    program_channel(d, 1'b1);
+    @(negedge clk);
+    clear_timing();
+    c            = cycle;
+    csr_wr.valid = 1'b1;
+    csr_wr.addr  = CSR_DMA_BASE + csr_addr_t'(reg_of(2, R_CTRL) >> 2);
+    csr_wr.data  = 32'h1;
+    @(negedge clk);
+    csr_wr.data = 32'h2;
+    @(posedge clk);
+    #1;
+    csr_wr = '0;
+    poll_every_cycle(2, end_cycle, status);
+    check(status[2:0] == 3'b100 && status[6:4] == 3'd5, $sformatf(
+          "STOP in the check cycle ended with STATUS 0x%08h", status));
+    check_cycle("STOP in the check cycle: ERROR", end_cycle, c + 3);
+    check_cycle("STOP in the check cycle: error event", first_error_event, c + 3);
+    check(first_arvalid < 0, "STOP in the check cycle: a burst was issued");
+    csr_write(reg_of(2, R_STATUS), 32'h4);
+  endtask
+
   // The in-flight limit is reached with slow responses and never passed
   task automatic test_inflight();
     desc_t list[$];
@@ -1089,6 +1237,7 @@ module tb_dma;
     test_invalid();
     test_errors();
     test_stop();
+    test_timing();
     set_timing(40, 50, 30, 30);
     test_random(6);
     set_timing(90, 90, 3, 90);
