@@ -342,8 +342,8 @@ This section gives the cycle of every change of STATUS, SUMMARY, CTRL.START,
 the events and ``o_irq`` that a transfer causes. A handshake takes place in
 cycle *t* when VALID and READY are both high in *t*, and a register written in
 *t* reads its new value from *t* + 1. The engine's timing follows from the
-inputs of the following table and from the rules of sections 7.2 to 7.9, and
-from nothing else.
+register writes, the inputs of the following table and the rules of sections
+7.2 to 7.9, and from nothing else.
 
 =====================================  ===========================================================
 Input                                  Source
@@ -483,9 +483,9 @@ two beats per request from *t* + 1, while fewer than 3 line writes are between
 their read grant and their memory grant. A read covers two beats when the
 destination is the VMEM, the destination address of the beat has bit 5 clear,
 the beat lies at an even position of its slot and at least two beats of the
-burst are left. The position of beat *k* is *k* + *p*, where *p* is bit 5 of
-the first VMEM or DMEM address of the burst (section 1), so for a transfer
-between two local memories it follows the source address.
+burst are left. The position of beat *k* is *k* + *p* (section 1), where *p*
+is bit 5 of the burst's first source address when the source is a local
+memory, and of its first destination address otherwise.
 
 A read granted in *g* gives a line write that is presented from *g* + 2 and
 held until its grant. Line writes are presented in the order of their reads.
