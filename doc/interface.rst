@@ -350,9 +350,8 @@ counts the cycles from the one after ``rti`` in which the resumed kernel is not
 yet resident, so a resident kernel counts none. After a RUN or STEP written in
 cycle *E*, ``o_halted`` is high up to *E* + 1 and low from *E* + 2.
 
-The counters meet
-425 MHz with 222 ps of slack in ``make synth-unit UNIT=mvd_counters`` (2,210
-cells, 399 registers).
+The counters meet 425 MHz with 360 ps of slack in
+``make synth-unit UNIT=mvd_counters`` (2,253 cells, 399 registers).
 
 2.7 DMA Registers
 -----------------

@@ -182,9 +182,10 @@ entry's time, descriptor, ARM bit or DISARM bit in that cycle is lost. A
 
 APB writes honour the byte strobes, and a CSR write writes the whole word.
 Reserved words of the window answer an APB access with ``o_pslverr`` and have no
-effect. Reads have no side effects, and a read returns the value held during
-its cycle, so a ``csrr`` in the commit cycle of a ``csrw`` to the same register
-reads the old value.
+effect. Reads have no side effects. An APB read returns the value held during
+its cycle, and a ``csrr`` in the commit cycle of a ``csrw`` to the same register
+returns the register with that write applied, as the Meilen-VDSP Interface,
+section 4.1, states.
 
 6 Reset
 =======
