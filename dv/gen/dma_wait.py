@@ -37,6 +37,9 @@ LONG_ACNT = 0xFFE0
 LONG_ROWS = 16
 LONG_STRIDE = 0x10000
 
+# Rounds of failing channels, enough to discard more bursts than a buffer has slots
+DISCARD_ROUNDS = 8
+
 
 # Interrupt CSRs by the assembler's names
 CSR_NAMES = {0x006: "IVEC", 0x200: "IRQ_PENDING", 0x201: "IRQ_ENABLE", 0x204: "IRQ_OUT_EN"}
@@ -480,6 +483,50 @@ def poll_stop_next(program):
     program.check(AXI_DMEM + 0x3400, 0x200)
 
 
+def discard(program):
+    program.blank("each round ends four channels with discarded bursts: a SLVERR read and a")
+    program.text("; SLVERR write between AXI addresses, a DECERR write from the VMEM and a STOP")
+    program.text("    movi r6, 2")
+    for index in range(DISCARD_ROUNDS):
+        step = 0x100000 * index
+        read_error = Transfer(0, AXI, AXI, 0x90000000 + step, 0x85000000 + step, 0x200, 16,
+                              source_b=0x200, destination_b=0x200)
+        write_error = Transfer(1, AXI, AXI, 0x86000000 + step, 0x91000000 + step, 0x200, 16,
+                               source_b=0x200, destination_b=0x200)
+        local_error = Transfer(2, VMEM, AXI, 0x1A000, 0xA0000000 + step, 0x200, 8,
+                               source_b=0x200, destination_b=0x200)
+        stopped = Transfer(3, AXI, AXI, 0x87000000 + step, 0x88000000 + step, LONG_ACNT,
+                           LONG_ROWS, source_b=LONG_STRIDE, destination_b=LONG_STRIDE)
+        program.descriptors(read_error, write_error, local_error, stopped)
+        program.start(read_error, write_error, local_error, stopped)
+        program.text("    nop", "    nop", "    nop", "    nop", "    csrw 0x%03x, r6" % csr(3, CTRL))
+        program.poll_summary(0xF, "round_%d" % index)
+        program.store(11, 4 * index)
+
+    program.blank("clean transfers through both buffers once every round has ended")
+    outward = Transfer(0, AXI, AXI, 0x8A000000, 0x8B000000, 0x200, 16, source_b=0x200,
+                       destination_b=0x200)
+    local = Transfer(1, VMEM, AXI, 0x1A000, 0x8C000000, 0x200, 8, source_b=0x200,
+                     destination_b=0x200)
+    inward = Transfer(2, AXI, VMEM, 0x8A000000, 0x1C000, 0x200, 8, source_b=0x200,
+                      destination_b=0x200)
+    program.descriptors(outward, local, inward)
+    program.start(outward, local, inward)
+    program.text("    nop", "    nop", "    nop", "    nop")
+    program.poll_summary(0x7, "clean")
+    program.store(11, 0x40)
+    for channel in range(4):
+        program.read_store(csr(channel, STATUS), 0x44 + 4 * channel)
+    program.text("    halt")
+    program.fill(0x8A000000, 0x2000)
+    program.fill(AXI_VMEM + 0x1A000, 0x1000)
+    program.fill(AXI_VMEM + 0x1C000, 0x1000)
+    program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
+    program.check(0x8B000000, 0x2000)
+    program.check(0x8C000000, 0x1000)
+    program.check(AXI_VMEM + 0x1C000, 0x1000)
+
+
 # =============================================================================
 # Interrupts
 # =============================================================================
@@ -764,6 +811,8 @@ TESTS = [
     ("dma_poll_early", "a poll too soon after START, a program error", poll_early,
      [FINAL]),
     ("dma_poll_stop_next", "STOP one cycle after START", poll_stop_next, [FINAL]),
+    ("dma_discard", "errors and STOP on many bursts, then clean transfers", discard,
+     [FINAL]),
     ("dma_irq_done", "the done interrupt", irq_done, [FINAL, LATE]),
     ("dma_irq_axi_error", "the error interrupt from SLVERR and DECERR", irq_axi_error,
      [FINAL]),
