@@ -91,6 +91,7 @@ def test_options(source):
     plusargs = []
     reference = None
     final = False
+    timing = False
     with open(source) as text:
         for line in text:
             if not line.startswith(";!"):
@@ -104,9 +105,25 @@ def test_options(source):
                 reference = words[2:]
             elif words == ["compare", "final"]:
                 final = True
+            elif words == ["dma", "timing"]:
+                timing = True
             else:
                 raise TestFailure("unknown test option: %s" % line.strip())
-    return background, plusargs, reference, final
+    if timing and background:
+        raise TestFailure("'dma timing' needs 'background off'")
+    return background, plusargs, reference, final, timing
+
+
+def axi_settings(plusargs, seed):
+    """Model options for the testbench memory that a program's plusargs set."""
+    options = ["--dma-timing", "1", "--seed", str(seed)]
+    names = {"axi_latency": "--axi-latency", "axi_delay": "--axi-delay",
+             "axi_reorder": "--axi-reorder"}
+    for plusarg in plusargs:
+        name, _, value = plusarg.lstrip("+").partition("=")
+        if name in names:
+            options += [names[name], value]
+    return options
 
 
 def assemble(source, prefix, work):
@@ -115,7 +132,8 @@ def assemble(source, prefix, work):
         raise TestFailure("assembler failed:\n" + tail(log))
 
 
-def run_model(model, prefix, work, max_cycles, background, expected=None, final=False):
+def run_model(model, prefix, work, max_cycles, background, expected=None, final=False,
+              timing=None):
     if not os.path.exists(model):
         raise TestFailure("reference model %s not built" % model)
     log = os.path.join(work, "model.log")
@@ -126,6 +144,8 @@ def run_model(model, prefix, work, max_cycles, background, expected=None, final=
                "--background", "1" if background else "0"]
     if final:
         command += ["--final", "1"]
+    if timing:
+        command += timing
     status = run(command, log, "model")
     with open(os.path.join(work, "model.status"), "w") as out:
         out.write("%d\n" % status)
@@ -329,9 +349,10 @@ def main():
             source = source_of(args.test, work)
             prefix = os.path.join(work, args.test)
             assemble(source, prefix, work)
-            background, extra, reference, final = test_options(source)
+            background, extra, reference, final, timing = test_options(source)
             expected = expected_error(source)
-            run_model(args.model, prefix, work, args.max_cycles, background, expected, final)
+            run_model(args.model, prefix, work, args.max_cycles, background, expected, final,
+                      axi_settings(extra, args.seed) if timing else None)
             if expected is not None:
                 check_model_error(expected, work)
                 raise ModelOnly()
@@ -340,8 +361,8 @@ def main():
                                  "+apb=" + prefix + ".apb", "+stim=" + prefix + ".stim",
                                  "+log=" + os.path.join(work, sim_name + ".commit"),
                                  "+image=" + os.path.join(work, sim_name + ".img")]
-            if final:
-                plusargs.append("+final=1")
+            if final or timing:
+                plusargs.append("+irq_out=1")
             try:
                 run_simulation(args.run_cmd, plusargs, work, sim_name)
             except TestFailure as failure:

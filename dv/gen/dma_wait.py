@@ -214,7 +214,7 @@ class Program:
         return "\n".join(self.lines + self.tail) + "\n"
 
 
-FINAL = "compare final"
+TIMED = ["dma timing", "background off"]
 REFERENCE = "reference dma"
 SLOW = "plusargs +axi_delay=4 +axi_reorder=1"
 LATE = "plusargs +axi_latency=24"
@@ -346,6 +346,7 @@ def poll_early(program):
     program.text("    movi r21, 0x7c40", "    ldw r20, [r21+0]", "    nop", "    nop",
                  "    stw r20, [r0+0x%x]" % RESULTS, "    halt")
     program.fill(0x800C0400, 0x40)
+    program.fill(AXI_DMEM + 0x7C40, 0x40)
     program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
 
 
@@ -793,38 +794,38 @@ def irq_loose(program):
 
 TESTS = [
     ("dma_poll_vmem", "DONE polled, then the VMEM destination copied", poll_vmem,
-     [FINAL, REFERENCE]),
+     TIMED + [REFERENCE]),
     ("dma_poll_dmem", "SUMMARY polled, then the DMEM destination copied", poll_dmem,
-     [FINAL, REFERENCE]),
+     TIMED + [REFERENCE]),
     ("dma_poll_axi", "an AXI destination read back by a second transfer", poll_axi,
-     [FINAL, REFERENCE, SLOW]),
+     TIMED + [REFERENCE, SLOW]),
     ("dma_poll_two", "two channels ending close together, polled", poll_two,
-     [FINAL, REFERENCE, SLOW]),
+     TIMED + [REFERENCE, SLOW]),
     ("dma_poll_setup", "a transfer started by the APB set-up", poll_setup,
-     [FINAL, REFERENCE]),
+     TIMED + [REFERENCE]),
     ("dma_poll_busy", "polls that keep the destination's memory port busy", poll_busy,
-     [FINAL, REFERENCE]),
+     TIMED + [REFERENCE]),
     ("dma_poll_restart", "a channel started again once DONE reads 1", poll_restart,
-     [FINAL, REFERENCE]),
+     TIMED + [REFERENCE]),
     ("dma_poll_loose", "polling in loose mode beside a kernel", poll_loose,
-     [FINAL, REFERENCE]),
+     TIMED + [REFERENCE]),
     ("dma_poll_early", "a poll too soon after START, a program error", poll_early,
-     [FINAL]),
-    ("dma_poll_stop_next", "STOP one cycle after START", poll_stop_next, [FINAL]),
+     TIMED),
+    ("dma_poll_stop_next", "STOP one cycle after START", poll_stop_next, TIMED),
     ("dma_discard", "errors and STOP on many bursts, then clean transfers", discard,
-     [FINAL]),
-    ("dma_irq_done", "the done interrupt", irq_done, [FINAL, LATE]),
+     TIMED),
+    ("dma_irq_done", "the done interrupt", irq_done, TIMED + [LATE]),
     ("dma_irq_axi_error", "the error interrupt from SLVERR and DECERR", irq_axi_error,
-     [FINAL]),
+     TIMED),
     ("dma_irq_invalid", "the error interrupt from an invalid descriptor", irq_invalid,
-     [FINAL]),
-    ("dma_irq_stop", "the error interrupt from STOP", irq_stop, [FINAL]),
-    ("dma_irq_two", "two done events and one interrupt entry", irq_two, [FINAL, SLOW]),
-    ("dma_irq_out", "o_irq through IRQ_OUT_EN", irq_out, [FINAL]),
+     TIMED),
+    ("dma_irq_stop", "the error interrupt from STOP", irq_stop, TIMED),
+    ("dma_irq_two", "two done events and one interrupt entry", irq_two, TIMED + [SLOW]),
+    ("dma_irq_out", "o_irq through IRQ_OUT_EN", irq_out, TIMED),
     ("dma_irq_enables", "both event enables, a second event and STOP of an idle channel",
-     irq_enables, [FINAL]),
-    ("dma_irq_lines", "lines 29 and 30 entered once each", irq_lines, [FINAL]),
-    ("dma_irq_loose", "the done interrupt while a kernel runs", irq_loose, [FINAL]),
+     irq_enables, TIMED),
+    ("dma_irq_lines", "lines 29 and 30 entered once each", irq_lines, TIMED),
+    ("dma_irq_loose", "the done interrupt while a kernel runs", irq_loose, TIMED),
 ]
 
 

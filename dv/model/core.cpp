@@ -409,6 +409,7 @@ void Model::take_trap() {
 
 int Model::run(int64_t max_cycles) {
   pc_ = start_pc_ & PC_MASK;
+  dma_preroll();
   counters_begin();
   for (cycle_ = 0;; ++cycle_) {
     if (cycle_ > max_cycles) {

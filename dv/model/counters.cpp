@@ -38,8 +38,12 @@ bool Model::counters_halted() const {
 void Model::counters_begin() {
   counters_.held = CounterValues();
   counters_.previous[CNT_HOLD_DEBUG] = 1;
+  counters_.previous[CNT_DMA_BEATS] = dma_.preroll_beats[0];
   int64_t first = cycle_;
-  for (cycle_ = -CLEAR_LEAD + 1; cycle_ < 0; ++cycle_) counters_end_cycle();
+  for (cycle_ = -CLEAR_LEAD + 1; cycle_ < 0; ++cycle_) {
+    counters_.now[CNT_DMA_BEATS] = dma_.preroll_beats[cycle_ + CLEAR_LEAD];
+    counters_end_cycle();
+  }
   cycle_ = first;
   counters_.running = true;
 }
@@ -136,6 +140,7 @@ bool Model::counters_apb_write(uint32_t offset, uint32_t value, bool before_run,
 // =============================================================================
 
 void Model::counters_dma_start(int number) {
+  if (dma_.timing) return;
   counters_.dma_channels.push_back(number);
   if (!counters_.running && counters_.beats_unknown.empty())
     counters_.beats_unknown = "a DMA channel started in the APB set-up, before the clear";
@@ -147,6 +152,13 @@ bool Model::counters_dma_beats(uint32_t &beats) {
   const CounterValues &held = counters_.held;
   beats = held.count[CNT_DMA_BEATS];
   if (!counters_.beats_unknown.empty()) return false;
+
+  // Timed by the engine, every beat up to the end of the last channel
+  if (dma_.timing) {
+    beats += counters_.previous[CNT_DMA_BEATS] + counters_.now[CNT_DMA_BEATS];
+    if (held.run) beats += uint32_t(dma_.drain_beats);
+    return true;
+  }
   uint32_t moved = 0;
   for (int number : counters_.dma_channels) {
     const DmaChannel &channel = dma_.channel[number];

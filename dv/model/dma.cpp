@@ -101,7 +101,9 @@ bool Model::dma_apb_write(uint32_t offset, uint32_t value, bool before_run,
   write.cycle = before_run ? -1 : cycle_;
   write.offset = window;
   write.value = value;
-  if (before_run) {
+  if (before_run && dma_.timing) {
+    dma_.setup_writes.push_back({sys_.setup_count - 1, write});
+  } else if (before_run) {
     dma_apply(write);
     if (fatal_) {
       problem = messages.empty() ? "DMA set-up write" : messages.back();
@@ -142,6 +144,32 @@ void Model::dma_apply(const DmaWrite &write) {
   DmaChannel &channel = dma_.channel[number];
   if (sys_.background && number >= DMA_BACKGROUND_FIRST) {
     dma_error(write, "write to a channel of the background DMA");
+    return;
+  }
+
+  if (dma_.timing) {
+    bool busy = dma_.engine.busy(number);
+    if (index < DMA_CTRL) {
+      if (!busy) channel.reg[index] = write.value & REGISTER_MASK[index];
+    } else if (index == DMA_STATUS) {
+      if (busy) return;
+      if (write.value & 2) channel.done = false;
+      if (write.value & 4) {
+        channel.failed = false;
+        channel.cause = 0;
+      }
+    } else if ((write.value & 3) == 3) {
+      dma_error(write, "START and STOP in one write");
+    } else if (write.value & 2) {
+      dma_.engine.stop(number, write.cycle);
+    } else if ((write.value & 1) && !busy) {
+      dma_start(number, write.cycle);
+      channel.start_cycle = write.cycle;
+      channel.timed = true;
+      channel.finish = DMA_NEVER;
+      channel.core_start = write.core;
+      dma_.engine.start(number, write.cycle, channel.reg, descriptor_valid(channel.reg));
+    }
     return;
   }
 
@@ -270,6 +298,10 @@ void Model::dma_start(int number, int64_t cycle) {
 // Writes of one cycle: the core's write of a register wins over the APB write
 // of the same register, and descriptor writes come before a START
 void Model::dma_cycle() {
+  if (dma_.timing) {
+    dma_timed_cycle();
+    return;
+  }
   if (dma_.final_state) {
     dma_release();
     dma_progress();
@@ -302,6 +334,7 @@ void Model::dma_cycle() {
 // =============================================================================
 
 uint32_t Model::dma_status(int number) const {
+  if (dma_.timing) return dma_timed_status(number);
   const DmaChannel &channel = dma_.channel[number];
   bool busy = dma_.final_state && channel.started && !channel.ended;
   return (busy ? 1u : 0u) | (channel.done ? 2u : 0u) | (channel.failed ? 4u : 0u) |
@@ -311,6 +344,30 @@ uint32_t Model::dma_status(int number) const {
 uint32_t Model::dma_csr_read(uint32_t number) {
   if (!DMA_BUILT) return 0;
   uint32_t window = 4 * (number - DMA_CSR_BASE);
+
+  // Timed by the engine
+  if (dma_.timing) {
+    if (window == SUMMARY_OFFSET) {
+      uint32_t summary = 0;
+      for (int channel = 0; channel < DMA_CHANNELS; ++channel) {
+        uint32_t status = dma_timed_status(channel);
+        summary |= (status & 1u) << channel;
+        summary |= ((status >> 1) & 1u) << (8 + channel);
+        summary |= ((status >> 2) & 1u) << (16 + channel);
+      }
+      return summary;
+    }
+    int channel = int(window / BLOCK_BYTES);
+    int index = int(window % BLOCK_BYTES) / 4;
+    if (channel >= DMA_CHANNELS || index >= DMA_REGISTERS) return 0;
+    const DmaChannel &state = dma_.channel[channel];
+    if (index < DMA_CTRL) return state.reg[index];
+    if (index == DMA_CTRL) {
+      if (state.core_start && state.start_cycle == cycle_) return 1;
+      return dma_timed_status(channel) & 1u;
+    }
+    return dma_timed_status(channel);
+  }
 
   // Final-state mode
   if (dma_.final_state) {
@@ -493,6 +550,10 @@ uint32_t Model::dma_first_error(const DmaChannel &channel, bool &timing) {
 // status of each channel that the program owns is logged with the halt
 void Model::dma_finish() {
   if (!DMA_BUILT) return;
+  if (dma_.timing) {
+    dma_timed_finish();
+    return;
+  }
   if (dma_.final_state) {
     for (int number : dma_.start_order) dma_.channel[number].end_cycle = cycle_;
     dma_progress();
@@ -609,6 +670,156 @@ uint32_t Model::dma_event_lines() {
   uint32_t lines = dma_.event_lines;
   dma_.event_lines = 0;
   return lines;
+}
+
+// =============================================================================
+// Timed by the engine
+// =============================================================================
+
+// STATUS reads the previous transfer up to the START, BUSY up to the finish
+// cycle F, and the end from F + 1
+uint32_t Model::dma_timed_status(int number) const {
+  const DmaChannel &channel = dma_.channel[number];
+  if (channel.timed && cycle_ <= channel.start_cycle) return channel.previous_status;
+  if (channel.timed && (channel.finish == DMA_NEVER || cycle_ <= channel.finish)) return 1;
+  return (channel.done ? 2u : 0u) | (channel.failed ? 4u : 0u) | (channel.cause << 4);
+}
+
+void Model::dma_timed_cycle() {
+  std::vector<DmaWrite> now, later;
+  for (const DmaWrite &write : dma_.writes) (write.cycle == cycle_ ? now : later).push_back(write);
+  dma_.writes.swap(later);
+  std::vector<DmaWrite> kept;
+  for (const DmaWrite &write : now) {
+    bool lost = false;
+    if (!write.core)
+      for (const DmaWrite &other : now) lost |= other.core && other.offset == write.offset;
+    if (!lost) kept.push_back(write);
+  }
+  auto late = [](const DmaWrite &write) {
+    return write.offset % BLOCK_BYTES >= 4 * DMA_CTRL ? 1 : 0;
+  };
+  std::stable_sort(kept.begin(), kept.end(), [&late](const DmaWrite &first,
+                                                      const DmaWrite &second) {
+    return late(first) < late(second);
+  });
+  for (const DmaWrite &write : kept) dma_apply(write);
+
+  // Channels that finished before this cycle give their bytes back
+  std::vector<int> order;
+  for (int number : dma_.start_order) {
+    DmaChannel &channel = dma_.channel[number];
+    if (channel.finish != DMA_NEVER && cycle_ > channel.finish) channel.started = false;
+    else order.push_back(number);
+  }
+  dma_.start_order.swap(order);
+
+  std::vector<std::pair<int64_t, uint32_t>> events;
+  for (const auto &event : dma_.events) {
+    if (event.first == cycle_) dma_.event_lines |= event.second;
+    else events.push_back(event);
+  }
+  dma_.events.swap(events);
+
+  DmaEngine &engine = dma_.engine;
+  engine.step(cycle_, sys_.vmem_free, sys_.dmem_free, sys_.ram_bad);
+
+  // Data of every burst that completed with its writes
+  for (int index : engine.completed) {
+    const DmaBurst &burst = engine.bursts[index];
+    uint64_t source_mask = burst.source_endpoint == DMA_VMEM   ? VMEM_BYTES - 1
+                           : burst.source_endpoint == DMA_DMEM ? DMEM_BYTES - 1
+                                                               : 0xFFFFFFFFULL;
+    uint64_t destination_mask = burst.destination_endpoint == DMA_VMEM   ? VMEM_BYTES - 1
+                                : burst.destination_endpoint == DMA_DMEM ? DMEM_BYTES - 1
+                                                                         : 0xFFFFFFFFULL;
+    for (uint64_t offset = 0; offset < uint64_t(burst.beats) * CHUNK; ++offset) {
+      bool defined = false;
+      uint8_t value = dma_read(burst.source_endpoint, (burst.source + offset) & source_mask,
+                               defined);
+      dma_write(burst.destination_endpoint, (burst.destination + offset) & destination_mask,
+                value, defined);
+    }
+  }
+
+  for (const DmaFinish &end : engine.finished) {
+    DmaChannel &channel = dma_.channel[end.channel];
+    channel.finish = cycle_;
+    channel.done = !end.error;
+    channel.failed = end.error;
+    channel.cause = end.cause;
+    if (end.error) dma_forget(channel);
+    uint32_t config = channel.reg[DMA_CFG];
+    uint32_t lines = 0;
+    if (channel.done && ((config >> 4) & 1)) lines |= 1u << 29;
+    if (channel.failed && ((config >> 5) & 1)) lines |= 1u << 30;
+    if (lines) dma_.events.push_back({cycle_ + 1, lines});
+  }
+
+  // Manager-port beats for CNT_DMA_BEATS, counted from the clear in E - 3
+  if (cycle_ >= -3 && cycle_ < 0) dma_.preroll_beats[cycle_ + 3] += uint32_t(engine.beats);
+  if (cycle_ >= 0) counters_.now[CNT_DMA_BEATS] += uint32_t(engine.beats);
+}
+
+// Set-up writes take their APB access cycles, three cycles apart and ending
+// 12 cycles before E, and a channel that they start runs from there
+void Model::dma_preroll() {
+  if (!dma_.timing) return;
+  if (dma_.engine.memory.settings.delay > 0) {
+    if (!dma_.setup_writes.empty()) {
+      messages.push_back("a DMA set-up write with random AXI delays, whose draws start at E - 1");
+      fatal_ = true;
+      return;
+    }
+    AxiMemory &memory = dma_.engine.memory;
+    memory.reseed();
+    memory.end_cycle(-1, false, 0, 0, 0, false, 0, 0, 0, false, false);
+    return;
+  }
+  if (dma_.setup_writes.empty()) return;
+  int64_t first = 0;
+  for (auto &entry : dma_.setup_writes) {
+    entry.second.cycle = -12 - 3 * int64_t(sys_.setup_count - 1 - entry.first);
+    dma_.writes.push_back(entry.second);
+    first = std::min(first, entry.second.cycle);
+  }
+  for (cycle_ = first; cycle_ < 0; ++cycle_) dma_timed_cycle();
+  cycle_ = 0;
+}
+
+// After the halt every port half is free, and the channels run to their end
+void Model::dma_timed_finish() {
+  int64_t halt = cycle_;
+  for (int half = 0; half < 2; ++half) sys_.vmem_free[half] = sys_.dmem_free[half] = true;
+  for (++cycle_; !dma_.engine.idle() && cycle_ < halt + 1000000; ++cycle_) {
+    dma_timed_cycle();
+    dma_.drain_beats += counters_.now[CNT_DMA_BEATS];
+    counters_.now[CNT_DMA_BEATS] = 0;
+    uint32_t lines = dma_event_lines();
+    if (lines) {
+      irq_pending_ |= lines;
+      irq_out_update(cycle_ + 1);
+    }
+  }
+  for (const auto &event : dma_.events) {
+    irq_pending_ |= event.second;
+    irq_out_update(event.first + 1);
+  }
+  dma_.events.clear();
+  if (!dma_.engine.idle()) {
+    messages.push_back("DMA channels still busy a million cycles after the halt");
+    fatal_ = true;
+  }
+  ++cycle_;
+  for (int number : dma_.start_order) dma_.channel[number].started = false;
+  dma_.start_order.clear();
+  int owned = sys_.background ? DMA_BACKGROUND_FIRST : DMA_CHANNELS;
+  for (int number = 0; number < owned; ++number) {
+    char text[16];
+    std::snprintf(text, sizeof text, "G %x %02x", number, dma_status(number));
+    log(halt, text);
+  }
+  cycle_ = halt;
 }
 
 }  // namespace mvd

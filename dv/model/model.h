@@ -304,6 +304,13 @@ class Model {
   // Compared by final state: DMA transfers end during the run
   void set_final(bool on) { dma_.final_state = on; }
 
+  // DMA timed cycle by cycle against the testbench memory with these settings
+  void set_dma_timing(bool on, const AxiSettings &settings) {
+    dma_.timing = on;
+    dma_.engine.memory.settings = settings;
+    dma_.engine.memory.reseed();
+  }
+
  private:
   // Run control
   void kill_younger();
@@ -517,6 +524,10 @@ class Model {
   void dma_kill(int64_t fault, bool precise);
   uint32_t dma_read_status(int number);
   uint32_t dma_event_lines();
+  void dma_timed_cycle();
+  void dma_timed_finish();
+  void dma_preroll();
+  uint32_t dma_timed_status(int number) const;
   void irq_out_update(int64_t cycle);
   bool irq_out_level_ = false;
 
@@ -525,6 +536,7 @@ class Model {
   void dmem_access(uint32_t address, int size, bool store);
   void system_kill(int64_t fault, bool precise);
   void system_cycle();
+  void port_halves();
   void system_halt();
   void parity_checks();
   void drain_buffers();

@@ -29,6 +29,10 @@ bool in_background_dmem(uint32_t address) {
 bool in_background_ext(uint64_t address) { return address >= BG_EXT_BASE && address < BG_EXT_END; }
 
 void Model::dmem_access(uint32_t address, int size, bool store) {
+  int half = int((address >> 15) & 1);
+  sys_.dmem_slots.push_back({issue_, half, store});
+  if (store) sys_.dmem_committing.push_back({issue_, half, true});
+
   std::vector<uint32_t> bytes;
   for (int k = 0; k < size; ++k) bytes.push_back(address + uint32_t(k));
   watch_access(false, store, bytes);
@@ -104,6 +108,12 @@ void Model::system_kill(int64_t fault, bool precise) {
   };
   sys_.checks.erase(std::remove_if(sys_.checks.begin(), sys_.checks.end(), younger_load),
                     sys_.checks.end());
+  sys_.dmem_slots.erase(std::remove_if(sys_.dmem_slots.begin(), sys_.dmem_slots.end(), late_slot),
+                        sys_.dmem_slots.end());
+  auto younger_slot = [&younger](const SlotUse &slot) { return younger(slot.issue, 0); };
+  sys_.dmem_committing.erase(std::remove_if(sys_.dmem_committing.begin(),
+                                            sys_.dmem_committing.end(), younger_slot),
+                             sys_.dmem_committing.end());
   auto killed_csrw = [fault](const DmaWrite &write) { return write.core && write.issue >= fault; };
   dma_.writes.erase(std::remove_if(dma_.writes.begin(), dma_.writes.end(), killed_csrw),
                     dma_.writes.end());
@@ -191,6 +201,7 @@ void Model::drain_buffers() {
 // =============================================================================
 
 bool Model::apb_write(uint32_t offset, uint32_t value, bool before_run, std::string &problem) {
+  if (before_run) ++sys_.setup_count;
   // Run control and the debug group
   if (offset == APB_CTRL || offset == APB_START_PC || debug_group(offset))
     return debug_apb_write(offset, value, before_run, problem);
@@ -233,8 +244,34 @@ void Model::apb_events() {
   }
 }
 
+// A half is free for the DMA when no core access is at age 2 on it and its
+// store buffer is empty. A DMEM store leaves its slot to the buffer.
+void Model::port_halves() {
+  for (int half = 0; half < 2; ++half) {
+    bool vmem_used = false, dmem_load = false;
+    for (const SlotUse &slot : sys_.slots)
+      vmem_used |= slot.issue + 2 == cycle_ && slot.half == half;
+    for (const SlotUse &slot : sys_.dmem_slots)
+      dmem_load |= slot.issue + 2 == cycle_ && slot.half == half && !slot.store;
+    sys_.vmem_free[half] = !vmem_used && sys_.buffer[half].empty();
+    sys_.dmem_free[half] = !dmem_load && sys_.dmem_buffer[half] == 0;
+    if (!dmem_load && sys_.dmem_buffer[half] > 0) --sys_.dmem_buffer[half];
+  }
+
+  std::vector<SlotUse> waiting;
+  for (const SlotUse &store : sys_.dmem_committing) {
+    if (store.issue + 4 == cycle_) ++sys_.dmem_buffer[store.half];
+    else waiting.push_back(store);
+  }
+  sys_.dmem_committing.swap(waiting);
+  auto past = [this](const SlotUse &slot) { return slot.issue + 2 <= cycle_; };
+  sys_.dmem_slots.erase(std::remove_if(sys_.dmem_slots.begin(), sys_.dmem_slots.end(), past),
+                        sys_.dmem_slots.end());
+}
+
 // Called once a cycle after the commits of the cycle
 void Model::system_cycle() {
+  port_halves();
   parity_checks();
   drain_buffers();
   apb_events();

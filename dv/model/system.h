@@ -9,6 +9,8 @@
 #include <string>
 #include <vector>
 
+#include "dma_engine.h"
+
 namespace mvd {
 
 // =============================================================================
@@ -137,6 +139,11 @@ struct DmaChannel {
   bool ended = false;
   bool stopped = false;
   uint32_t previous_status = 0;
+
+  // Timed by the engine: the finish cycle F, and a START by csrw
+  bool timed = false;
+  int64_t finish = DMA_NEVER;
+  bool core_start = false;
 };
 
 // A read of STATUS or SUMMARY that saw a channel end
@@ -155,6 +162,16 @@ struct Dma {
   bool final_state = false;
   uint32_t event_lines = 0;
   std::vector<DmaRelease> releases;
+
+  // Timed by the engine: set-up writes by their place in the set-up, events
+  // by the cycle of their pulse, and the manager-port beats from E - 3
+  bool timing = false;
+  DmaEngine engine;
+  std::vector<std::pair<int, DmaWrite>> setup_writes;
+  std::vector<std::pair<int64_t, uint32_t>> events;
+  uint64_t beats = 0;
+  uint32_t preroll_beats[3] = {};
+  uint64_t drain_beats = 0;
 };
 
 struct System {
@@ -168,6 +185,15 @@ struct System {
   std::map<uint64_t, uint8_t> ext;
   std::string trap_text;
   bool background = false;
+  int setup_count = 0;
+
+  // Port halves that the core and the store buffers leave free this cycle,
+  // and the DMEM slots and store buffer levels behind them
+  bool vmem_free[2] = {true, true};
+  bool dmem_free[2] = {true, true};
+  std::vector<SlotUse> dmem_slots;
+  std::vector<SlotUse> dmem_committing;
+  int dmem_buffer[2] = {0, 0};
 };
 
 }  // namespace mvd

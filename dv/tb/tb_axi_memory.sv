@@ -8,6 +8,7 @@ module tb_axi_memory #(
 ) (
     input  logic                i_clk,
     input  logic                i_rst_n,
+    input  logic                i_reseed,
     input  logic [    ID_W-1:0] i_awid,
     input  logic [        31:0] i_awaddr,
     input  logic [         7:0] i_awlen,
@@ -97,6 +98,7 @@ module tb_axi_memory #(
   int          expect_any_run = -1;
   bit          reorder = 1'b0;
   int unsigned random_state = 32'h2545_F491;
+  int unsigned random_start = 32'h2545_F491;
   longint      cycle = 0;
   int          error_count = 0;
 
@@ -112,6 +114,7 @@ module tb_axi_memory #(
     void'($value$plusargs("axi_expect_any_run=%d", expect_any_run));
     random_state = 32'(seed) * 32'h85EB_CA6B + 32'h2545_F491;
     if (random_state == 0) random_state = 32'h2545_F491;
+    random_start = random_state;
   end
 
   function automatic int unsigned random_next();
@@ -230,6 +233,9 @@ module tb_axi_memory #(
       both_streak = 0;
       any_streak  = 0;
     end else begin
+      // The draws start again from the seed at the edge that ends cycle E - 1,
+      // so that the reference model can follow them from the run cycle on
+      if (i_reseed) random_state = random_start;
       read_beat  = o_rvalid && i_rready;
       write_beat = i_wvalid && o_wready;
 

@@ -251,6 +251,7 @@ module tb_top;
   ) u_axi_memory (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
+      .i_reseed          (run_known && cycle == run_cycle - 1),
       .i_awid            (m_awid),
       .i_awaddr          (m_awaddr),
       .i_awlen           (m_awlen),
@@ -1102,15 +1103,14 @@ module tb_top;
   // Interrupt request to the SoC
   // ===========================================================================
 
-  // Logged only in a test compared by final state, where every change of
-  // o_irq from the run cycle on is compared without its cycle
-  bit   final_state = 1'b0;
+  // Every change of o_irq from the run cycle on, logged only with +irq_out=1
+  bit   irq_out_log = 1'b0;
   logic irq_out_logged = 1'b0;
 
-  initial void'($value$plusargs("final=%d", final_state));
+  initial void'($value$plusargs("irq_out=%d", irq_out_log));
 
   always @(posedge clk) begin
-    if (final_state && log_file != 0 && rst_n && run_known && cycle >= run_cycle &&
+    if (irq_out_log && log_file != 0 && rst_n && run_known && cycle >= run_cycle &&
         irq_out !== irq_out_logged) begin
       $fwrite(log_file, "%08d O %01h\n", rel_cycle(), irq_out);
       irq_out_logged <= irq_out;

@@ -3,7 +3,8 @@
 ; dma_discard.s : errors and STOP on many bursts, then clean transfers
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 
 ; each round ends four channels with discarded bursts: a SLVERR read and a
 ; SLVERR write between AXI addresses, a DECERR write from the VMEM and a STOP

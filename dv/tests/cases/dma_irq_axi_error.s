@@ -3,7 +3,8 @@
 ; dma_irq_axi_error.s : the error interrupt from SLVERR and DECERR
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 
 ; line 30 from a SLVERR read, then from a DECERR write
     movi r20, 0x400

@@ -3,7 +3,8 @@
 ; dma_irq_done.s : the done interrupt
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 ;! plusargs +axi_latency=24
 
 ; line 29 from DONE_IE, and the handler copies the destination

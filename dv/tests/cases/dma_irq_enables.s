@@ -3,7 +3,8 @@
 ; dma_irq_enables.s : both event enables, a second event and STOP of an idle channel
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 
 ; both enables set: a clean end raises only line 29, an error only line 30
     movi r1, 0x0

@@ -3,7 +3,8 @@
 ; dma_irq_invalid.s : the error interrupt from an invalid descriptor
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 
 ; line 30 from a START with ACNT below one beat
     movi r20, 0x400

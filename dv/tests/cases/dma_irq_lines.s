@@ -3,7 +3,8 @@
 ; dma_irq_lines.s : lines 29 and 30 entered once each
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 
 ; lines 29 and 30 from two channels, each entered once on its own line
     movi r20, 0x400

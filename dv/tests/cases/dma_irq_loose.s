@@ -3,7 +3,8 @@
 ; dma_irq_loose.s : the done interrupt while a kernel runs
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 
 ; line 29 suspends a counting kernel, and rti resumes it
     movi r20, 0x400

@@ -3,7 +3,8 @@
 ; dma_irq_out.s : o_irq through IRQ_OUT_EN
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 
 ; lines 29 and 30 reach o_irq, with line 29 disabled in the core
     movi r20, 0x0

@@ -3,7 +3,8 @@
 ; dma_irq_stop.s : the error interrupt from STOP
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 
 ; line 30 from a STOP a few cycles into a long transfer
     movi r20, 0x400

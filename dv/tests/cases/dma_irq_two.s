@@ -3,7 +3,8 @@
 ; dma_irq_two.s : two done events and one interrupt entry
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 ;! plusargs +axi_delay=4 +axi_reorder=1
 
 ; two channels with DONE_IE end close together, one entry of line 29

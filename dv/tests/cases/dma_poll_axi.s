@@ -3,7 +3,8 @@
 ; dma_poll_axi.s : an AXI destination read back by a second transfer
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 ;! reference dma
 ;! plusargs +axi_delay=4 +axi_reorder=1
 

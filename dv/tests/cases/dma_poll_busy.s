@@ -3,7 +3,8 @@
 ; dma_poll_busy.s : polls that keep the destination's memory port busy
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 ;! reference dma
 
 ; polls that load from the destination's memory in every packet, so the

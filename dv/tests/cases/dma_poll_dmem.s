@@ -3,7 +3,8 @@
 ; dma_poll_dmem.s : SUMMARY polled, then the DMEM destination copied
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 ;! reference dma
 
 ; four rows from the VMEM into the DMEM, waited for on SUMMARY

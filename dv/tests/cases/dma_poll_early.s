@@ -3,7 +3,8 @@
 ; dma_poll_early.s : a poll too soon after START, a program error
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 
 ; a poll in the cycle after a second START still sees the first DONE
 ; expect error: access to DMEM byte 0x7c40 of a running DMA channel
@@ -46,6 +47,9 @@ poll_second:
 .data 0x800c0400
     .word 0x53de9943, 0x1d8f3865, 0x8cf72294, 0x27400231, 0x4bce9911, 0xadbd4106, 0xdb606b56, 0xbac32041
     .word 0x0829837f, 0xdb8e4cbe, 0x1f254d28, 0x1bdaf0da, 0xebd0b66c, 0x06e3b86e, 0xb92629e8, 0xa964d1d9
+.data 0x17c40
+    .word 0x54a292b9, 0x8f9be6f6, 0x08425e79, 0xc4422320, 0xa2807845, 0xd5973535, 0x6d594db8, 0xcd54488f
+    .word 0x3549c8f0, 0x39b6060b, 0x474c5588, 0x24789d05, 0x6edee09b, 0x1ad8b859, 0xf6fbd7c7, 0x28918463
 
 ; checked regions
 .check 0x10100 0x100

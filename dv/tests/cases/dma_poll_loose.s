@@ -3,7 +3,8 @@
 ; dma_poll_loose.s : polling in loose mode beside a kernel
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 ;! reference dma
 
 ; a kernel counts while the SU polls a transfer into the DMEM

@@ -3,7 +3,8 @@
 ; dma_poll_restart.s : a channel started again once DONE reads 1
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 ;! reference dma
 
 ; the channel started again as soon as DONE reads 1, with a new descriptor

@@ -3,7 +3,8 @@
 ; dma_poll_setup.s : a transfer started by the APB set-up
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 ;! reference dma
 
 ; a transfer started by the APB set-up, polled from the first packet

@@ -3,8 +3,9 @@
 ; dma_poll_stop_next.s : STOP one cycle after START
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
 .stim 32 apb 4a8 2
+;! background off
 
 ; STOP from APB in the cycle after START, beside a clean channel
     movi r1, 0x0

@@ -3,7 +3,8 @@
 ; dma_poll_two.s : two channels ending close together, polled
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 ;! reference dma
 ;! plusargs +axi_delay=4 +axi_reorder=1
 

@@ -3,7 +3,8 @@
 ; dma_poll_vmem.s : DONE polled, then the VMEM destination copied
 ; -----------------------------------------------------------------------------
 
-;! compare final
+;! dma timing
+;! background off
 ;! reference dma
 
 ; two rows from AXI into the VMEM
