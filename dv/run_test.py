@@ -9,7 +9,6 @@ import re
 import shlex
 import subprocess
 import sys
-from collections import Counter
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 CASES_DIR = os.path.join(ROOT, "dv", "tests", "cases")
@@ -86,11 +85,10 @@ def test_options(source):
     """Reads the ';!' lines of a program: 'background off' runs it without the
     background DMA, 'plusargs' adds simulator plusargs, 'reference dma'
     checks the DMA results with dv/dma_reference.py and its arguments, and
-    'compare final' compares the final state instead of the commit log."""
+    'dma timing' has the model time the DMA against the testbench memory."""
     background = BACKGROUND_DEFAULT
     plusargs = []
     reference = None
-    final = False
     timing = False
     with open(source) as text:
         for line in text:
@@ -103,15 +101,13 @@ def test_options(source):
                 plusargs += words[1:]
             elif words[:2] == ["reference", "dma"]:
                 reference = words[2:]
-            elif words == ["compare", "final"]:
-                final = True
             elif words == ["dma", "timing"]:
                 timing = True
             else:
                 raise TestFailure("unknown test option: %s" % line.strip())
     if timing and background:
         raise TestFailure("'dma timing' needs 'background off'")
-    return background, plusargs, reference, final, timing
+    return background, plusargs, reference, timing
 
 
 def axi_settings(plusargs, seed):
@@ -132,8 +128,7 @@ def assemble(source, prefix, work):
         raise TestFailure("assembler failed:\n" + tail(log))
 
 
-def run_model(model, prefix, work, max_cycles, background, expected=None, final=False,
-              timing=None):
+def run_model(model, prefix, work, max_cycles, background, expected=None, timing=None):
     if not os.path.exists(model):
         raise TestFailure("reference model %s not built" % model)
     log = os.path.join(work, "model.log")
@@ -142,8 +137,6 @@ def run_model(model, prefix, work, max_cycles, background, expected=None, final=
                "--stim", prefix + ".stim", "--log", os.path.join(work, "model.commit"),
                "--image", os.path.join(work, "model.img"), "--max-cycles", str(max_cycles),
                "--background", "1" if background else "0"]
-    if final:
-        command += ["--final", "1"]
     if timing:
         command += timing
     status = run(command, log, "model")
@@ -229,48 +222,6 @@ def compare(expected_path, seen_path, what):
     raise TestFailure("\n".join(report))
 
 
-# =============================================================================
-# Final-state comparison
-# =============================================================================
-
-# Events that a test compared by final state checks, without their cycle
-FINAL_KINDS = ("h", "s", "g", "o", "t")
-
-
-def final_events(path):
-    events = []
-    for line in normalized(path):
-        fields = line.split()
-        if len(fields) < 2 or fields[1] not in FINAL_KINDS:
-            continue
-        # A trap or interrupt entry counts by its cause, because EPC, ESEQ and
-        # TVAL name the packet that the end of a transfer happened to meet
-        events.append(" ".join(fields[1:3] if fields[1] == "t" else fields[1:]))
-    return sorted(events)
-
-
-def compare_final(work, sim_name, prefix):
-    """Compares the events of a program whose packet count depends on when its
-    DMA transfers end: H, S, G, O and the causes of T, without cycles."""
-    expected = final_events(os.path.join(work, "model.commit"))
-    seen = final_events(os.path.join(work, sim_name + ".commit"))
-    kinds = {event.split()[0] for event in expected}
-    if "h" not in kinds or "g" not in kinds:
-        raise TestFailure("final state: the model's log holds no H or G event")
-    with open(prefix + ".check") as source:
-        if not any(line.strip() for line in source):
-            raise TestFailure("final state: the check list is empty")
-    if expected == seen:
-        return
-    model_count, rtl_count = Counter(expected), Counter(seen)
-    report = ["final-state events differ: %d (model) and %d (RTL)" % (len(expected), len(seen))]
-    for event in sorted(set(model_count) | set(rtl_count)):
-        if model_count[event] != rtl_count[event]:
-            report.append("  %s: %d (model), %d (RTL)" % (event, model_count[event],
-                                                         rtl_count[event]))
-    raise TestFailure("\n".join(report))
-
-
 def compare_after_failure(failure, work, sim_name):
     """Adds the first log difference to a failed run, where both logs exist."""
     expected = os.path.join(work, "model.commit")
@@ -349,9 +300,9 @@ def main():
             source = source_of(args.test, work)
             prefix = os.path.join(work, args.test)
             assemble(source, prefix, work)
-            background, extra, reference, final, timing = test_options(source)
+            background, extra, reference, timing = test_options(source)
             expected = expected_error(source)
-            run_model(args.model, prefix, work, args.max_cycles, background, expected, final,
+            run_model(args.model, prefix, work, args.max_cycles, background, expected,
                       axi_settings(extra, args.seed) if timing else None)
             if expected is not None:
                 check_model_error(expected, work)
@@ -361,19 +312,14 @@ def main():
                                  "+apb=" + prefix + ".apb", "+stim=" + prefix + ".stim",
                                  "+log=" + os.path.join(work, sim_name + ".commit"),
                                  "+image=" + os.path.join(work, sim_name + ".img")]
-            if final or timing:
+            if timing:
                 plusargs.append("+irq_out=1")
             try:
                 run_simulation(args.run_cmd, plusargs, work, sim_name)
             except TestFailure as failure:
-                if final:
-                    raise
                 raise TestFailure(compare_after_failure(failure, work, sim_name))
-            if final:
-                compare_final(work, sim_name, prefix)
-            else:
-                compare(os.path.join(work, "model.commit"),
-                        os.path.join(work, sim_name + ".commit"), "commit log")
+            compare(os.path.join(work, "model.commit"), os.path.join(work, sim_name + ".commit"),
+                    "commit log")
             if not any(line.split()[1:2] == ["h"]
                        for line in normalized(os.path.join(work, "model.commit"))):
                 raise TestFailure("commit logs hold no halt event")

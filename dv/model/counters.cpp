@@ -203,8 +203,7 @@ void Model::counters_halt() {
   for (int index = 0; index < CNT_DMA_BEATS; ++index)
     emit_value(CSR_CNT_FIRST + uint32_t(index), values.count[index]);
 
-  // A test compared by final state does not compare K events
-  if (sys_.background || dma_.final_state) return;
+  if (sys_.background) return;
   uint32_t beats = 0;
   if (!counters_dma_beats(beats)) {
     messages.push_back("CNT_DMA_BEATS is not fixed without the background DMA: " +

@@ -163,7 +163,7 @@ void Model::dma_apply(const DmaWrite &write) {
     } else if (write.value & 2) {
       dma_.engine.stop(number, write.cycle);
     } else if ((write.value & 1) && !busy) {
-      dma_start(number, write.cycle);
+      dma_start(number);
       channel.start_cycle = write.cycle;
       channel.timed = true;
       channel.finish = DMA_NEVER;
@@ -198,15 +198,7 @@ void Model::dma_apply(const DmaWrite &write) {
   }
 
   if (write.value & 2) {
-    if (!dma_.final_state) {
-      dma_error(write, "STOP of a channel leaves its data unknown, so it is not modelled");
-      return;
-    }
-    if (write.value & 1) {
-      dma_error(write, "START and STOP in one write");
-      return;
-    }
-    dma_stop(write, number);
+    dma_error(write, "STOP of a channel leaves its data unknown, so it is not modelled");
     return;
   }
   if (!(write.value & 1)) return;
@@ -214,25 +206,14 @@ void Model::dma_apply(const DmaWrite &write) {
     dma_error(write, "START of a channel that may still run");
     return;
   }
-  dma_start(number, write.cycle);
+  dma_start(number);
 }
 
-// A channel runs from its START to an unknown cycle, so the model holds its
-// bytes until the halt and moves them then. Compared by final state, it moves
-// them in its end cycle and holds them until the program has seen the end.
-void Model::dma_start(int number, int64_t cycle) {
+// Without the engine a channel runs from its START to an unknown cycle, so
+// the model holds its bytes until the halt and moves them then.
+void Model::dma_start(int number) {
   DmaChannel &channel = dma_.channel[number];
   channel.previous_status = dma_status(number);
-  channel.start_cycle = cycle_;
-  channel.ended = false;
-  channel.stopped = false;
-
-  // No endpoint takes more than 64 bytes a cycle, so this is the first cycle
-  // in which DONE can read 1. A channel started by the set-up ends at once.
-  uint64_t bytes = uint64_t(channel.reg[DMA_ACNT]) * channel.reg[DMA_BCNT] * channel.reg[DMA_CCNT];
-  channel.end_cycle = cycle < 0 ? 0 : cycle_ + 1;
-  if (cycle >= 0 && descriptor_valid(channel.reg)) channel.end_cycle += int64_t((bytes + 63) / 64);
-
   channel.started = true;
   channel.done = false;
   channel.failed = false;
@@ -302,11 +283,6 @@ void Model::dma_cycle() {
     dma_timed_cycle();
     return;
   }
-  if (dma_.final_state) {
-    dma_release();
-    dma_progress();
-  }
-
   std::vector<DmaWrite> now, later;
   for (const DmaWrite &write : dma_.writes) (write.cycle == cycle_ ? now : later).push_back(write);
   dma_.writes.swap(later);
@@ -336,8 +312,7 @@ void Model::dma_cycle() {
 uint32_t Model::dma_status(int number) const {
   if (dma_.timing) return dma_timed_status(number);
   const DmaChannel &channel = dma_.channel[number];
-  bool busy = dma_.final_state && channel.started && !channel.ended;
-  return (busy ? 1u : 0u) | (channel.done ? 2u : 0u) | (channel.failed ? 4u : 0u) |
+  return (channel.done ? 2u : 0u) | (channel.failed ? 4u : 0u) |
          (channel.cause << 4);
 }
 
@@ -367,30 +342,6 @@ uint32_t Model::dma_csr_read(uint32_t number) {
       return dma_timed_status(channel) & 1u;
     }
     return dma_timed_status(channel);
-  }
-
-  // Final-state mode
-  if (dma_.final_state) {
-    if (window == SUMMARY_OFFSET) {
-      uint32_t summary = 0;
-      for (int channel = 0; channel < DMA_CHANNELS; ++channel) {
-        uint32_t status = dma_read_status(channel);
-        summary |= (status & 1u) << channel;
-        summary |= ((status >> 1) & 1u) << (8 + channel);
-        summary |= ((status >> 2) & 1u) << (16 + channel);
-      }
-      return summary;
-    }
-    int channel = int(window / BLOCK_BYTES);
-    int index = int(window % BLOCK_BYTES) / 4;
-    if (channel >= DMA_CHANNELS || index >= DMA_REGISTERS) return 0;
-    if (index < DMA_CTRL) return dma_.channel[channel].reg[index];
-    if (index == DMA_CTRL) {
-      const DmaChannel &state = dma_.channel[channel];
-      if (state.started && state.start_cycle == cycle_) return 0;
-      return state.started && !state.ended ? 1u : 0u;
-    }
-    return dma_read_status(channel);
   }
 
   if (window == SUMMARY_OFFSET) {
@@ -554,14 +505,8 @@ void Model::dma_finish() {
     dma_timed_finish();
     return;
   }
-  if (dma_.final_state) {
-    for (int number : dma_.start_order) dma_.channel[number].end_cycle = cycle_;
-    dma_progress();
-    irq_pending_ |= dma_event_lines();
-    irq_out_update(cycle_);
-  }
   for (int number : dma_.start_order) {
-    if (!dma_.final_state) dma_transfer(number);
+    dma_transfer(number);
     dma_.channel[number].started = false;
   }
   dma_.start_order.clear();
@@ -588,83 +533,8 @@ bool Model::dma_owns(uint32_t endpoint, uint64_t address, bool write) const {
 }
 
 // =============================================================================
-// Final-state mode
+// Events
 // =============================================================================
-
-// A read returns the status held during its cycle, so the read in the cycle
-// of a START still sees the channel's previous transfer
-uint32_t Model::dma_read_status(int number) {
-  const DmaChannel &channel = dma_.channel[number];
-  if (sys_.background && number >= DMA_BACKGROUND_FIRST) return 0;
-  if (channel.started && channel.start_cycle == cycle_) return channel.previous_status;
-  if (channel.started && channel.ended) dma_.releases.push_back({issue_, number});
-  return dma_status(number);
-}
-
-// The packets after a read that saw DONE or ERROR own the channel's bytes again
-void Model::dma_release() {
-  std::vector<DmaRelease> waiting;
-  for (const DmaRelease &release : dma_.releases) {
-    if (release.issue >= cycle_) {
-      waiting.push_back(release);
-      continue;
-    }
-    DmaChannel &channel = dma_.channel[release.channel];
-    if (!channel.started || !channel.ended) continue;
-    channel.started = false;
-    auto &order = dma_.start_order;
-    order.erase(std::remove(order.begin(), order.end(), release.channel), order.end());
-  }
-  dma_.releases.swap(waiting);
-}
-
-void Model::dma_kill(int64_t fault, bool precise) {
-  auto younger = [fault, precise](const DmaRelease &release) {
-    return release.issue > fault || (release.issue == fault && precise);
-  };
-  dma_.releases.erase(std::remove_if(dma_.releases.begin(), dma_.releases.end(), younger),
-                      dma_.releases.end());
-}
-
-// Channels whose end cycle has come, in start order
-void Model::dma_progress() {
-  for (int number : dma_.start_order) {
-    DmaChannel &channel = dma_.channel[number];
-    if (channel.ended || channel.end_cycle > cycle_) continue;
-    if (channel.stopped) {
-      channel.failed = true;
-      channel.cause = DMA_CAUSE_STOPPED;
-      dma_forget(channel);
-    } else {
-      dma_transfer(number);
-    }
-    channel.ended = true;
-    uint32_t config = channel.reg[DMA_CFG];
-    if (channel.done && ((config >> 4) & 1)) dma_.event_lines |= 1u << 29;
-    if (channel.failed && ((config >> 5) & 1)) dma_.event_lines |= 1u << 30;
-  }
-}
-
-// A STOP is modelled only while the channel is sure to run on the design too
-void Model::dma_stop(const DmaWrite &write, int number) {
-  DmaChannel &channel = dma_.channel[number];
-  if (!channel.started) return;
-  if (channel.ended) {
-    dma_error(write, "STOP of a channel that may have ended, so its outcome depends on timing");
-    return;
-  }
-  if (write.cycle <= channel.start_cycle) {
-    dma_error(write, "STOP in the cycle of its START");
-    return;
-  }
-  bool timing = false;
-  if (dma_first_error(channel, timing)) {
-    dma_error(write, "STOP of a channel that meets an error, so its cause depends on timing");
-    return;
-  }
-  channel.stopped = true;
-  channel.end_cycle = write.cycle + 1;
-}
 
 uint32_t Model::dma_event_lines() {
   uint32_t lines = dma_.event_lines;

@@ -238,15 +238,14 @@ void Model::tiu_end_cycle() {
   irq_out_update(cycle_ + 1);
 }
 
-// o_irq is logged only in a test whose DMA is timed by the engine or compared
-// by final state
+// o_irq is logged only in a test whose DMA is timed by the engine
 void Model::irq_out_update(int64_t cycle) {
   // An entry clears its pending bit for o_irq at the end of the acknowledge
   // cycle, two cycles after the line is sampled
   uint32_t pending = irq_pending_;
   if (entry_.active && cycle <= entry_.cycle + 2) pending |= 1u << entry_.line;
   bool level = (pending & irq_out_enable_) != 0;
-  if (!(dma_.final_state || dma_.timing) || level == irq_out_level_) return;
+  if (!dma_.timing || level == irq_out_level_) return;
   irq_out_level_ = level;
   log(cycle, level ? "O 1" : "O 0");
 }

@@ -301,9 +301,6 @@ class Model {
   // The testbench runs its background DMA on channels 4 to 7
   void set_background(bool on) { sys_.background = on; }
 
-  // Compared by final state: DMA transfers end during the run
-  void set_final(bool on) { dma_.final_state = on; }
-
   // DMA timed cycle by cycle against the testbench memory with these settings
   void set_dma_timing(bool on, const AxiSettings &settings) {
     dma_.timing = on;
@@ -516,13 +513,8 @@ class Model {
   System sys_;
   Dma dma_;
 
-  // Final-state mode (dma.cpp, irq.cpp)
+  // Engine timing and events (dma.cpp, irq.cpp)
   uint32_t dma_first_error(const DmaChannel &channel, bool &timing);
-  void dma_stop(const DmaWrite &write, int number);
-  void dma_progress();
-  void dma_release();
-  void dma_kill(int64_t fault, bool precise);
-  uint32_t dma_read_status(int number);
   uint32_t dma_event_lines();
   void dma_timed_cycle();
   void dma_timed_finish();
@@ -550,7 +542,7 @@ class Model {
   void dma_finish();
   void dma_error(const DmaWrite &write, const std::string &text);
   void dma_apply(const DmaWrite &write);
-  void dma_start(int number, int64_t cycle);
+  void dma_start(int number);
   uint32_t dma_status(int number) const;
   uint8_t dma_read(uint32_t endpoint, uint64_t address, bool &defined);
   void dma_write(uint32_t endpoint, uint64_t address, uint8_t value, bool defined);

@@ -117,7 +117,6 @@ void Model::system_kill(int64_t fault, bool precise) {
   auto killed_csrw = [fault](const DmaWrite &write) { return write.core && write.issue >= fault; };
   dma_.writes.erase(std::remove_if(dma_.writes.begin(), dma_.writes.end(), killed_csrw),
                     dma_.writes.end());
-  dma_kill(fault, precise);
 }
 
 // A load whose lookup falls in this cycle takes buffered bytes unchecked and

@@ -132,24 +132,13 @@ struct DmaChannel {
   std::vector<uint64_t> source_bytes;
   std::vector<uint64_t> destination_bytes;
 
-  // Final-state mode: the transfer ends in the model's own cycle, and the
-  // program owns the bytes again once it has read DONE or ERROR
   int64_t start_cycle = -1;
-  int64_t end_cycle = -1;
-  bool ended = false;
-  bool stopped = false;
   uint32_t previous_status = 0;
 
   // Timed by the engine: the finish cycle F, and a START by csrw
   bool timed = false;
   int64_t finish = DMA_NEVER;
   bool core_start = false;
-};
-
-// A read of STATUS or SUMMARY that saw a channel end
-struct DmaRelease {
-  int64_t issue = 0;
-  int channel = 0;
 };
 
 struct Dma {
@@ -159,9 +148,7 @@ struct Dma {
   uint64_t inject_at_start = 0;
   bool inject_changed = false;
 
-  bool final_state = false;
   uint32_t event_lines = 0;
-  std::vector<DmaRelease> releases;
 
   // Timed by the engine: set-up writes by their place in the set-up, events
   // by the cycle of their pulse, and the manager-port beats from E - 3
