@@ -92,6 +92,7 @@ void Model::counters_end_cycle() {
 
 uint32_t Model::counters_read(uint32_t number) {
   const CounterValues &held = counters_.held;
+  if (number == CSR_CNT_CTRL && counters_.core_write) return counters_.core_value & CTRL_RUN;
   if (number == CSR_CNT_CTRL) return held.run ? CTRL_RUN : 0;
   if (number == CSR_CNT_CYCLE_LO) return uint32_t(held.cycle);
   if (number == CSR_CNT_CYCLE_HI) return uint32_t(held.cycle >> 32);

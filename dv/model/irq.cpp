@@ -142,7 +142,32 @@ void Model::irq_finish_entry() {
 // IRQ window
 // =============================================================================
 
+// A csrr in the commit cycle of a csrw to the same register returns the
+// register with that write applied and no other change of the cycle
 uint32_t Model::read_irq_csr(uint32_t number) {
+  uint32_t value = read_irq_register(number);
+  if (tiu_commit_cycle_ != cycle_) return value;
+  for (const auto &commit : tiu_commits_) {
+    if (commit.first != number) continue;
+    uint32_t written = commit.second;
+    if (number >= CSR_TRIG_ENTRY && number < CSR_TRIG_ENTRY + 4 * TRIGGERS) {
+      if (trigger_[(number - CSR_TRIG_ENTRY) / 4].armed) continue;
+      value = (number - CSR_TRIG_ENTRY) % 4 == 2 ? written & 0x3FFFF : written;
+      if ((number - CSR_TRIG_ENTRY) % 4 == 3) value = 0;
+      continue;
+    }
+    switch (number) {
+      case CSR_IRQ_PENDING: value &= ~written; break;
+      case CSR_IRQ_ENABLE: value = written; break;
+      case CSR_IRQ_OUT_EN: value = written & 0xE0000000u; break;
+      case CSR_TRIG_LATE: value &= ~written; break;
+      default: break;
+    }
+  }
+  return value;
+}
+
+uint32_t Model::read_irq_register(uint32_t number) {
   uint32_t ready = irq_pending_ & irq_enable_;
   if (number >= CSR_TRIG_ENTRY && number < CSR_TRIG_ENTRY + 4 * TRIGGERS) {
     const TriggerEntry &entry = trigger_[(number - CSR_TRIG_ENTRY) / 4];
@@ -178,8 +203,7 @@ uint32_t Model::read_irq_csr(uint32_t number) {
   }
 }
 
-// Window writes take effect at the end of the commit cycle, so a csrr in that
-// cycle still reads the old value
+// Window writes take effect at the end of the commit cycle
 void Model::write_irq_csr(uint32_t number, uint32_t value) {
   Write write;
   write.vis = issue_ + 4;
@@ -189,6 +213,9 @@ void Model::write_irq_csr(uint32_t number, uint32_t value) {
     if (&state != &com_) return;
     int64_t commit = cycle_;
     tiu_writes_.push_back([this, number, value, commit]() { tiu_write(number, value, commit); });
+    if (tiu_commit_cycle_ != commit) tiu_commits_.clear();
+    tiu_commit_cycle_ = commit;
+    tiu_commits_.push_back({number, value});
   };
   char text[32];
   std::snprintf(text, sizeof text, "C %03x %08x", number, value);

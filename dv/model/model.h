@@ -508,6 +508,11 @@ class Model {
   uint32_t irq_level_previous_ = 0;
   uint32_t irq_out_enable_ = 0;
   std::vector<std::function<void()>> tiu_writes_;
+  // csrw of the window committed in this cycle, which a csrr of the same
+  // register in this cycle already sees
+  std::vector<std::pair<uint32_t, uint32_t>> tiu_commits_;
+  int64_t tiu_commit_cycle_ = -1;
+  uint32_t read_irq_register(uint32_t number);
 
   // VMEM ports, parity injection, APB events and DMA (system.cpp, dma.cpp)
   System sys_;
