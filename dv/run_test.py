@@ -112,7 +112,7 @@ def test_options(source):
 
 def axi_settings(plusargs, seed):
     """Model options for the testbench memory that a program's plusargs set."""
-    options = ["--dma-timing", "1", "--seed", str(seed)]
+    options = ["--seed", str(seed)]
     names = {"axi_latency": "--axi-latency", "axi_delay": "--axi-delay",
              "axi_reorder": "--axi-reorder"}
     for plusarg in plusargs:
@@ -222,6 +222,21 @@ def compare(expected_path, seen_path, what):
     raise TestFailure("\n".join(report))
 
 
+def dma_beats_line(work, sim_name):
+    """The simulation's log, without its CNT_DMA_BEATS line when the model has
+    none, which it leaves out beside a program DMA channel or random delays."""
+    seen = os.path.join(work, sim_name + ".commit")
+    if any(line.split()[1:3] == ["k", "30d"] for line in normalized(os.path.join(work,
+                                                                           "model.commit"))):
+        return seen
+    kept = os.path.join(work, sim_name + ".compared")
+    with open(seen) as source, open(kept, "w") as out:
+        for line in source:
+            if line.lower().split()[1:3] != ["k", "30d"]:
+                out.write(line)
+    return kept
+
+
 def compare_after_failure(failure, work, sim_name):
     """Adds the first log difference to a failed run, where both logs exist."""
     expected = os.path.join(work, "model.commit")
@@ -302,8 +317,9 @@ def main():
             assemble(source, prefix, work)
             background, extra, reference, timing = test_options(source)
             expected = expected_error(source)
+            memory = axi_settings(extra, args.seed)
             run_model(args.model, prefix, work, args.max_cycles, background, expected,
-                      axi_settings(extra, args.seed) if timing else None)
+                      ["--dma-timing", "1"] + memory if timing else None)
             if expected is not None:
                 check_model_error(expected, work)
                 raise ModelOnly()
@@ -314,12 +330,21 @@ def main():
                                  "+image=" + os.path.join(work, sim_name + ".img")]
             if timing:
                 plusargs.append("+irq_out=1")
+            starts = os.path.join(work, "background_starts.txt")
+            if background:
+                plusargs.append("+bg_starts=" + starts)
             try:
                 run_simulation(args.run_cmd, plusargs, work, sim_name)
             except TestFailure as failure:
                 raise TestFailure(compare_after_failure(failure, work, sim_name))
-            compare(os.path.join(work, "model.commit"), os.path.join(work, sim_name + ".commit"),
-                    "commit log")
+
+            # Run again with the background STARTs that the testbench recorded
+            seen = os.path.join(work, sim_name + ".commit")
+            if background:
+                run_model(args.model, prefix, work, args.max_cycles, background, None,
+                          ["--background-starts", starts] + memory)
+                seen = dma_beats_line(work, sim_name)
+            compare(os.path.join(work, "model.commit"), seen, "commit log")
             if not any(line.split()[1:2] == ["h"]
                        for line in normalized(os.path.join(work, "model.commit"))):
                 raise TestFailure("commit logs hold no halt event")

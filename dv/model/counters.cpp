@@ -155,7 +155,11 @@ bool Model::counters_dma_beats(uint32_t &beats) {
   if (!counters_.beats_unknown.empty()) return false;
 
   // Timed by the engine, every beat up to the end of the last channel
-  if (dma_.timing) {
+  if (dma_.timing || dma_.background_timed) {
+    if (dma_.background_timed && !counters_.dma_channels.empty()) {
+      counters_.beats_unknown = "a program DMA channel beside the background DMA";
+      return false;
+    }
     beats += counters_.previous[CNT_DMA_BEATS] + counters_.now[CNT_DMA_BEATS];
     if (held.run) beats += uint32_t(dma_.drain_beats);
     return true;
@@ -204,9 +208,11 @@ void Model::counters_halt() {
   for (int index = 0; index < CNT_DMA_BEATS; ++index)
     emit_value(CSR_CNT_FIRST + uint32_t(index), values.count[index]);
 
-  if (sys_.background) return;
+  if (sys_.background && !(dma_.background_timed && dma_.engine.memory.settings.delay == 0))
+    return;
   uint32_t beats = 0;
   if (!counters_dma_beats(beats)) {
+    if (sys_.background) return;
     messages.push_back("CNT_DMA_BEATS is not fixed without the background DMA: " +
                        counters_.beats_unknown);
     fatal_ = true;

@@ -283,6 +283,7 @@ void Model::dma_cycle() {
     dma_timed_cycle();
     return;
   }
+  dma_background_step();
   std::vector<DmaWrite> now, later;
   for (const DmaWrite &write : dma_.writes) (write.cycle == cycle_ ? now : later).push_back(write);
   dma_.writes.swap(later);
@@ -505,6 +506,7 @@ void Model::dma_finish() {
     dma_timed_finish();
     return;
   }
+  dma_background_finish();
   for (int number : dma_.start_order) {
     dma_transfer(number);
     dma_.channel[number].started = false;
@@ -634,6 +636,12 @@ void Model::dma_timed_cycle() {
 // Set-up writes take their APB access cycles, three cycles apart and ending
 // 12 cycles before E, and a channel that they start runs from there
 void Model::dma_preroll() {
+  if (dma_.background_timed && !dma_.background_starts.empty()) {
+    for (cycle_ = std::min<int64_t>(dma_.background_starts.front().first, 0); cycle_ < 0;
+         ++cycle_)
+      dma_background_step();
+    cycle_ = 0;
+  }
   if (!dma_.timing) return;
   if (dma_.engine.memory.settings.delay > 0) {
     if (!dma_.setup_writes.empty()) {
@@ -689,6 +697,59 @@ void Model::dma_timed_finish() {
     std::snprintf(text, sizeof text, "G %x %02x", number, dma_status(number));
     log(halt, text);
   }
+  cycle_ = halt;
+}
+
+// =============================================================================
+// Background channels
+// =============================================================================
+
+// The testbench's descriptors of channels 4 to 7, which move their region
+// eight times over
+static void background_registers(int number, uint32_t *reg) {
+  static const uint32_t SOURCE[4] = {0x8E000000, 0x18000, 0x8E020000, 0x5000};
+  static const uint32_t TARGET[4] = {0x38000, 0x8E010000, 0xD000, 0x8E030000};
+  static const uint32_t BYTES[4] = {4096, 4096, 2048, 2048};
+  static const uint32_t CONFIG[4] = {0x4, 0x1, 0x8, 0x2};
+  int index = number - DMA_BACKGROUND_FIRST;
+  for (int field = 0; field < DMA_REGISTERS; ++field) reg[field] = 0;
+  reg[DMA_SRC] = SOURCE[index];
+  reg[DMA_DST] = TARGET[index];
+  reg[DMA_ACNT] = BYTES[index];
+  reg[DMA_BCNT] = 1;
+  reg[DMA_CCNT] = 8;
+  reg[DMA_CFG] = CONFIG[index];
+}
+
+// Only the beats of the background channels are counted, so a program channel
+// or random delays on the manager port leave CNT_DMA_BEATS unknown
+void Model::dma_background_step() {
+  if (!dma_.background_timed) return;
+  auto &starts = dma_.background_starts;
+  DmaEngine &engine = dma_.engine;
+  while (dma_.background_next < starts.size() && starts[dma_.background_next].first <= cycle_) {
+    const auto &start = starts[dma_.background_next++];
+    if (start.first != cycle_ || engine.busy(start.second)) continue;
+    uint32_t reg[DMA_REGISTERS];
+    background_registers(start.second, reg);
+    engine.start(start.second, cycle_, reg, true);
+  }
+  engine.step(cycle_, sys_.vmem_free, sys_.dmem_free, sys_.ram_bad);
+  if (cycle_ >= -3 && cycle_ < 0) dma_.preroll_beats[cycle_ + 3] += uint32_t(engine.beats);
+  if (cycle_ >= 0) counters_.now[CNT_DMA_BEATS] += uint32_t(engine.beats);
+}
+
+void Model::dma_background_finish() {
+  if (!dma_.background_timed) return;
+  int64_t halt = cycle_;
+  for (int half = 0; half < 2; ++half) sys_.vmem_free[half] = sys_.dmem_free[half] = true;
+  for (++cycle_; cycle_ < halt + 10000000; ++cycle_) {
+    if (dma_.engine.idle() && dma_.background_next >= dma_.background_starts.size()) break;
+    dma_background_step();
+    dma_.drain_beats += counters_.now[CNT_DMA_BEATS];
+    counters_.now[CNT_DMA_BEATS] = 0;
+  }
+  if (!dma_.engine.idle()) counters_.beats_unknown = "background channels still busy";
   cycle_ = halt;
 }
 

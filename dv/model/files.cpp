@@ -132,6 +132,29 @@ bool Model::read_apb(const std::string &path) {
   });
 }
 
+bool Model::read_background_starts(const std::string &path) {
+  std::ifstream file(path);
+  if (!file) {
+    messages.push_back("cannot open " + path);
+    return false;
+  }
+  long long cycle = 0;
+  int channel = 0;
+  while (file >> cycle >> channel) {
+    if (channel < DMA_BACKGROUND_FIRST || channel >= DMA_CHANNELS) {
+      messages.push_back(path + ": background START of channel " + std::to_string(channel));
+      return false;
+    }
+    dma_.background_starts.push_back({cycle, channel});
+  }
+  if (!file.eof()) {
+    messages.push_back(path + ": unparsed line");
+    return false;
+  }
+  dma_.background_timed = true;
+  return true;
+}
+
 bool Model::read_stim(const std::string &path) {
   std::ifstream file(path);
   if (!file) {

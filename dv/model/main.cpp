@@ -91,6 +91,7 @@ void usage() {
                "                 [--stim F.stim] --log OUT.log --image OUT.img [--max-cycles N]\n"
                "                 [--background 0|1] [--dma-timing 0|1]\n"
                "                 [--axi-latency N] [--axi-delay N] [--axi-reorder 0|1] [--seed N]\n"
+               "                 [--background-starts F]\n"
                "       mvd_model --self-test < operations\n");
 }
 
@@ -107,6 +108,7 @@ int main(int argc, char **argv) {
   bool background = false;
   bool dma_timing = false;
   mvd::AxiSettings axi;
+  std::string background_starts;
 
   for (int index = 1; index < argc; ++index) {
     std::string option = argv[index];
@@ -130,6 +132,7 @@ int main(int argc, char **argv) {
     else if (option == "--axi-delay") axi.delay = std::atoi(value.c_str());
     else if (option == "--axi-reorder") axi.reorder = std::atoi(value.c_str()) != 0;
     else if (option == "--seed") axi.seed = std::atoi(value.c_str());
+    else if (option == "--background-starts") background_starts = value;
     else {
       usage();
       return 1;
@@ -144,7 +147,8 @@ int main(int argc, char **argv) {
   mvd::Model model(lanes);
   model.set_background(background);
   model.set_dma_timing(dma_timing, axi);
-  bool ready = model.read_load(load) && model.read_check(check) &&
+  bool ready = (background_starts.empty() || model.read_background_starts(background_starts)) &&
+               model.read_load(load) && model.read_check(check) &&
                (apb.empty() || model.read_apb(apb)) && (stim.empty() || model.read_stim(stim));
   int status = mvd::EXIT_PROGRAM_ERROR;
   if (ready) status = model.run(max_cycles);

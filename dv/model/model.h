@@ -301,6 +301,9 @@ class Model {
   // The testbench runs its background DMA on channels 4 to 7
   void set_background(bool on) { sys_.background = on; }
 
+  // Background channels timed from the testbench's record of their STARTs
+  bool read_background_starts(const std::string &path);
+
   // DMA timed cycle by cycle against the testbench memory with these settings
   void set_dma_timing(bool on, const AxiSettings &settings) {
     dma_.timing = on;
@@ -524,6 +527,8 @@ class Model {
   void dma_timed_cycle();
   void dma_timed_finish();
   void dma_preroll();
+  void dma_background_step();
+  void dma_background_finish();
   uint32_t dma_timed_status(int number) const;
   void irq_out_update(int64_t cycle);
   bool irq_out_level_ = false;

@@ -159,6 +159,11 @@ struct Dma {
   uint64_t beats = 0;
   uint32_t preroll_beats[3] = {};
   uint64_t drain_beats = 0;
+
+  // Background channels timed from the STARTs that the testbench recorded
+  std::vector<std::pair<int64_t, int>> background_starts;
+  size_t background_next = 0;
+  bool background_timed = false;
 };
 
 struct System {

@@ -771,6 +771,35 @@ module tb_top;
     end
   endtask
 
+  // Every START of a background channel, by its APB access cycle, written for
+  // the reference model with +bg_starts=F
+  longint bg_start_cycles[$];
+  int     bg_start_channels[$];
+
+  always @(posedge clk) begin
+    if (rst_n && psel && penable && pready && pwrite && pwdata[0] && paddr >= DMA_WINDOW
+        && paddr < DMA_WINDOW + 12'(DMA_CHANNELS * 'h40) && paddr[5:0] == REG_CTRL[5:0]
+        && int'((paddr - DMA_WINDOW) >> 6) >= BACKGROUND_FIRST) begin
+      bg_start_cycles.push_back(cycle);
+      bg_start_channels.push_back(int'((paddr - DMA_WINDOW) >> 6));
+    end
+  end
+
+  task automatic write_bg_starts();
+    string path;
+    int    file;
+    if (!$value$plusargs("bg_starts=%s", path)) return;
+    file = $fopen(path, "w");
+    if (file == 0) begin
+      $error("cannot write %s", path);
+      error_count++;
+      return;
+    end
+    foreach (bg_start_cycles[index])
+    $fwrite(file, "%0d %0d\n", bg_start_cycles[index] - run_cycle, bg_start_channels[index]);
+    $fclose(file);
+  endtask
+
   task automatic dma_wait_idle();
     logic [31:0] summary;
     int          polls;
@@ -1332,8 +1361,8 @@ module tb_top;
     end
   end
 
-  // Once every channel is idle the count must match the port. Without the
-  // background DMA the total is fixed by the program's transfers and logged.
+  // Once every channel is idle the count must match the port, and it is
+  // logged for the model.
   task automatic counters_dma_check();
     logic [31:0] value;
     longint      access;
@@ -1342,7 +1371,7 @@ module tb_top;
       $error("CNT_DMA_BEATS 0x%08h, manager port moved 0x%08h beats", value, port_beats);
       error_count++;
     end
-    if (!background_on) log_counter(APB_CNT_DMA_BEATS, value);
+    log_counter(APB_CNT_DMA_BEATS, value);
   endtask
 
   // ===========================================================================
@@ -1735,6 +1764,7 @@ module tb_top;
       $error("+background=1 needs the DMA");
       error_count++;
     end
+    write_bg_starts();
     read_back(check_path, image_path);
   endtask
 
