@@ -37,6 +37,15 @@ LONG_ACNT = 0xFFE0
 LONG_ROWS = 16
 LONG_STRIDE = 0x10000
 
+# STOP distances in packets after the START, with the endpoints of each
+# transfer. None waits for the end of the channel first.
+STOP_POINTS = [(distance, source, destination, source_endpoint, destination_endpoint)
+               for distance in (3, 4, 5, 6, 7, 8, 10, 12, 16, 20, 28, 40, 60, None)
+               for source, destination, source_endpoint, destination_endpoint in (
+                   (0x800F8000, 0x1F000, 0, 1),
+                   (0x1E000, 0x7000, 1, 2),
+                   (0x800F8000, 0x800FC000, 0, 0))]
+
 # Rounds of failing channels, enough to discard more bursts than a buffer has slots
 DISCARD_ROUNDS = 8
 
@@ -528,6 +537,30 @@ def discard(program):
     program.check(AXI_VMEM + 0x1C000, 0x1000)
 
 
+def stop_points(program):
+    program.blank("STOP at a growing distance from START, through every stage of the burst")
+    program.text("; pipeline, and once after the channel has ended")
+    program.text("    movi r6, 2")
+    for index, (distance, source, destination, source_endpoint, destination_endpoint) in \
+            enumerate(STOP_POINTS):
+        transfer = Transfer(index % 4, source_endpoint, destination_endpoint, source,
+                            destination, 0x200, 4, source_b=0x200, destination_b=0x200)
+        program.descriptors(transfer)
+        program.start(transfer)
+        if distance is None:
+            program.text(*["    nop"] * 4)
+            program.poll(transfer.channel, "stop_%d_end" % index)
+        else:
+            program.text(*["    nop"] * distance)
+        program.text("    csrw 0x%03x, r6" % csr(transfer.channel, CTRL))
+        program.poll(transfer.channel, "stop_%d" % index)
+        program.store(10, 4 * index)
+    program.text("    halt")
+    program.fill(0x800F8000, 0x800)
+    program.fill(AXI_VMEM + 0x1E000, 0x800)
+    program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
+
+
 # =============================================================================
 # Interrupts
 # =============================================================================
@@ -814,6 +847,7 @@ TESTS = [
     ("dma_poll_stop_next", "STOP one cycle after START", poll_stop_next, TIMED),
     ("dma_discard", "errors and STOP on many bursts, then clean transfers", discard,
      TIMED),
+    ("dma_stop_points", "STOP at many distances from START", stop_points, TIMED),
     ("dma_irq_done", "the done interrupt", irq_done, TIMED + [LATE]),
     ("dma_irq_axi_error", "the error interrupt from SLVERR and DECERR", irq_axi_error,
      TIMED),
