@@ -114,15 +114,27 @@ DMA completion            DONE and SUMMARY polled and the destination copied out
                           loose mode beside a kernel, a channel started again once DONE
                           reads 1 and polled too soon after (a program error), polls that
                           load from the destination's memory in every packet, STOP in the
-                          cycle after START, random AXI delays and reordering, compared by
-                          final state (``dma_poll_*``)
+                          cycle after START, random AXI delays and reordering, every
+                          STATUS value read before DONE compared in every cycle with the
+                          model's engine (``dma_poll_*``)
+DMA STOP and discards     STOP at fourteen distances from START on three endpoint pairs and   built
+                          after the end, rounds of SLVERR reads, SLVERR and DECERR writes
+                          and STOP that discard more bursts than either buffer has slots,
+                          then clean transfers through both buffers, in every cycle
+                          (``dma_stop_points``, ``dma_discard``)
 DMA interrupts            line 29 from DONE_IE with the destination copied by the handler,    built
                           line 30 from SLVERR, DECERR, an invalid descriptor and STOP, two
                           done events with one entry, lines 29 and 30 entered once each,
                           both enables on one channel, a second event with DONE still set,
                           STOP of an idle channel, line 29 while a kernel runs, ``o_irq``
                           through IRQ_OUT_EN with the line enabled in the core and not,
-                          compared by final state (``dma_irq_*``)
+                          entries and ``o_irq`` compared in every cycle (``dma_irq_*``)
+Same-cycle ``csrr``       ``csrr`` in the commit cycle of a ``csrw`` to the same register:    built
+                          descriptor, CFG, CTRL with START, without it and with STOP,
+                          STATUS W1C and SUMMARY of the DMA, IRQ_ENABLE, IRQ_SET,
+                          IRQ_PENDING W1C, IRQ_OUT_EN and a trigger entry's time and
+                          descriptor, CNT_CTRL with RUN and CLEAR (``dma_csrr_commit``,
+                          ``irq_csrr_commit``, ``cnt_csrr_commit``)
 Background DMA            channels 4 to 7 move data between the AXI memory and both halves    built
                           of the VMEM and DMEM beside every program test, checked at the
                           end
@@ -150,7 +162,8 @@ Debug counters unit       every counter against a reference with random events, 
                           (``unit_counters_s1``, ``unit_counters_vl``)
 Debug counters            every counter compared with the model at the end of every program   built
                           test, CNT_DMA_BEATS with the manager port in every test and with
-                          the model without the background DMA, ``csrr`` of every word of
+                          the model in every test without a program channel or random
+                          delays beside the background DMA, ``csrr`` of every word of
                           the window, each hold cause (``wait`` in both modes, ``start_l``,
                           full push, empty pop, refill after ``rti`` of a resident and an
                           absent kernel, halted cycles across a debug halt and RUN), issues

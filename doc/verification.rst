@@ -118,7 +118,7 @@ X      column (1), matrix (1), index (1),           MMRF write by ``mwr`` or ``v
        data (128)
 W      template (2), data (96)                      template write by ``vtm.wr``
 O      level (1)                                    ``o_irq`` changed, logged only in a test
-                                                    compared by final state (section 7.4)
+                                                    whose DMA the model times (section 7.4)
 Y      address (8), data (16)                       AXI read beat of an ``axir`` event, logged
                                                     at the event's cycle
 T      cause (2), PC (3), TVAL (8)                  trap taken, or interrupt entry
@@ -170,7 +170,8 @@ Option                          Meaning
 ``;! background off``           run without the background DMA of section 6
 ``;! plusargs <plusargs>``      add simulator plusargs, ahead of those of the runner
 ``;! reference dma <args>``     check the DMA results with ``dv/dma_reference.py``
-``;! compare final``            compare by final state (section 7.4)
+``;! dma timing``               time the DMA in the model (section 7.4), which needs
+                                ``background off``
 ==============================  ==========================================================
 
 2.9 Parity in the model
@@ -263,23 +264,34 @@ compared through its R event. A ``csrw`` of CNT_CTRL takes effect at the end of
 its commit cycle and wins over an APB write of the same cycle. A stimulus
 ``apb`` write of CNT_CTRL takes effect at the end of its access cycle.
 
-CNT_DMA_BEATS counts the background DMA, whose timing is not architected, so
-no model value exists for it while the background runs. Once every channel is
-idle after the halt, the testbench reads it and requires it to equal the beats
-that it saw on the manager port since reset, counted with the same rules for
-RUN, CLEAR and the delay of one cycle. This compares the counter with the port
-in every program test, but not with the model. In a program that runs without
-the background DMA the total is fixed by the program's transfers, so the
-testbench also logs it as a K event and the model gives ACNT / 32 x BCNT x
-CCNT beats for each AXI side of every transfer that ended with DONE (none for
-an invalid descriptor). The model reports a program error when such a total is
-not fixed: a transfer that ends with an AXI or parity error, a channel started
-in the APB set-up, or a CNT_CTRL write while a program channel may run. A
-``csrr`` of CNT_DMA_BEATS is a program error while any channel may move beats,
-which includes every program with the background DMA.
+Once every channel is idle after the halt, the testbench reads CNT_DMA_BEATS,
+requires it to equal the beats that it saw on the manager port since reset,
+counted with the same rules for RUN, CLEAR and the delay of one cycle, and
+logs it as a K event. The model gives the value in three cases, and the
+runner compares the K event wherever the model gives one:
 
-The following are not compared. A test compared by final state (section 7.4)
-compares no K event, because its packet count depends on the DMA timing. The
+* a program whose DMA the model times (section 7.4) counts every beat of the
+  model's engine;
+* a program without the background DMA and without that timing counts ACNT /
+  32 x BCNT x CCNT beats for each AXI side of every transfer that ended with
+  DONE (none for an invalid descriptor), and the model reports a program error
+  when the total is not fixed (a transfer that ends with an AXI or parity
+  error, a channel started in the APB set-up, or a CNT_CTRL write while a
+  program channel may run);
+* a program beside the background DMA counts the beats of the background
+  channels, which the model times from the STARTs that the testbench records
+  (section 6), unless the program starts a channel of its own or the manager
+  port has random delays, because neither is timed beside the background.
+
+A ``csrr`` of CNT_DMA_BEATS is a program error while any channel may move beats
+and the model does not time the DMA, which includes every program with the
+background DMA.
+
+A ``csrr`` of CNT_CTRL in the commit cycle of a ``csrw`` to it returns the
+written RUN bit, and a ``csrr`` of a counter in the commit cycle of a CLEAR
+still returns its count, which is cleared from the next cycle.
+
+The following are not compared. The
 carry of CNT_CYCLE into its upper word and the wrap of the 32-bit counters need
 2^32 cycles, and they are checked by the counter unit test only. A late trigger event between H and the reads would be
 counted by the RTL but not by the model, so a program must not leave an entry
@@ -416,25 +428,37 @@ write to channels 4 to 7, and a program DMA transfer that writes a background
 region. A program transfer may read one, and the bytes it takes from there are
 unknown to the model. The G lines then cover channels 0 to 3 only.
 
+The testbench writes the APB access cycle and the channel of every
+background START, before *E* and during the run, to a file named with
+``+bg_starts=F``. The runner passes it to a second model run after the
+simulation, which times the background channels from these cycles with the
+engine of section 7.4 and compares CNT_DMA_BEATS (section 2.11). The record is
+stimulus, like ``i_irq``: the model computes every beat and the end of every
+background transfer from it.
+
 7 DMA Results
 =============
 
 7.1 What is compared
 --------------------
 
-DMA timing is not architected. The cycle of each beat, of the DONE flag and of
-the done and error events depends on the bank cycles that the core leaves idle
-and on the AXI latency. The architected results are the register values read
-back, the final contents of every destination, the final status of every
-channel, and the packet timing of the core, which DMA traffic never changes.
-A test therefore compares the commit log, the memory image and the G lines of
-the channel status, and never the cycle of a poll. Unless the test is
-compared by final state (section 7.4), a program that reads STATUS, CTRL or
-SUMMARY of a channel that may still run, writes a register of such a channel,
-or writes STOP is reported as a program error by the model.
+The cycle of every change of STATUS, SUMMARY, CTRL.START, the done and error
+events and ``o_irq`` follows from the manager-port handshakes and the free
+port cycles of the VMEM and DMEM (Meilen-VDSP DMA Engine datasheet, section 7).
+A program that waits for a channel, by polling or by taking line 29 or 30,
+carries ``;! dma timing`` and ``;! background off``, and the model times its
+transfers cycle by cycle (section 7.4). Its commit log, memory image, G lines,
+K events and ``o_irq`` changes are then compared like those of any program.
 
-7.2 Model
----------
+A program beside the background DMA does not wait for its own transfers. The
+model moves their data at the halt (section 7.2), and the test compares the
+commit log, the memory image and the G lines. In that mode a program that
+reads STATUS, CTRL or SUMMARY of a channel that may still run, writes a
+register of such a channel, or writes STOP is reported as a program error by
+the model.
+
+7.2 Model without timing
+------------------------
 
 The model follows every write of the DMA window, from the APB set-up, from
 stimulus ``apb`` events and from ``csrw`` at its commit. In one cycle the core's
@@ -463,57 +487,51 @@ the simulation's memory image, and it fails when it compared nothing. Sources
 written by the program before the START are outside its reach, so the
 programs that it checks take their sources from the load image.
 
-7.4 Final-state comparison
---------------------------
+7.4 Timed programs
+------------------
 
-A program that polls a channel or takes line 29 or 30 issues a number of
-packets that depends on the cycle in which its transfers end, so its commit
-log cannot match the model's. Such a program carries ``;! compare final``. The
-runner then passes ``--final 1`` to the model and ``+final=1`` to the
-testbench, and it compares only results that do not depend on that cycle:
+With ``;! dma timing`` the model runs an engine written from the DMA
+datasheet, section 7: the scheduler with its round-robin pointer, slot, queue
+and credit counts, the AR queue and register, the local reader, the two sink
+queues of each buffer, the AXI write engine with its W queue and register, the
+local writer with its line writes, the turns on the buffer read ports, the VMEM
+port and the DMEM halves, error arrival, discards, STOP and the finish cycle
+*F*. STATUS and SUMMARY read BUSY from the cycle after the START to *F*, and the
+end from *F* + 1. The event sets its pending bit for *F* + 2, and ``o_irq``
+follows. The data of a burst are moved when the burst completes, and the
+destination of a channel that ends with an error becomes unknown. The source
+and destination bytes of a channel belong to it from its START to *F*, under
+the rules of section 7.2.
 
-* the memory image, which holds the program's own result words (the STATUS
-  values that it read once a channel had ended, copies of destinations made
-  after DONE read 1, counts kept by its handlers) beside the destinations;
-* the H, S and G events;
-* every T event, reduced to its cause, so an interrupt entry counts by its line;
-* the O events, which give every change of ``o_irq`` from cycle *E* on.
+The engine takes the free port halves from the model's own pipeline. A VMEM
+half is free in a cycle without a vector load or store at age 2 on it and with
+an empty store buffer. A DMEM half is free in a cycle without a scalar load at
+age 2 on it and with an empty store buffer, where a committed store waits from
+the cycle after its commit and drains in the next cycle without a load at age
+2 on its half.
 
-These events are compared as sorted lists without their cycle. A missing,
-doubled or misplaced interrupt entry, a wrong final STATUS and a wrong number of
-rises of ``o_irq`` therefore fail the test, and so does a copy that the program
-made after reading DONE if DONE read 1 before the data were in place. The test
-also fails when the model's log holds no H or G event or the check list is
-empty. The rest of the commit log is not compared. Because entries are counted,
-a program must make their number independent of timing, for example by a handler
-that waits for every channel it started and then clears the pending bit, and the
-same holds for the rises of ``o_irq``.
+The manager-port handshakes come from a model of ``tb_axi_memory`` inside the
+model, which follows the memory's process edge by edge, with the latency, delay
+and reorder settings that the program's plusargs give and the test's seed. Its
+random draws restart from the seed at the edge that ends cycle *E* - 1, in the
+memory and in the model alike, so a program with ``+axi_delay`` must not start
+a channel in the APB set-up, which the model reports. The set-up writes take
+their APB access cycles, 3 cycles apart with the last in *E* - 12, so a channel
+started by the set-up runs from there.
 
-In this mode the model ends each transfer in the first cycle in which the
-Meilen-VDSP DMA Engine datasheet, section 6.3, allows it to end: an invalid
-descriptor in the cycle after its START, and a valid transfer of *N* bytes in
-cycle *S* + 1 + *N* / 64, rounded up. A transfer started by the APB set-up ends
-in cycle 0. In its end cycle the model moves the data, sets STATUS, and pulses
-the done or error event when CFG enables it. Until the program reads the
-channel's STATUS or SUMMARY with DONE or ERROR set, the channel keeps its bytes
-and registers under the rules of section 7.2, and the bytes are released for the
-packets that issue after that read. A STOP that takes effect in a cycle after
-the START and before the channel could end is modelled, and it ends the channel
-with cause 5 and unknown destination bytes. A STOP after the program has read
-DONE or ERROR has no effect. Any other STOP is a program error, because its
-outcome depends on timing, and so is a STOP of a channel that meets an AXI or
-parity error. SUMMARY bits of the background channels read 0 in the model, so a
-program masks them before it stores a SUMMARY value.
+A ``csrr`` of a DMA register in the commit cycle of a ``csrw`` to it returns the
+register with that write applied (Meilen-VDSP DMA Engine datasheet, section 8).
+After the halt the engine runs until every channel has ended, with every port
+half free, and the G lines give the final status.
 
 7.5 Limits of the comparison
 ----------------------------
 
-Outside the final-state comparison a program cannot poll DONE, because the model
-does not know when a channel ends. A test compared by final state checks the
-data rule, the events and ``o_irq`` by their results, and never by the cycle in
-which DONE, an event or ``o_irq`` rises. The background channels share the
-manager port with the program's channels, so plusargs that slow the manager port
-slow both.
+The engine is timed only without the background DMA, so a program that waits
+for a channel runs without it. Beside the background DMA the program's own
+transfers are untimed and their beats are not compared with the model. The
+background channels share the manager port with the program's channels, so
+plusargs that slow the manager port slow both.
 
 8 FFT Benchmark
 ===============
