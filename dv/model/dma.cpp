@@ -651,7 +651,7 @@ void Model::dma_preroll() {
     }
     AxiMemory &memory = dma_.engine.memory;
     memory.reseed();
-    memory.end_cycle(-1, false, 0, 0, 0, false, 0, 0, 0, false, false);
+    memory.end_cycle(-1, false, 0, 0, 0, false, 0, 0, 0, false);
     return;
   }
   if (dma_.setup_writes.empty()) return;

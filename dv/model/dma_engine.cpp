@@ -78,9 +78,7 @@ uint32_t AxiMemory::response(uint64_t address, int beats) {
 
 // The memory's clock edge at the end of a cycle, in the order of its process
 void AxiMemory::end_cycle(int64_t cycle, bool ar, int ar_id, uint64_t ar_address, int ar_beats,
-                          bool aw, int aw_id, uint64_t aw_address, int aw_beats, bool w,
-                          bool w_last) {
-  (void)w_last;
+                          bool aw, int aw_id, uint64_t aw_address, int aw_beats, bool w) {
   if (aw) writes.push_back({aw_id, aw_beats, 0, response(aw_address, aw_beats), 0});
   if (ar) {
     Burst burst{ar_id, ar_beats, 0, response(ar_address, ar_beats), 0};
@@ -281,7 +279,6 @@ void DmaEngine::step(int64_t t, const bool *vmem_free, const bool *dmem_free,
   bool w_handshake = !w_empty_start && w_valid_from_ <= t && memory.wready;
   int ar_burst = ar_register_;
   int aw_burst = aw_register_;
-  bool w_last = w_last_;
 
   if (memory.rvalid) {
     ++beats;
@@ -346,7 +343,7 @@ void DmaEngine::step(int64_t t, const bool *vmem_free, const bool *dmem_free,
   if (axi_granted) {
     DmaBurst &burst = bursts[axi_burst_];
     bool last = axi_read_ == burst.beats - 1;
-    w_queue_.push_back({axi_burst_, last, t + 2});
+    w_queue_.push_back({axi_burst_, t + 2});
     ++axi_read_;
     ++axi_in_flight_;
     if (last) {
@@ -470,7 +467,6 @@ void DmaEngine::step(int64_t t, const bool *vmem_free, const bool *dmem_free,
   }
   if (w_register_ < 0 && !w_queue_.empty() && w_queue_.front().ready <= t) {
     w_register_ = w_queue_.front().burst;
-    w_last_ = w_queue_.front().last;
     w_valid_from_ = t + 1;
     w_queue_.pop_front();
   }
@@ -616,8 +612,7 @@ void DmaEngine::step(int64_t t, const bool *vmem_free, const bool *dmem_free,
   const DmaBurst *write = aw_handshake ? &bursts[aw_burst] : nullptr;
   memory.end_cycle(t, read != nullptr, read ? read->channel : 0, read ? read->source : 0,
                    read ? read->beats : 0, write != nullptr, write ? write->channel : 0,
-                   write ? write->destination : 0, write ? write->beats : 0, w_handshake,
-                   w_last);
+                   write ? write->destination : 0, write ? write->beats : 0, w_handshake);
 }
 
 }  // namespace mvd

@@ -66,7 +66,7 @@ struct AxiMemory {
   bool ready();
   static uint32_t response(uint64_t address, int beats);
   void end_cycle(int64_t cycle, bool ar, int ar_id, uint64_t ar_address, int ar_beats, bool aw,
-                 int aw_id, uint64_t aw_address, int aw_beats, bool w, bool w_last);
+                 int aw_id, uint64_t aw_address, int aw_beats, bool w);
 };
 
 // =============================================================================
@@ -88,9 +88,6 @@ struct DmaBurst {
 
   int64_t head_from = -1;
   int64_t marked_from = DMA_NEVER;
-  int filled_requests = 0;
-  int requests = 0;
-  int64_t last_grant = -1;
   int r_beats = 0;
   bool discarded = false;
 };
@@ -98,7 +95,6 @@ struct DmaBurst {
 struct EngineChannel {
   bool busy = false;
   int64_t start = -1;
-  int64_t check = -1;
   bool valid = false;
   std::vector<DmaBurst> plan;
   size_t next = 0;
@@ -122,7 +118,6 @@ struct LineWrite {
 
 struct WBeat {
   int burst = 0;
-  bool last = false;
   int64_t ready = 0;
 };
 
@@ -175,10 +170,8 @@ class DmaEngine {
   // Local reader
   std::deque<std::pair<int, int64_t>> reader_queue_;
   int reader_ = -1;
-  int reader_request_ = 0;
   int reader_beat_ = 0;
   int64_t reader_present_ = 0;
-  std::vector<std::pair<int64_t, int>> reader_fills_;
 
   // Sink queues by buffer and sink
   std::deque<int> queue_[2][2];
@@ -193,7 +186,6 @@ class DmaEngine {
   int64_t aw_valid_from_ = 0;
   std::deque<WBeat> w_queue_;
   int w_register_ = -1;
-  bool w_last_ = false;
   int64_t w_valid_from_ = 0;
   std::vector<int> writes_out_;
 
