@@ -37,6 +37,18 @@ LONG_ACNT = 0xFFE0
 LONG_ROWS = 16
 LONG_STRIDE = 0x10000
 
+# STOP distances in packets after the START, with the endpoints of each
+# transfer. None waits for the end of the channel first.
+STOP_POINTS = [(distance, source, destination, source_endpoint, destination_endpoint)
+               for distance in (3, 4, 5, 6, 7, 8, 10, 12, 16, 20, 28, 40, 60, None)
+               for source, destination, source_endpoint, destination_endpoint in (
+                   (0x800F8000, 0x1F000, 0, 1),
+                   (0x1E000, 0x7000, 1, 2),
+                   (0x800F8000, 0x800FC000, 0, 0))]
+
+# Rounds of failing channels, enough to discard more bursts than a buffer has slots
+DISCARD_ROUNDS = 8
+
 
 # Interrupt CSRs by the assembler's names
 CSR_NAMES = {0x006: "IVEC", 0x200: "IRQ_PENDING", 0x201: "IRQ_ENABLE", 0x204: "IRQ_OUT_EN"}
@@ -211,7 +223,7 @@ class Program:
         return "\n".join(self.lines + self.tail) + "\n"
 
 
-FINAL = "compare final"
+TIMED = ["dma timing", "background off"]
 REFERENCE = "reference dma"
 SLOW = "plusargs +axi_delay=4 +axi_reorder=1"
 LATE = "plusargs +axi_latency=24"
@@ -343,6 +355,7 @@ def poll_early(program):
     program.text("    movi r21, 0x7c40", "    ldw r20, [r21+0]", "    nop", "    nop",
                  "    stw r20, [r0+0x%x]" % RESULTS, "    halt")
     program.fill(0x800C0400, 0x40)
+    program.fill(AXI_DMEM + 0x7C40, 0x40)
     program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
 
 
@@ -478,6 +491,74 @@ def poll_stop_next(program):
     program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
     program.check(AXI_DMEM + 0x7000, 0x200)
     program.check(AXI_DMEM + 0x3400, 0x200)
+
+
+def discard(program):
+    program.blank("each round ends four channels with discarded bursts: a SLVERR read and a")
+    program.text("; SLVERR write between AXI addresses, a DECERR write from the VMEM and a STOP")
+    program.text("    movi r6, 2")
+    for index in range(DISCARD_ROUNDS):
+        step = 0x100000 * index
+        read_error = Transfer(0, AXI, AXI, 0x90000000 + step, 0x85000000 + step, 0x200, 16,
+                              source_b=0x200, destination_b=0x200)
+        write_error = Transfer(1, AXI, AXI, 0x86000000 + step, 0x91000000 + step, 0x200, 16,
+                               source_b=0x200, destination_b=0x200)
+        local_error = Transfer(2, VMEM, AXI, 0x1A000, 0xA0000000 + step, 0x200, 8,
+                               source_b=0x200, destination_b=0x200)
+        stopped = Transfer(3, AXI, AXI, 0x87000000 + step, 0x88000000 + step, LONG_ACNT,
+                           LONG_ROWS, source_b=LONG_STRIDE, destination_b=LONG_STRIDE)
+        program.descriptors(read_error, write_error, local_error, stopped)
+        program.start(read_error, write_error, local_error, stopped)
+        program.text("    nop", "    nop", "    nop", "    nop", "    csrw 0x%03x, r6" % csr(3, CTRL))
+        program.poll_summary(0xF, "round_%d" % index)
+        program.store(11, 4 * index)
+
+    program.blank("clean transfers through both buffers once every round has ended")
+    outward = Transfer(0, AXI, AXI, 0x8A000000, 0x8B000000, 0x200, 16, source_b=0x200,
+                       destination_b=0x200)
+    local = Transfer(1, VMEM, AXI, 0x1A000, 0x8C000000, 0x200, 8, source_b=0x200,
+                     destination_b=0x200)
+    inward = Transfer(2, AXI, VMEM, 0x8A000000, 0x1C000, 0x200, 8, source_b=0x200,
+                      destination_b=0x200)
+    program.descriptors(outward, local, inward)
+    program.start(outward, local, inward)
+    program.text("    nop", "    nop", "    nop", "    nop")
+    program.poll_summary(0x7, "clean")
+    program.store(11, 0x40)
+    for channel in range(4):
+        program.read_store(csr(channel, STATUS), 0x44 + 4 * channel)
+    program.text("    halt")
+    program.fill(0x8A000000, 0x2000)
+    program.fill(AXI_VMEM + 0x1A000, 0x1000)
+    program.fill(AXI_VMEM + 0x1C000, 0x1000)
+    program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
+    program.check(0x8B000000, 0x2000)
+    program.check(0x8C000000, 0x1000)
+    program.check(AXI_VMEM + 0x1C000, 0x1000)
+
+
+def stop_points(program):
+    program.blank("STOP at a growing distance from START, through every stage of the burst")
+    program.text("; pipeline, and once after the channel has ended")
+    program.text("    movi r6, 2")
+    for index, (distance, source, destination, source_endpoint, destination_endpoint) in \
+            enumerate(STOP_POINTS):
+        transfer = Transfer(index % 4, source_endpoint, destination_endpoint, source,
+                            destination, 0x200, 4, source_b=0x200, destination_b=0x200)
+        program.descriptors(transfer)
+        program.start(transfer)
+        if distance is None:
+            program.text(*["    nop"] * 4)
+            program.poll(transfer.channel, "stop_%d_end" % index)
+        else:
+            program.text(*["    nop"] * distance)
+        program.text("    csrw 0x%03x, r6" % csr(transfer.channel, CTRL))
+        program.poll(transfer.channel, "stop_%d" % index)
+        program.store(10, 4 * index)
+    program.text("    halt")
+    program.fill(0x800F8000, 0x800)
+    program.fill(AXI_VMEM + 0x1E000, 0x800)
+    program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
 
 
 # =============================================================================
@@ -746,36 +827,39 @@ def irq_loose(program):
 
 TESTS = [
     ("dma_poll_vmem", "DONE polled, then the VMEM destination copied", poll_vmem,
-     [FINAL, REFERENCE]),
+     TIMED + [REFERENCE]),
     ("dma_poll_dmem", "SUMMARY polled, then the DMEM destination copied", poll_dmem,
-     [FINAL, REFERENCE]),
+     TIMED + [REFERENCE]),
     ("dma_poll_axi", "an AXI destination read back by a second transfer", poll_axi,
-     [FINAL, REFERENCE, SLOW]),
+     TIMED + [REFERENCE, SLOW]),
     ("dma_poll_two", "two channels ending close together, polled", poll_two,
-     [FINAL, REFERENCE, SLOW]),
+     TIMED + [REFERENCE, SLOW]),
     ("dma_poll_setup", "a transfer started by the APB set-up", poll_setup,
-     [FINAL, REFERENCE]),
+     TIMED + [REFERENCE]),
     ("dma_poll_busy", "polls that keep the destination's memory port busy", poll_busy,
-     [FINAL, REFERENCE]),
+     TIMED + [REFERENCE]),
     ("dma_poll_restart", "a channel started again once DONE reads 1", poll_restart,
-     [FINAL, REFERENCE]),
+     TIMED + [REFERENCE]),
     ("dma_poll_loose", "polling in loose mode beside a kernel", poll_loose,
-     [FINAL, REFERENCE]),
+     TIMED + [REFERENCE]),
     ("dma_poll_early", "a poll too soon after START, a program error", poll_early,
-     [FINAL]),
-    ("dma_poll_stop_next", "STOP one cycle after START", poll_stop_next, [FINAL]),
-    ("dma_irq_done", "the done interrupt", irq_done, [FINAL, LATE]),
+     TIMED),
+    ("dma_poll_stop_next", "STOP one cycle after START", poll_stop_next, TIMED),
+    ("dma_discard", "errors and STOP on many bursts, then clean transfers", discard,
+     TIMED),
+    ("dma_stop_points", "STOP at many distances from START", stop_points, TIMED),
+    ("dma_irq_done", "the done interrupt", irq_done, TIMED + [LATE]),
     ("dma_irq_axi_error", "the error interrupt from SLVERR and DECERR", irq_axi_error,
-     [FINAL]),
+     TIMED),
     ("dma_irq_invalid", "the error interrupt from an invalid descriptor", irq_invalid,
-     [FINAL]),
-    ("dma_irq_stop", "the error interrupt from STOP", irq_stop, [FINAL]),
-    ("dma_irq_two", "two done events and one interrupt entry", irq_two, [FINAL, SLOW]),
-    ("dma_irq_out", "o_irq through IRQ_OUT_EN", irq_out, [FINAL]),
+     TIMED),
+    ("dma_irq_stop", "the error interrupt from STOP", irq_stop, TIMED),
+    ("dma_irq_two", "two done events and one interrupt entry", irq_two, TIMED + [SLOW]),
+    ("dma_irq_out", "o_irq through IRQ_OUT_EN", irq_out, TIMED),
     ("dma_irq_enables", "both event enables, a second event and STOP of an idle channel",
-     irq_enables, [FINAL]),
-    ("dma_irq_lines", "lines 29 and 30 entered once each", irq_lines, [FINAL]),
-    ("dma_irq_loose", "the done interrupt while a kernel runs", irq_loose, [FINAL]),
+     irq_enables, TIMED),
+    ("dma_irq_lines", "lines 29 and 30 entered once each", irq_lines, TIMED),
+    ("dma_irq_loose", "the done interrupt while a kernel runs", irq_loose, TIMED),
 ]
 
 

@@ -38,8 +38,12 @@ bool Model::counters_halted() const {
 void Model::counters_begin() {
   counters_.held = CounterValues();
   counters_.previous[CNT_HOLD_DEBUG] = 1;
+  counters_.previous[CNT_DMA_BEATS] = dma_.preroll_beats[0];
   int64_t first = cycle_;
-  for (cycle_ = -CLEAR_LEAD + 1; cycle_ < 0; ++cycle_) counters_end_cycle();
+  for (cycle_ = -CLEAR_LEAD + 1; cycle_ < 0; ++cycle_) {
+    counters_.now[CNT_DMA_BEATS] = dma_.preroll_beats[cycle_ + CLEAR_LEAD];
+    counters_end_cycle();
+  }
   cycle_ = first;
   counters_.running = true;
 }
@@ -88,6 +92,7 @@ void Model::counters_end_cycle() {
 
 uint32_t Model::counters_read(uint32_t number) {
   const CounterValues &held = counters_.held;
+  if (number == CSR_CNT_CTRL && counters_.core_write) return counters_.core_value & CTRL_RUN;
   if (number == CSR_CNT_CTRL) return held.run ? CTRL_RUN : 0;
   if (number == CSR_CNT_CYCLE_LO) return uint32_t(held.cycle);
   if (number == CSR_CNT_CYCLE_HI) return uint32_t(held.cycle >> 32);
@@ -136,6 +141,7 @@ bool Model::counters_apb_write(uint32_t offset, uint32_t value, bool before_run,
 // =============================================================================
 
 void Model::counters_dma_start(int number) {
+  if (dma_.timing) return;
   counters_.dma_channels.push_back(number);
   if (!counters_.running && counters_.beats_unknown.empty())
     counters_.beats_unknown = "a DMA channel started in the APB set-up, before the clear";
@@ -147,6 +153,17 @@ bool Model::counters_dma_beats(uint32_t &beats) {
   const CounterValues &held = counters_.held;
   beats = held.count[CNT_DMA_BEATS];
   if (!counters_.beats_unknown.empty()) return false;
+
+  // Timed by the engine, every beat up to the end of the last channel
+  if (dma_.timing || dma_.background_timed) {
+    if (dma_.background_timed && !counters_.dma_channels.empty()) {
+      counters_.beats_unknown = "a program DMA channel beside the background DMA";
+      return false;
+    }
+    beats += counters_.previous[CNT_DMA_BEATS] + counters_.now[CNT_DMA_BEATS];
+    if (held.run) beats += uint32_t(dma_.drain_beats);
+    return true;
+  }
   uint32_t moved = 0;
   for (int number : counters_.dma_channels) {
     const DmaChannel &channel = dma_.channel[number];
@@ -191,10 +208,11 @@ void Model::counters_halt() {
   for (int index = 0; index < CNT_DMA_BEATS; ++index)
     emit_value(CSR_CNT_FIRST + uint32_t(index), values.count[index]);
 
-  // A test compared by final state does not compare K events
-  if (sys_.background || dma_.final_state) return;
+  if (sys_.background && !(dma_.background_timed && dma_.engine.memory.settings.delay == 0))
+    return;
   uint32_t beats = 0;
   if (!counters_dma_beats(beats)) {
+    if (sys_.background) return;
     messages.push_back("CNT_DMA_BEATS is not fixed without the background DMA: " +
                        counters_.beats_unknown);
     fatal_ = true;

@@ -101,7 +101,9 @@ bool Model::dma_apb_write(uint32_t offset, uint32_t value, bool before_run,
   write.cycle = before_run ? -1 : cycle_;
   write.offset = window;
   write.value = value;
-  if (before_run) {
+  if (before_run && dma_.timing) {
+    dma_.setup_writes.push_back({sys_.setup_count - 1, write});
+  } else if (before_run) {
     dma_apply(write);
     if (fatal_) {
       problem = messages.empty() ? "DMA set-up write" : messages.back();
@@ -145,6 +147,32 @@ void Model::dma_apply(const DmaWrite &write) {
     return;
   }
 
+  if (dma_.timing) {
+    bool busy = dma_.engine.busy(number);
+    if (index < DMA_CTRL) {
+      if (!busy) channel.reg[index] = write.value & REGISTER_MASK[index];
+    } else if (index == DMA_STATUS) {
+      if (busy) return;
+      if (write.value & 2) channel.done = false;
+      if (write.value & 4) {
+        channel.failed = false;
+        channel.cause = 0;
+      }
+    } else if ((write.value & 3) == 3) {
+      dma_error(write, "START and STOP in one write");
+    } else if (write.value & 2) {
+      dma_.engine.stop(number, write.cycle);
+    } else if ((write.value & 1) && !busy) {
+      dma_start(number);
+      channel.start_cycle = write.cycle;
+      channel.timed = true;
+      channel.finish = DMA_NEVER;
+      channel.core_start = write.core;
+      dma_.engine.start(number, write.cycle, channel.reg, descriptor_valid(channel.reg));
+    }
+    return;
+  }
+
   if (index < DMA_CTRL) {
     if (channel.started) {
       dma_error(write, std::string("write of ") + REGISTER_NAME[index] +
@@ -170,15 +198,7 @@ void Model::dma_apply(const DmaWrite &write) {
   }
 
   if (write.value & 2) {
-    if (!dma_.final_state) {
-      dma_error(write, "STOP of a channel leaves its data unknown, so it is not modelled");
-      return;
-    }
-    if (write.value & 1) {
-      dma_error(write, "START and STOP in one write");
-      return;
-    }
-    dma_stop(write, number);
+    dma_error(write, "STOP of a channel leaves its data unknown, so it is not modelled");
     return;
   }
   if (!(write.value & 1)) return;
@@ -186,25 +206,14 @@ void Model::dma_apply(const DmaWrite &write) {
     dma_error(write, "START of a channel that may still run");
     return;
   }
-  dma_start(number, write.cycle);
+  dma_start(number);
 }
 
-// A channel runs from its START to an unknown cycle, so the model holds its
-// bytes until the halt and moves them then. Compared by final state, it moves
-// them in its end cycle and holds them until the program has seen the end.
-void Model::dma_start(int number, int64_t cycle) {
+// Without the engine a channel runs from its START to an unknown cycle, so
+// the model holds its bytes until the halt and moves them then.
+void Model::dma_start(int number) {
   DmaChannel &channel = dma_.channel[number];
   channel.previous_status = dma_status(number);
-  channel.start_cycle = cycle_;
-  channel.ended = false;
-  channel.stopped = false;
-
-  // No endpoint takes more than 64 bytes a cycle, so this is the first cycle
-  // in which DONE can read 1. A channel started by the set-up ends at once.
-  uint64_t bytes = uint64_t(channel.reg[DMA_ACNT]) * channel.reg[DMA_BCNT] * channel.reg[DMA_CCNT];
-  channel.end_cycle = cycle < 0 ? 0 : cycle_ + 1;
-  if (cycle >= 0 && descriptor_valid(channel.reg)) channel.end_cycle += int64_t((bytes + 63) / 64);
-
   channel.started = true;
   channel.done = false;
   channel.failed = false;
@@ -270,11 +279,11 @@ void Model::dma_start(int number, int64_t cycle) {
 // Writes of one cycle: the core's write of a register wins over the APB write
 // of the same register, and descriptor writes come before a START
 void Model::dma_cycle() {
-  if (dma_.final_state) {
-    dma_release();
-    dma_progress();
+  if (dma_.timing) {
+    dma_timed_cycle();
+    return;
   }
-
+  dma_background_step();
   std::vector<DmaWrite> now, later;
   for (const DmaWrite &write : dma_.writes) (write.cycle == cycle_ ? now : later).push_back(write);
   dma_.writes.swap(later);
@@ -302,9 +311,9 @@ void Model::dma_cycle() {
 // =============================================================================
 
 uint32_t Model::dma_status(int number) const {
+  if (dma_.timing) return dma_timed_status(number);
   const DmaChannel &channel = dma_.channel[number];
-  bool busy = dma_.final_state && channel.started && !channel.ended;
-  return (busy ? 1u : 0u) | (channel.done ? 2u : 0u) | (channel.failed ? 4u : 0u) |
+  return (channel.done ? 2u : 0u) | (channel.failed ? 4u : 0u) |
          (channel.cause << 4);
 }
 
@@ -312,12 +321,12 @@ uint32_t Model::dma_csr_read(uint32_t number) {
   if (!DMA_BUILT) return 0;
   uint32_t window = 4 * (number - DMA_CSR_BASE);
 
-  // Final-state mode
-  if (dma_.final_state) {
+  // Timed by the engine
+  if (dma_.timing) {
     if (window == SUMMARY_OFFSET) {
       uint32_t summary = 0;
       for (int channel = 0; channel < DMA_CHANNELS; ++channel) {
-        uint32_t status = dma_read_status(channel);
+        uint32_t status = dma_timed_status(channel);
         summary |= (status & 1u) << channel;
         summary |= ((status >> 1) & 1u) << (8 + channel);
         summary |= ((status >> 2) & 1u) << (16 + channel);
@@ -327,13 +336,13 @@ uint32_t Model::dma_csr_read(uint32_t number) {
     int channel = int(window / BLOCK_BYTES);
     int index = int(window % BLOCK_BYTES) / 4;
     if (channel >= DMA_CHANNELS || index >= DMA_REGISTERS) return 0;
-    if (index < DMA_CTRL) return dma_.channel[channel].reg[index];
+    const DmaChannel &state = dma_.channel[channel];
+    if (index < DMA_CTRL) return state.reg[index];
     if (index == DMA_CTRL) {
-      const DmaChannel &state = dma_.channel[channel];
-      if (state.started && state.start_cycle == cycle_) return 0;
-      return state.started && !state.ended ? 1u : 0u;
+      if (state.core_start && state.start_cycle == cycle_) return 1;
+      return dma_timed_status(channel) & 1u;
     }
-    return dma_read_status(channel);
+    return dma_timed_status(channel);
   }
 
   if (window == SUMMARY_OFFSET) {
@@ -493,14 +502,13 @@ uint32_t Model::dma_first_error(const DmaChannel &channel, bool &timing) {
 // status of each channel that the program owns is logged with the halt
 void Model::dma_finish() {
   if (!DMA_BUILT) return;
-  if (dma_.final_state) {
-    for (int number : dma_.start_order) dma_.channel[number].end_cycle = cycle_;
-    dma_progress();
-    irq_pending_ |= dma_event_lines();
-    irq_out_update(cycle_);
+  if (dma_.timing) {
+    dma_timed_finish();
+    return;
   }
+  dma_background_finish();
   for (int number : dma_.start_order) {
-    if (!dma_.final_state) dma_transfer(number);
+    dma_transfer(number);
     dma_.channel[number].started = false;
   }
   dma_.start_order.clear();
@@ -527,88 +535,222 @@ bool Model::dma_owns(uint32_t endpoint, uint64_t address, bool write) const {
 }
 
 // =============================================================================
-// Final-state mode
+// Events
 // =============================================================================
-
-// A read returns the status held during its cycle, so the read in the cycle
-// of a START still sees the channel's previous transfer
-uint32_t Model::dma_read_status(int number) {
-  const DmaChannel &channel = dma_.channel[number];
-  if (sys_.background && number >= DMA_BACKGROUND_FIRST) return 0;
-  if (channel.started && channel.start_cycle == cycle_) return channel.previous_status;
-  if (channel.started && channel.ended) dma_.releases.push_back({issue_, number});
-  return dma_status(number);
-}
-
-// The packets after a read that saw DONE or ERROR own the channel's bytes again
-void Model::dma_release() {
-  std::vector<DmaRelease> waiting;
-  for (const DmaRelease &release : dma_.releases) {
-    if (release.issue >= cycle_) {
-      waiting.push_back(release);
-      continue;
-    }
-    DmaChannel &channel = dma_.channel[release.channel];
-    if (!channel.started || !channel.ended) continue;
-    channel.started = false;
-    auto &order = dma_.start_order;
-    order.erase(std::remove(order.begin(), order.end(), release.channel), order.end());
-  }
-  dma_.releases.swap(waiting);
-}
-
-void Model::dma_kill(int64_t fault, bool precise) {
-  auto younger = [fault, precise](const DmaRelease &release) {
-    return release.issue > fault || (release.issue == fault && precise);
-  };
-  dma_.releases.erase(std::remove_if(dma_.releases.begin(), dma_.releases.end(), younger),
-                      dma_.releases.end());
-}
-
-// Channels whose end cycle has come, in start order
-void Model::dma_progress() {
-  for (int number : dma_.start_order) {
-    DmaChannel &channel = dma_.channel[number];
-    if (channel.ended || channel.end_cycle > cycle_) continue;
-    if (channel.stopped) {
-      channel.failed = true;
-      channel.cause = DMA_CAUSE_STOPPED;
-      dma_forget(channel);
-    } else {
-      dma_transfer(number);
-    }
-    channel.ended = true;
-    uint32_t config = channel.reg[DMA_CFG];
-    if (channel.done && ((config >> 4) & 1)) dma_.event_lines |= 1u << 29;
-    if (channel.failed && ((config >> 5) & 1)) dma_.event_lines |= 1u << 30;
-  }
-}
-
-// A STOP is modelled only while the channel is sure to run on the design too
-void Model::dma_stop(const DmaWrite &write, int number) {
-  DmaChannel &channel = dma_.channel[number];
-  if (!channel.started) return;
-  if (channel.ended) {
-    dma_error(write, "STOP of a channel that may have ended, so its outcome depends on timing");
-    return;
-  }
-  if (write.cycle <= channel.start_cycle) {
-    dma_error(write, "STOP in the cycle of its START");
-    return;
-  }
-  bool timing = false;
-  if (dma_first_error(channel, timing)) {
-    dma_error(write, "STOP of a channel that meets an error, so its cause depends on timing");
-    return;
-  }
-  channel.stopped = true;
-  channel.end_cycle = write.cycle + 1;
-}
 
 uint32_t Model::dma_event_lines() {
   uint32_t lines = dma_.event_lines;
   dma_.event_lines = 0;
   return lines;
+}
+
+// =============================================================================
+// Timed by the engine
+// =============================================================================
+
+// STATUS reads the previous transfer up to the START, BUSY up to the finish
+// cycle F, and the end from F + 1
+uint32_t Model::dma_timed_status(int number) const {
+  const DmaChannel &channel = dma_.channel[number];
+  if (channel.timed && cycle_ <= channel.start_cycle) return channel.previous_status;
+  if (channel.timed && (channel.finish == DMA_NEVER || cycle_ <= channel.finish)) return 1;
+  return (channel.done ? 2u : 0u) | (channel.failed ? 4u : 0u) | (channel.cause << 4);
+}
+
+void Model::dma_timed_cycle() {
+  std::vector<DmaWrite> now, later;
+  for (const DmaWrite &write : dma_.writes) (write.cycle == cycle_ ? now : later).push_back(write);
+  dma_.writes.swap(later);
+  std::vector<DmaWrite> kept;
+  for (const DmaWrite &write : now) {
+    bool lost = false;
+    if (!write.core)
+      for (const DmaWrite &other : now) lost |= other.core && other.offset == write.offset;
+    if (!lost) kept.push_back(write);
+  }
+  auto late = [](const DmaWrite &write) {
+    return write.offset % BLOCK_BYTES >= 4 * DMA_CTRL ? 1 : 0;
+  };
+  std::stable_sort(kept.begin(), kept.end(), [&late](const DmaWrite &first,
+                                                      const DmaWrite &second) {
+    return late(first) < late(second);
+  });
+  for (const DmaWrite &write : kept) dma_apply(write);
+
+  // Channels that finished before this cycle give their bytes back
+  std::vector<int> order;
+  for (int number : dma_.start_order) {
+    DmaChannel &channel = dma_.channel[number];
+    if (channel.finish != DMA_NEVER && cycle_ > channel.finish) channel.started = false;
+    else order.push_back(number);
+  }
+  dma_.start_order.swap(order);
+
+  std::vector<std::pair<int64_t, uint32_t>> events;
+  for (const auto &event : dma_.events) {
+    if (event.first == cycle_) dma_.event_lines |= event.second;
+    else events.push_back(event);
+  }
+  dma_.events.swap(events);
+
+  DmaEngine &engine = dma_.engine;
+  engine.step(cycle_, sys_.vmem_free, sys_.dmem_free, sys_.ram_bad);
+
+  // Data of every burst that completed with its writes
+  for (int index : engine.completed) {
+    const DmaBurst &burst = engine.bursts[index];
+    uint64_t source_mask = burst.source_endpoint == DMA_VMEM   ? VMEM_BYTES - 1
+                           : burst.source_endpoint == DMA_DMEM ? DMEM_BYTES - 1
+                                                               : 0xFFFFFFFFULL;
+    uint64_t destination_mask = burst.destination_endpoint == DMA_VMEM   ? VMEM_BYTES - 1
+                                : burst.destination_endpoint == DMA_DMEM ? DMEM_BYTES - 1
+                                                                         : 0xFFFFFFFFULL;
+    for (uint64_t offset = 0; offset < uint64_t(burst.beats) * CHUNK; ++offset) {
+      bool defined = false;
+      uint8_t value = dma_read(burst.source_endpoint, (burst.source + offset) & source_mask,
+                               defined);
+      dma_write(burst.destination_endpoint, (burst.destination + offset) & destination_mask,
+                value, defined);
+    }
+  }
+
+  for (const DmaFinish &end : engine.finished) {
+    DmaChannel &channel = dma_.channel[end.channel];
+    channel.finish = cycle_;
+    channel.done = !end.error;
+    channel.failed = end.error;
+    channel.cause = end.cause;
+    if (end.error) dma_forget(channel);
+    uint32_t config = channel.reg[DMA_CFG];
+    uint32_t lines = 0;
+    if (channel.done && ((config >> 4) & 1)) lines |= 1u << 29;
+    if (channel.failed && ((config >> 5) & 1)) lines |= 1u << 30;
+    if (lines) dma_.events.push_back({cycle_ + 1, lines});
+  }
+
+  // Manager-port beats for CNT_DMA_BEATS, counted from the clear in E - 3
+  if (cycle_ >= -3 && cycle_ < 0) dma_.preroll_beats[cycle_ + 3] += uint32_t(engine.beats);
+  if (cycle_ >= 0) counters_.now[CNT_DMA_BEATS] += uint32_t(engine.beats);
+}
+
+// Set-up writes take their APB access cycles, three cycles apart and ending
+// 12 cycles before E, and a channel that they start runs from there
+void Model::dma_preroll() {
+  if (dma_.background_timed && !dma_.background_starts.empty()) {
+    for (cycle_ = std::min<int64_t>(dma_.background_starts.front().first, 0); cycle_ < 0;
+         ++cycle_)
+      dma_background_step();
+    cycle_ = 0;
+  }
+  if (!dma_.timing) return;
+  if (dma_.engine.memory.settings.delay > 0) {
+    if (!dma_.setup_writes.empty()) {
+      messages.push_back("a DMA set-up write with random AXI delays, whose draws start at E - 1");
+      fatal_ = true;
+      return;
+    }
+    AxiMemory &memory = dma_.engine.memory;
+    memory.reseed();
+    memory.end_cycle(-1, false, 0, 0, 0, false, 0, 0, 0, false);
+    return;
+  }
+  if (dma_.setup_writes.empty()) return;
+  int64_t first = 0;
+  for (auto &entry : dma_.setup_writes) {
+    entry.second.cycle = -12 - 3 * int64_t(sys_.setup_count - 1 - entry.first);
+    dma_.writes.push_back(entry.second);
+    first = std::min(first, entry.second.cycle);
+  }
+  for (cycle_ = first; cycle_ < 0; ++cycle_) dma_timed_cycle();
+  cycle_ = 0;
+}
+
+// After the halt every port half is free, and the channels run to their end
+void Model::dma_timed_finish() {
+  int64_t halt = cycle_;
+  for (int half = 0; half < 2; ++half) sys_.vmem_free[half] = sys_.dmem_free[half] = true;
+  for (++cycle_; !dma_.engine.idle() && cycle_ < halt + 1000000; ++cycle_) {
+    dma_timed_cycle();
+    dma_.drain_beats += counters_.now[CNT_DMA_BEATS];
+    counters_.now[CNT_DMA_BEATS] = 0;
+    uint32_t lines = dma_event_lines();
+    if (lines) {
+      irq_pending_ |= lines;
+      irq_out_update(cycle_ + 1);
+    }
+  }
+  for (const auto &event : dma_.events) {
+    irq_pending_ |= event.second;
+    irq_out_update(event.first + 1);
+  }
+  dma_.events.clear();
+  if (!dma_.engine.idle()) {
+    messages.push_back("DMA channels still busy a million cycles after the halt");
+    fatal_ = true;
+  }
+  ++cycle_;
+  for (int number : dma_.start_order) dma_.channel[number].started = false;
+  dma_.start_order.clear();
+  int owned = sys_.background ? DMA_BACKGROUND_FIRST : DMA_CHANNELS;
+  for (int number = 0; number < owned; ++number) {
+    char text[16];
+    std::snprintf(text, sizeof text, "G %x %02x", number, dma_status(number));
+    log(halt, text);
+  }
+  cycle_ = halt;
+}
+
+// =============================================================================
+// Background channels
+// =============================================================================
+
+// The testbench's descriptors of channels 4 to 7, which move their region
+// eight times over
+static void background_registers(int number, uint32_t *reg) {
+  static const uint32_t SOURCE[4] = {0x8E000000, 0x18000, 0x8E020000, 0x5000};
+  static const uint32_t TARGET[4] = {0x38000, 0x8E010000, 0xD000, 0x8E030000};
+  static const uint32_t BYTES[4] = {4096, 4096, 2048, 2048};
+  static const uint32_t CONFIG[4] = {0x4, 0x1, 0x8, 0x2};
+  int index = number - DMA_BACKGROUND_FIRST;
+  for (int field = 0; field < DMA_REGISTERS; ++field) reg[field] = 0;
+  reg[DMA_SRC] = SOURCE[index];
+  reg[DMA_DST] = TARGET[index];
+  reg[DMA_ACNT] = BYTES[index];
+  reg[DMA_BCNT] = 1;
+  reg[DMA_CCNT] = 8;
+  reg[DMA_CFG] = CONFIG[index];
+}
+
+// Only the beats of the background channels are counted, so a program channel
+// or random delays on the manager port leave CNT_DMA_BEATS unknown
+void Model::dma_background_step() {
+  if (!dma_.background_timed) return;
+  auto &starts = dma_.background_starts;
+  DmaEngine &engine = dma_.engine;
+  while (dma_.background_next < starts.size() && starts[dma_.background_next].first <= cycle_) {
+    const auto &start = starts[dma_.background_next++];
+    if (start.first != cycle_ || engine.busy(start.second)) continue;
+    uint32_t reg[DMA_REGISTERS];
+    background_registers(start.second, reg);
+    engine.start(start.second, cycle_, reg, true);
+  }
+  engine.step(cycle_, sys_.vmem_free, sys_.dmem_free, sys_.ram_bad);
+  if (cycle_ >= -3 && cycle_ < 0) dma_.preroll_beats[cycle_ + 3] += uint32_t(engine.beats);
+  if (cycle_ >= 0) counters_.now[CNT_DMA_BEATS] += uint32_t(engine.beats);
+}
+
+void Model::dma_background_finish() {
+  if (!dma_.background_timed) return;
+  int64_t halt = cycle_;
+  for (int half = 0; half < 2; ++half) sys_.vmem_free[half] = sys_.dmem_free[half] = true;
+  for (++cycle_; cycle_ < halt + 10000000; ++cycle_) {
+    if (dma_.engine.idle() && dma_.background_next >= dma_.background_starts.size()) break;
+    dma_background_step();
+    dma_.drain_beats += counters_.now[CNT_DMA_BEATS];
+    counters_.now[CNT_DMA_BEATS] = 0;
+  }
+  if (!dma_.engine.idle()) counters_.beats_unknown = "background channels still busy";
+  cycle_ = halt;
 }
 
 }  // namespace mvd

@@ -301,8 +301,15 @@ class Model {
   // The testbench runs its background DMA on channels 4 to 7
   void set_background(bool on) { sys_.background = on; }
 
-  // Compared by final state: DMA transfers end during the run
-  void set_final(bool on) { dma_.final_state = on; }
+  // Background channels timed from the testbench's record of their STARTs
+  bool read_background_starts(const std::string &path);
+
+  // DMA timed cycle by cycle against the testbench memory with these settings
+  void set_dma_timing(bool on, const AxiSettings &settings) {
+    dma_.timing = on;
+    dma_.engine.memory.settings = settings;
+    dma_.engine.memory.reseed();
+  }
 
  private:
   // Run control
@@ -504,19 +511,25 @@ class Model {
   uint32_t irq_level_previous_ = 0;
   uint32_t irq_out_enable_ = 0;
   std::vector<std::function<void()>> tiu_writes_;
+  // csrw of the window committed in this cycle, which a csrr of the same
+  // register in this cycle already sees
+  std::vector<std::pair<uint32_t, uint32_t>> tiu_commits_;
+  int64_t tiu_commit_cycle_ = -1;
+  uint32_t read_irq_register(uint32_t number);
 
   // VMEM ports, parity injection, APB events and DMA (system.cpp, dma.cpp)
   System sys_;
   Dma dma_;
 
-  // Final-state mode (dma.cpp, irq.cpp)
+  // Engine timing and events (dma.cpp, irq.cpp)
   uint32_t dma_first_error(const DmaChannel &channel, bool &timing);
-  void dma_stop(const DmaWrite &write, int number);
-  void dma_progress();
-  void dma_release();
-  void dma_kill(int64_t fault, bool precise);
-  uint32_t dma_read_status(int number);
   uint32_t dma_event_lines();
+  void dma_timed_cycle();
+  void dma_timed_finish();
+  void dma_preroll();
+  void dma_background_step();
+  void dma_background_finish();
+  uint32_t dma_timed_status(int number) const;
   void irq_out_update(int64_t cycle);
   bool irq_out_level_ = false;
 
@@ -525,6 +538,7 @@ class Model {
   void dmem_access(uint32_t address, int size, bool store);
   void system_kill(int64_t fault, bool precise);
   void system_cycle();
+  void port_halves();
   void system_halt();
   void parity_checks();
   void drain_buffers();
@@ -538,7 +552,7 @@ class Model {
   void dma_finish();
   void dma_error(const DmaWrite &write, const std::string &text);
   void dma_apply(const DmaWrite &write);
-  void dma_start(int number, int64_t cycle);
+  void dma_start(int number);
   uint32_t dma_status(int number) const;
   uint8_t dma_read(uint32_t endpoint, uint64_t address, bool &defined);
   void dma_write(uint32_t endpoint, uint64_t address, uint8_t value, bool defined);
