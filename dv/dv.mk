@@ -188,3 +188,27 @@ ifeq ($(LATENCY_RUN),yes)
 endif
 	python3 dv/check_latency.py trig --min-trials 1000 \
 	  $(foreach seed,$(TRIG_LATENCY_SEEDS),--run $(LATENCY_WORK)/rand_triglat_$(seed)/work/rand_triglat_$(seed).stim:$(LATENCY_WORK)/rand_triglat_$(seed)/work/sim_main.commit:$(LATENCY_WORK)/rand_triglat_$(seed)/work/rand_triglat_$(seed).s)
+
+# ------------------------------------------------------------------------------
+# FFT seeds
+# ------------------------------------------------------------------------------
+
+# Each seed is a program fft4096_s<seed> written by the generator with its own
+# QPSK input, compared with the model like any program test. The summary then
+# reads every simulator image, and a seed that did not pass fails the target.
+FFT_SEEDS := $(shell seq 1 30)
+FFT_WORK   = $(abspath $(BUILD_DIR))/tests
+
+.PHONY: fft-seeds
+fft-seeds:
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-fft4096_s,$(FFT_SEEDS))
+	@failed=0; \
+	for seed in $(FFT_SEEDS); do \
+	  if [ "$$(cat $(RESULTS_DIR)/fft4096_s$$seed.result 2> /dev/null)" != PASS ]; then \
+	    echo "FAIL: fft4096_s$$seed did not pass"; failed=1; \
+	  fi; \
+	done; \
+	python3 dv/tests/cases/fft4096.py \
+	  $(foreach seed,$(FFT_SEEDS),--run $(seed):$(FFT_WORK)/fft4096_s$(seed)/work/fft4096_s$(seed).load:$(FFT_WORK)/fft4096_s$(seed)/work/sim_main.img) \
+	  || failed=1; \
+	exit $$failed

@@ -66,8 +66,12 @@ def known_failures():
 
 def source_of(test, work):
     generated = re.fullmatch(r"rand_([a-z]+)_(\d+)", test)
+    seeded = re.fullmatch(r"([a-z0-9]+)_s(\d+)", test)
+    if seeded and os.path.exists(os.path.join(GEN_DIR, seeded.group(1) + ".py")):
+        generated = seeded
     if generated:
-        generator = os.path.join(GEN_DIR, "rand_%s.py" % generated.group(1))
+        name = generated.group(1) if generated is seeded else "rand_" + generated.group(1)
+        generator = os.path.join(GEN_DIR, name + ".py")
         if not os.path.exists(generator):
             raise TestFailure("generator %s not found" % generator)
         source = os.path.join(work, test + ".s")
@@ -267,6 +271,9 @@ def compare_after_failure(failure, work, sim_name):
 def check_numeric(test, prefix, image, work):
     """Runs the NumPy check of a program that has one beside its source."""
     script = os.path.join(ROOT, "dv", "tests", "cases", test + ".py")
+    seeded = re.fullmatch(r"([a-z0-9]+)_s\d+", test)
+    if not os.path.exists(script) and seeded:
+        script = os.path.join(ROOT, "dv", "tests", "cases", seeded.group(1) + ".py")
     if not os.path.exists(script):
         return
     log = os.path.join(work, "numeric.log")
