@@ -173,8 +173,10 @@ Debug                     CTRL.HALT and RUN in tight mode, in loose mode with a 
                           an access in the first cycle after reset, CTRL writes without
                           effect, random halts, steps and breakpoints on coupling programs
                           (``dbg_*``, ``bus_dbg_reset``, ``rand_dbg``)
-FFT benchmark             ``fft4096`` cycles from the simulator's log and SQNR against NumPy  built
-                          over 30 seeds (seed 1 on the simulator, 2 to 30 on the model)
+FFT benchmark             ``fft4096``, the ``kb_fft`` kernel run by the sequencer: cycles     built
+                          from ``start_l`` to the last store commit in the simulator's log
+                          and SQNR against NumPy, seed 1 in ``make test`` and seeds 1 to 30
+                          on the simulator in ``make fft-seeds``
 Chained demap             demap beside the FFT within 5% of the longer kernel                 planned
 ========================  ==================================================================  ========
 

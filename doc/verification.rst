@@ -518,114 +518,148 @@ slow both.
 8 FFT Benchmark
 ===============
 
-8.1 Program
------------
+8.1 Kernel
+----------
 
 The program ``fft4096`` computes a 4096-point radix-4 FFT with block floating
-point from VMEM to VMEM. The generator ``dv/gen/fft4096.py`` builds the
-operations of the six stages, schedules them packet by packet within the
-latencies and slot rules of the Programming Model, and writes one straight-line
-program with its data. The program is committed beside its generator, and
-``make sim TEST=fft4096`` runs it like any program test, beside the background
-DMA. Samples are complex 16-bit words with the real part in bits [15:0]. The
-input is 4096 QPSK samples from seed 1 whose parts are +5820 or -5820, which is
--12 dBFS when full scale is a complex tone of amplitude 32767.
+point as one kernel, ``kb_fft``, of 90 packets. The SU sets the address
+registers and the scales, pushes 12 pointer words to the BCQ and issues
+``start_l kb_fft, 90``. The sequencer runs the whole transform from the I-Buff
+with its two loops, and the SU holds in ``wait`` until the kernel ends and then
+stores BEXP. The program runs beside the background DMA and is compared with
+the model like any program test. The generator ``dv/gen/fft4096.py`` writes the
+program, its input and its twiddle tables, and its output
+``dv/tests/cases/fft4096.s`` is committed beside it.
+
+Samples are complex 16-bit words with the real part in bits [15:0]. The
+transform is computed in place in a buffer D in VMEM half 0, with a scratch
+buffer S in half 1, both 16 KiB and aligned to 16 KiB. The output is the
+transform times 2 to the power -BEXP, in bit-reversed vector order with the
+lanes in natural order. Samples 16V to 16V + 15 of the transform are vector
+bitrev8(V) of D, so a VAGU pointer in bit-reverse mode with STEP 0x2000 reads
+the output in natural order.
 
 The program uses the memory regions of the following table.
 
-================  =====================  ==========================================
-Region            Address                Contents
-================  =====================  ==========================================
-Input             VMEM 0x00000, 16 KiB   samples in natural order
-Output            VMEM 0x04000, 16 KiB   transform in natural order, scaled
-Stage buffer      VMEM 0x20000, 16 KiB   results of stages 0, 2 and 4
-Twiddles          VMEM 0x08000, 0x24000  one copy of the vector table in each half
-Scalar twiddles   DMEM 0x0008            words for ``vcmul`` in stages 3 and 5
-Block exponent    DMEM 0x0000            BEXP at the end, read with ``csrr``
-================  =====================  ==========================================
+==========  ==========================  ============================================
+Region      Address                     Contents
+==========  ==========================  ============================================
+D           VMEM 0x00000, 16 KiB        input in natural order, then the output
+S           VMEM 0x20000, 16 KiB        results of stages 0, 2 and 4
+TB          VMEM 0x04000, 362 vectors   second-layer twiddles in the order of loading
+TA          VMEM 0x24000, 363 vectors   a zero vector, then the first-layer twiddles
+BEXP        DMEM 0x0000                 BEXP after the kernel
+==========  ==========================  ============================================
 
-The transform is the output times 2 to the power BEXP. Stages 1 and 3 write
-the output region before stage 5 overwrites it.
+The state that a caller sets before ``start_l`` is listed in the following
+table. The pointer words give the input and output pointers of each stage, so
+another buffer pair needs only other words. The twiddle pointers end past their
+tables, so they are set again for every call.
+
+==================  ====================================  ==========================
+State               Value                                 Use
+==================  ====================================  ==========================
+VA_MODE0, VA_MODE1  3 (bit-reverse), STEP 0x2000          input and output pointers
+VA_MODE2, VA_MODE3  0 (linear), ADDR TB and TA            twiddle pointers
+SC0, SC1, BEXP      1, 1 and 7                            scales of section 8.3
+BCQ                 D, S|0x37FF, S, D|0x37FF, D,          pointer words, in order
+                    S|0x37FF, S, D|0x37FF, D, S|0x0FFF,
+                    S, D|0x37FF
+==================  ====================================  ==========================
+
+The kernel writes v0 to v27, vp1 to vp5, SC0, BEXP, the sticky magnitudes,
+every MMRF word, MCFG (16x16) and VA_ADDR0 to VA_ADDR3. It reads r0 and no
+other scalar register.
 
 8.2 Stages
 ----------
 
-Each stage combines one radix-4 digit of the sample index, in groups of four
-vectors that stay in registers across both radix-2 layers. The first layer
-pairs x0 with x2 and x1 with x3 through ``vcbfly`` with the twiddle W^2j and
-the scale SC0. The second pairs the results through ``vcbfly`` with W^j and,
-for the odd outputs, -jW^j, with the scale SC1. A butterfly writes an even
-register pair, so two ``vmov`` in one packet exchange the middle results
-between the layers. Stage 0 needs no twiddles and uses ``vbfly``. After the
-last butterfly of a stage, one packet holds ``vbfp.red0`` and ``vbfp.red1``, so
-both layers of the next stage take the scale of the whole stage output and BEXP
-adds it twice. The program starts with SC0 at 0, SC1 at 1 and BEXP at 1, so
-that the second layer of stage 0 halves its results and no input part below
-2^14 saturates in stage 0.
+The sample index has the radix-4 digits n5 to n0 and the transform index the
+digits k5 to k0. Stage t combines n(5 - t) into k(t) with the twiddle
+W(4^(t+1))^(m K), where m is the combined digit and K the part of the transform
+index that the earlier stages produced. Each radix-4 butterfly is two layers of
+``vcbfly``. The first pairs x0 with x2 and x1 with x3 under W^(2K), and two
+``vmov`` in one packet exchange the middle results, because a butterfly writes
+an even register pair. The second layer uses W^K and, through the -j option,
+-jW^K. Every twiddle is loaded as a vector, one pair for each group.
 
-A vector holds 16 samples whose two lowest digits select the lane, so two
-digits must leave the lanes before the stages that combine them. Stage 0
-writes its results through the MMRF in the 4x4 order (``mrow.wr``, then
-``vst.m`` of columns), which moves the lowest digit out of the lanes. Stage 4
-reads its inputs the same way (``vld.m``, then ``mcol.rd``) for the second
-digit. Stages 1 and 5 exchange the two lane digits with ``vshuf`` between their
-layers, which also takes the place of the register exchange and leaves the
-output in natural order. A twiddle is loaded from the table as data, or formed
-by ``vcmul`` from a per-lane base vector and a scalar loaded from the DMEM,
-which moves work from the load slots to the V slots in the stages with free V
-slots. The stages are listed in the following table.
+A vector holds 16 samples, and n1 and n0 select the lane. Stages 0 to 3 and
+stage 5 share one loop of 20 packets, which stages 0 to 3 repeat under SLP0. A
+group is four vectors 4 KiB apart, read through a bit-reverse pointer, and its
+results are stored as four neighbouring vectors, so every stage moves the index
+digits one place down. Stage 4 loads 16 vectors into the MMRF as rows and reads
+them back as columns, which puts k1 and k0 into the lanes and n1 and n0 into the
+register number. The four groups of such a block then combine n1.
 
-=====  =========  ====================  ======================================
-Stage  Digit      MMRF or lanes         Twiddles
-=====  =========  ====================  ======================================
-0      d5         4x4 turn on store     none
-1      d4         lane swap             two vectors for the whole stage
-2      d3                               four pairs, each kept for 16 groups
-3      d2                               sixteen pairs, each formed by ``vcmul``
-                                        and kept for 4 groups
-4      d1         4x4 turn on load      sixteen pairs, each kept for 4 groups
-5      d0         lane swap             one pair per group, every other pair
-                                        formed by ``vcmul``
-=====  =========  ====================  ======================================
+The loops are modulo schedules. Stages 0 to 3 and 5 start a group every 5
+packets, with four groups in flight, and stage 4 starts a block every 29
+packets, which the MMRF needs between the first row write of a block and the
+next block. A stage runs 68 passes for its 64 groups (17 windows for 16 blocks)
+and has no separate prologue or epilogue. The butterflies, exchanges and stores
+of a group carry the group's own predicate, which ``vcmp`` sets from its
+first-layer twiddle. That twiddle is zero for the groups after the last, and
+the predicates start clear, so the groups before the first and after the last
+write nothing and leave the sticky magnitudes alone. Their loads read inside the
+buffer. The output pointer of a stage starts five groups back (four in stage
+4), which is why the pointer words hold S|0x37FF and S|0x0FFF. Stage 4 stores
+the registers of the previous stage for the block before its first into S at
+S + 0x0FFF to S + 0x10FE, and its own stores replace those bytes later.
 
-Each packet holds at most one access to each VMEM half. Every stage reads one
-half and writes the other, and the twiddle table has a copy in each half, so
-that a twiddle load can take the free one. The address registers are moved by
-``csrw`` in packets whose CTL slot is free.
-
-8.3 Check
----------
-
-``dv/tests/cases/fft4096.py`` takes the input from the load image and the
-output and BEXP from the simulator's memory image. It computes the SQNR
-against NumPy's double-precision FFT of the input, with the output scaled by
-2^BEXP, and requires at least 60 dB. It counts the cycles from the first packet
-issue to the last vector store commit (the M event) in the simulator's commit
-log and requires at most 2,500. It then runs the same program on the model with
-the inputs of seeds 2 to 30 and requires at least 60 dB and the same cycle
-count for each. A missing log, image or model binary fails the check.
-
-8.4 Results
+8.3 Scaling
 -----------
 
-The figures of the following table were measured with
-``make sim TEST=fft4096``, and ``make sim TEST=fft4096_vl`` gives the same in
+Stage 0 halves both layers. Every later stage halves its second layer with SC1,
+which stays 1, and scales its first layer by SC0, which ``vbfp.red0`` sets from
+the sticky magnitudes of the stage before. BEXP starts at 7 for the seven fixed
+halvings and gains SC0 at every reduce. A layer can grow a part by at most
+1 + sqrt(2), so a stage whose input stays below 2^(13 + SC0) keeps both layers
+below 2^15. No input up to full scale and no intermediate result can therefore
+saturate.
+
+8.4 Check
+---------
+
+The input is QPSK at -12 dBFS. Full scale for a complex 16-bit sample is a
+magnitude of 32767, so the samples have a magnitude of 8231 and parts of +5820
+or -5820, drawn from the seed. The check ``dv/tests/cases/fft4096.py`` takes
+the input from the load image and the output and BEXP from the simulator's
+memory image. Its measures are the following.
+
+* The SQNR is the energy of NumPy's double-precision FFT of the input over the
+  energy of its difference from the output times 2^BEXP, in dB.
+* The cycles are counted from the issue of ``start_l`` to the commit of the last
+  vector store of the kernel that writes a byte (its M event). The first kernel
+  packet issues exactly 2 cycles after ``start_l``, and the check requires an SU
+  packet in that cycle.
+
+The check requires at least 60 dB and at most 2,500 cycles, and a missing or
+unparsed file fails it. ``make sim TEST=fft4096`` runs seed 1, and
+``make fft-seeds`` runs the programs ``fft4096_s1`` to ``fft4096_s30``, each
+with the input of its seed, on the simulator in parallel with JOBS. Each is
+compared with the model, and the target prints the cycles and SQNR of every
+seed and the worst, and fails when any seed fails. CI runs ``fft4096`` through
+``make test``.
+
+8.5 Results
+-----------
+
+The figures of the following table were measured with the make target named
+beside each, and ``make sim TEST=fft4096_vl`` gives the seed 1 figures in
 Verilator. The cycle count does not depend on the data.
 
-====================================================  ==========================
-Measure                                               Result
-====================================================  ==========================
-Cycles, first packet to last vector store commit      1,783 (target 2,500)
-SQNR, seed 1 on the simulator                         67.13 dB (target 60 dB)
-SQNR, seeds 1 to 30 (2 to 30 on the model)            63.28 dB minimum,
-                                                      65.17 dB mean
-BEXP, seed 1                                          7
-Packets of the program                                1,779 of 2,048
-====================================================  ==========================
+==================================================  =================  ==========================
+Measure                                             Result             Make target
+==================================================  =================  ==========================
+Packets of ``kb_fft``                               90 of 128          ``make sim TEST=fft4096``
+Cycles, ``start_l`` to the last store commit        2,237 (target      ``make sim TEST=fft4096``
+                                                    2,500)
+SQNR, seed 1                                        66.13 dB (target   ``make sim TEST=fft4096``
+                                                    60 dB)
+BEXP, seed 1                                        8                  ``make sim TEST=fft4096``
+SQNR, seeds 1 to 30                                 60.95 dB minimum,  ``make fft-seeds``
+                                                    63.29 dB mean
+Cycles, seeds 1 to 30                               2,237 each         ``make fft-seeds``
+==================================================  =================  ==========================
 
-The scale rule of ``vbfp`` is coarse, so the SQNR depends on where the peak of
-each stage falls between powers of two and varies by 4 dB over the seeds. With
-parts of +8231 or -8231 (-12 dBFS if full scale is taken per part) the same
-program gives 60.54 dB on the model for seed 1 without saturating. The program
-fills most of the IMEM because it is unrolled, and it runs in tight mode, not
-as a kernel.
+The scale of a stage steps by powers of two, so the SQNR depends on where the
+peaks of each stage fall and differs by about 5 dB between seeds.
