@@ -523,7 +523,7 @@ slow both.
 
 The program ``fft4096`` computes a 4096-point radix-4 FFT with block floating
 point as one kernel, ``kb_fft``, of 90 packets. The SU sets the address
-registers and the scales, pushes 12 pointer words to the BCQ and issues
+registers and the scales, pushes 15 pointer words to the BCQ and issues
 ``start_l kb_fft, 90``. The sequencer runs the whole transform from the I-Buff
 with its two loops, and the SU holds in ``wait`` until the kernel ends and then
 stores BEXP. The program runs beside the background DMA and is compared with
@@ -534,10 +534,7 @@ program, its input and its twiddle tables, and its output
 Samples are complex 16-bit words with the real part in bits [15:0]. The
 transform is computed in place in a buffer D in VMEM half 0, with a scratch
 buffer S in half 1, both 16 KiB and aligned to 16 KiB. The output is the
-transform times 2 to the power -BEXP, in bit-reversed vector order with the
-lanes in natural order. Samples 16V to 16V + 15 of the transform are vector
-bitrev8(V) of D, so a VAGU pointer in bit-reverse mode with STEP 0x2000 reads
-the output in natural order.
+transform in natural order times 2 to the power -BEXP.
 
 The program uses the memory regions of the following table.
 
@@ -546,8 +543,8 @@ Region      Address                     Contents
 ==========  ==========================  ============================================
 D           VMEM 0x00000, 16 KiB        input in natural order, then the output
 S           VMEM 0x20000, 16 KiB        results of stages 0, 2 and 4
-TB          VMEM 0x04000, 362 vectors   second-layer twiddles in the order of loading
-TA          VMEM 0x24000, 363 vectors   a zero vector, then the first-layer twiddles
+TB          VMEM 0x04000, 357 vectors   second-layer twiddles in the order of loading
+TA          VMEM 0x24000, 358 vectors   a zero vector, then the first-layer twiddles
 BEXP        DMEM 0x0000                 BEXP after the kernel
 ==========  ==========================  ============================================
 
@@ -561,15 +558,17 @@ State               Value                                 Use
 ==================  ====================================  ==========================
 VA_MODE0, VA_MODE1  3 (bit-reverse), STEP 0x2000          input and output pointers
 VA_MODE2, VA_MODE3  0 (linear), ADDR TB and TA            twiddle pointers
+VA_MODE4 to 7       0 (linear)                            output pointers of stage 5
 SC0, SC1, BEXP      1, 1 and 7                            scales of section 8.3
-BCQ                 D, S|0x37FF, S, D|0x37FF, D,          pointer words, in order
-                    S|0x37FF, S, D|0x37FF, D, S|0x0FFF,
-                    S, D|0x37FF
+BCQ                 D, S|0x37FF, D - 0x100, D + 0x0F00,   pointer words, in order
+                    D + 0x1F00, D + 0x2EC0, S, D|0x37FF,
+                    D, S|0x37FF, S, D|0x37FF, D,
+                    S|0x0FFF, S
 ==================  ====================================  ==========================
 
-The kernel writes v0 to v27, vp1 to vp5, SC0, BEXP, the sticky magnitudes,
-every MMRF word, MCFG (16x16) and VA_ADDR0 to VA_ADDR3. It reads r0 and no
-other scalar register.
+D - 0x100 wraps inside half 0. The kernel writes v0 to v27, vp1 to vp5, SC0,
+BEXP, the sticky magnitudes, every MMRF word, MCFG (16x16) and VA_ADDR0 to
+VA_ADDR7. It reads r0 and no other scalar register.
 
 8.2 Stages
 ----------
@@ -583,13 +582,15 @@ index that the earlier stages produced. Each radix-4 butterfly is two layers of
 an even register pair. The second layer uses W^K and, through the -j option,
 -jW^K. Every twiddle is loaded as a vector, one pair for each group.
 
-A vector holds 16 samples, and n1 and n0 select the lane. Stages 0 to 3 and
-stage 5 share one loop of 20 packets, which stages 0 to 3 repeat under SLP0. A
-group is four vectors 4 KiB apart, read through a bit-reverse pointer, and its
-results are stored as four neighbouring vectors, so every stage moves the index
-digits one place down. Stage 4 loads 16 vectors into the MMRF as rows and reads
-them back as columns, which puts k1 and k0 into the lanes and n1 and n0 into the
-register number. The four groups of such a block then combine n1.
+A vector holds 16 samples, and n1 and n0 select the lane. Stages 0 to 3 run one
+loop of 20 packets, which they repeat under SLP0. A group is four vectors 4 KiB
+apart, read through a bit-reverse pointer, and its results are stored as four
+neighbouring vectors, so every stage moves the index digits one place down.
+Stage 4 loads 16 vectors into the MMRF as rows and reads them back as columns,
+which puts k1 and k0 into the lanes and n1 and n0 into the register number. The
+four groups of such a block then combine n1. Stage 5 repeats the loop of stages
+0 to 3 with its four results stored 4 KiB apart through one linear pointer
+each, which leaves the transform in natural order.
 
 The loops are modulo schedules. Stages 0 to 3 and 5 start a group every 5
 packets, with four groups in flight, and stage 4 starts a block every 29
@@ -600,8 +601,9 @@ of a group carry the group's own predicate, which ``vcmp`` sets from its
 first-layer twiddle. That twiddle is zero for the groups after the last, and
 the predicates start clear, so the groups before the first and after the last
 write nothing and leave the sticky magnitudes alone. Their loads read inside the
-buffer. The output pointer of a stage starts five groups back (four in stage
-4), which is why the pointer words hold S|0x37FF and S|0x0FFF. Stage 4 stores
+buffer. The output pointers of a stage start as many groups back as stores
+pass before the first group's, which gives the pointer words S|0x37FF,
+S|0x0FFF and the offsets of the stage 5 words. Stage 4 stores
 the registers of the previous stage for the block before its first into S at
 S + 0x0FFF to S + 0x10FE, and its own stores replace those bytes later.
 

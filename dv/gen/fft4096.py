@@ -111,7 +111,9 @@ class Flow:
         self.values = None
         self.tables_a = [[0] * LANES]
         self.tables_b = []
-        self.pointers = []
+        self.loads = []
+        self.stores = []
+        self.natural = []
 
     def combine(self, stage, inputs, lane_of):
         """Four (vector, lane) inputs of one lane in x0..x3 order."""
@@ -131,7 +133,10 @@ class Flow:
 
     # Plain stage ---------------------------------------------------------------
 
-    def plain(self, stage, source, target):
+    def plain(self, stage, source, target, natural=False):
+        """A group of four vectors 64 apart goes to four neighbouring
+        vectors, or in the last stage to four vectors 64 apart, which leaves
+        the transform in natural order."""
         self.source = self.labels[source]
         result = [[None] * LANES for _ in range(VECTORS)]
         table_a = []
@@ -146,7 +151,8 @@ class Flow:
                 words_a.append(w_a)
                 words_b.append(w_b)
                 for j, label in enumerate(self.outputs(stage, low, k)):
-                    result[4 * group + j][lane] = label
+                    place = index + 64 * (0, 2, 1, 3)[j] if natural else 4 * group + j
+                    result[place][lane] = label
             table_a.append(words_a)
             table_b.append(words_b)
 
@@ -155,7 +161,14 @@ class Flow:
         self.tables_a += [table_a[p] if p < 64 else zero for p in range(PASSES)]
         self.tables_b += [table_b[p - 2] if 0 <= p - 2 < 64 else zero for p in range(PASSES)]
         self.labels[target] = result
-        self.pointers += [source, bitrev_back(target, 5)]
+        self.loads.append(source)
+        if natural:
+            half = target & 0x20000
+            # Q3 of a group is stored one pass after Q0 to Q2
+            self.natural = [half | ((target + 0x1000 * q - (5 if q == 3 else 4) * VECTOR)
+                                    & 0x1FFFF) for q in range(4)]
+        else:
+            self.stores.append(bitrev_back(target, 5))
 
     # Turning stage -------------------------------------------------------------
 
@@ -196,7 +209,8 @@ class Flow:
         self.tables_a += table_a + [zero]
         self.tables_b += table_b + [zero]
         self.labels[target] = result
-        self.pointers += [source, bitrev_back(target, 4)]
+        self.loads.append(source)
+        self.stores.append(bitrev_back(target, 4))
 
     def output_map(self):
         """Output vector of each natural vector of the transform."""
@@ -208,8 +222,8 @@ class Flow:
                     or ks[0] % LANES:
                 raise RuntimeError("output vector %d is not one natural vector" % v)
             order[ks[0] // LANES] = v
-        if order != [bitrev(v, 8) for v in range(VECTORS)]:
-            raise RuntimeError("output is not in bit-reversed vector order")
+        if order != list(range(VECTORS)):
+            raise RuntimeError("output is not in natural order")
         return order
 
 
@@ -219,7 +233,7 @@ def build_flow():
     for stage in range(4):
         flow.plain(stage, buffers[stage], buffers[stage + 1])
     flow.turning(4, DATA, SCRATCH)
-    flow.plain(5, SCRATCH, DATA)
+    flow.plain(5, SCRATCH, DATA, natural=True)
     flow.output_map()
     return flow
 
@@ -236,6 +250,11 @@ W_A      = [24, 25]
 W_B      = [26, 27]
 GROUP_VP = ["vp1", "vp2", "vp3", "vp4"]
 
+# Stores of Q0 to Q3, which hold y0, y2, y1 and y3: through va1 at 64-byte
+# offsets, or in the last stage each through its own linear pointer
+PLAIN_STORES = ["[va1+0]", "[va1+64]", "[va1+128]", "[va1+192]+"]
+LAST_STORES  = ["[va4]+", "[va6]+", "[va5]+", "[va7]+"]
+
 # Turning stage
 TURN_VP  = "vp5"
 TURN_WA  = 24
@@ -243,7 +262,7 @@ TURN_WB  = 26
 TURN_OUT = [[0, 1, 2, 3], [4, 5, 6, 7], [16, 17, 18, 19], [20, 21, 22, 23]]
 
 
-def pass_packets(q):
+def pass_packets(q, stores):
     """The five packets of pass q of the plain body. Group g loads in pass
     g, so a pass works on groups q, q - 1, ..., q - 5."""
     def x(d):
@@ -266,26 +285,28 @@ def pass_packets(q):
             vp(2) + "vmov.w %s, %s" % (v(x(2)[2]), v(x(2)[1]))]
     return [
         ["vld.w %s, [va3]+" % v(W_A[q % 2]), "vld.w %s, [va2]+" % v(W_B[(q - 2) % 2])] + fly1,
-        ["vld.w %s, [va0]+" % v(x(0)[0]), vp(5) + "vst.w [va1+192]+, %s" % v(y(5)[3]),
+        ["vld.w %s, [va0]+" % v(x(0)[0]), vp(5) + "vst.w %s, %s" % (stores[3], v(y(5)[3])),
          "vcmp.ne.w %s, %s, r0" % (GROUP_VP[(q - 1) % 4], v(W_A[(q - 1) % 2]))],
-        ["vld.w %s, [va0]+" % v(x(0)[1]), vp(4) + "vst.w [va1+0], %s" % v(y(4)[0])],
-        ["vld.w %s, [va0]+" % v(x(0)[2]), vp(4) + "vst.w [va1+64], %s" % v(y(4)[1])] + fly2,
-        ["vld.w %s, [va0]+" % v(x(0)[3]), vp(4) + "vst.w [va1+128], %s" % v(y(4)[2])] + swap,
+        ["vld.w %s, [va0]+" % v(x(0)[1]), vp(4) + "vst.w %s, %s" % (stores[0], v(y(4)[0]))],
+        ["vld.w %s, [va0]+" % v(x(0)[2]), vp(4) + "vst.w %s, %s" % (stores[1], v(y(4)[1]))]
+        + fly2,
+        ["vld.w %s, [va0]+" % v(x(0)[3]), vp(4) + "vst.w %s, %s" % (stores[2], v(y(4)[2]))]
+        + swap,
     ]
 
 
-def plain_body():
+def plain_body(stores):
     packets = []
     for q in range(BODY_PASSES):
-        packets += pass_packets(q)
+        packets += pass_packets(q, stores)
     return packets
 
 
-def plain_tail():
+def plain_tail(stores):
     """Packet 1 of pass 68: the last store of group 63, and the predicate of
     group 67, which leaves every group predicate clear for the next stage."""
     q = PASSES % BODY_PASSES
-    return ["(%s) vst.w [va1+192]+, v%d" % (GROUP_VP[(q - 5) % 4], Y_SETS[(q - 5) % 2][3]),
+    return ["(%s) vst.w %s, v%d" % (GROUP_VP[(q - 5) % 4], stores[3], Y_SETS[(q - 5) % 2][3]),
             "vcmp.ne.w %s, v%d, r0" % (GROUP_VP[(q - 1) % 4], W_A[(q - 1) % 2])]
 
 
@@ -332,27 +353,28 @@ def kernel_packets():
             labels[label] = len(packets)
         packets.append(ops)
 
-    # Start: stage 0 pointers, a zero twiddle for the predicates of groups
-    # before the first, and every group predicate clear
+    # Start: stage 0 pointers, the output pointers of stage 5, a zero twiddle
+    # for the predicates of groups before the first, and every group
+    # predicate clear
     add(["bpop va0", "vld.w v%d, [va3]+" % W_A[1], "vbfp.clr", "mcfg 16x16"])
     add(["bpop va1"])
     add(["loop lp0, 4, stage, stage_end"])
-    add([])
-    add([])
-    add([])
-    add(["vcmp.ne.w vp3, v%d, r0" % W_A[1], "vcmp.ne.w vp4, v%d, r0" % W_A[1]])
+    add(["bpop va4"])
+    add(["bpop va5"])
+    add(["bpop va6"])
+    add(["vcmp.ne.w vp3, v%d, r0" % W_A[1], "vcmp.ne.w vp4, v%d, r0" % W_A[1], "bpop va7"])
     add(["vcmp.ne.w vp1, v%d, r0" % W_A[1], "vcmp.ne.w vp2, v%d, r0" % W_A[1]])
     add(["vcmp.ne.w %s, v%d, r0" % (TURN_VP, W_A[1])])
 
     # Stages 0 to 3. The scales are reduced 4 cycles after the last
     # butterfly, predicated or not, and 4 cycles before the next one.
     add(["loop lp1, %d, plain, plain_end" % (PASSES // BODY_PASSES)], "stage")
-    body = plain_body()
+    body = plain_body(PLAIN_STORES)
     for index, ops in enumerate(body):
         label = "plain" if index == 0 else ("plain_end" if index == len(body) - 1 else None)
         add(ops, label)
     add(["bpop va0"])
-    add(plain_tail())
+    add(plain_tail(PLAIN_STORES))
     add(["vbfp.red0", "bpop va1"])
     add([])
     add([], "stage_end")
@@ -364,16 +386,16 @@ def kernel_packets():
         label = "turn" if index == 0 else ("turn_end" if index == len(body) - 1 else None)
         add(ops, label)
     add(["vbfp.red0", "bpop va0"])
-    add(["bpop va1"])
+    add([])
     add([])
 
     # Stage 5
     add(["loop lp1, %d, last, last_end" % (PASSES // BODY_PASSES)])
-    body = plain_body()
+    body = plain_body(LAST_STORES)
     for index, ops in enumerate(body):
         label = "last" if index == 0 else ("last_end" if index == len(body) - 1 else None)
         add(ops, label)
-    add(plain_tail()[:1])
+    add(plain_tail(LAST_STORES)[:1])
     return packets, labels
 
 
@@ -431,12 +453,18 @@ def program_text(seed):
     lines += ["    csrw VA_MODE0, r1", "    csrw VA_MODE1, r1",
               "    csrw VA_STEP0, r2", "    csrw VA_STEP1, r2",
               "    csrw VA_MODE2, r0", "    csrw VA_MODE3, r0",
+              "    csrw VA_MODE4, r0", "    csrw VA_MODE5, r0",
+              "    csrw VA_MODE6, r0", "    csrw VA_MODE7, r0",
               "    csrw VA_ADDR2, r3", "    csrw VA_ADDR3, r4"]
     lines += load_constant(5, 1)
     lines += load_constant(6, 7)
     lines += ["    csrw SC0, r5", "    csrw SC1, r5", "    csrw BEXP, r6", ""]
     lines.append("; pointer words of the stages")
-    for word in flow.pointers:
+    words = [flow.loads[0], flow.stores[0]] + flow.natural
+    for stage in range(1, 5):
+        words += [flow.loads[stage], flow.stores[stage]]
+    words.append(flow.loads[5])
+    for word in words:
         lines += load_constant(7, word)
         lines.append("    bpush r7")
     lines += ["",

@@ -10,8 +10,6 @@ import sys
 import numpy as np
 
 POINTS         = 4096
-VECTORS        = 256
-LANES          = 16
 INPUT          = 0x40000
 OUTPUT         = 0x40000
 BEXP_WORD      = 0x10000
@@ -49,10 +47,6 @@ def word(memory, address):
     return value - (1 << 32) if value >> 31 else value
 
 
-def bitrev8(value):
-    return int("{:08b}".format(value)[::-1], 2)
-
-
 def kernel_cycles(path):
     """Cycles from the start_l issue to the commit of the last store that
     writes a byte. The first kernel packet issues exactly 2 cycles after
@@ -87,14 +81,8 @@ def kernel_cycles(path):
 # =============================================================================
 
 def transform(image):
-    """The output holds natural vector V at vector bitrev8(V), scaled by
-    2^-BEXP."""
-    stored = samples(image, OUTPUT)
-    result = np.empty(POINTS, dtype=complex)
-    for vector in range(VECTORS):
-        place = bitrev8(vector)
-        result[LANES * vector:LANES * (vector + 1)] = stored[LANES * place:LANES * (place + 1)]
-    return result * 2.0 ** word(image, BEXP_WORD)
+    """The output holds the transform in natural order, scaled by 2^-BEXP."""
+    return samples(image, OUTPUT) * 2.0 ** word(image, BEXP_WORD)
 
 
 def figures(load_path, image_path, log_path):
