@@ -580,7 +580,8 @@ index that the earlier stages produced. Each radix-4 butterfly is two layers of
 ``vcbfly``. The first pairs x0 with x2 and x1 with x3 under W^(2K), and two
 ``vmov`` in one packet exchange the middle results, because a butterfly writes
 an even register pair. The second layer uses W^K and, through the -j option,
--jW^K. Every twiddle is loaded as a vector, one pair for each group.
+-jW^K. The twiddles are loaded as vectors, one pair for each group, or for
+each block in stage 4.
 
 A vector holds 16 samples, and n1 and n0 select the lane. Stages 0 to 3 run one
 loop of 20 packets, which they repeat under SLP0. A group is four vectors 4 KiB
@@ -596,16 +597,20 @@ The loops are modulo schedules. Stages 0 to 3 and 5 start a group every 5
 packets, with four groups in flight, and stage 4 starts a block every 29
 packets, which the MMRF needs between the first row write of a block and the
 next block. A stage runs 68 passes for its 64 groups (17 windows for 16 blocks)
-and has no separate prologue or epilogue. The butterflies, exchanges and stores
-of a group carry the group's own predicate, which ``vcmp`` sets from its
-first-layer twiddle. That twiddle is zero for the groups after the last, and
-the predicates start clear, so the groups before the first and after the last
-write nothing and leave the sticky magnitudes alone. Their loads read inside the
-buffer. The output pointers of a stage start as many groups back as stores
-pass before the first group's, which gives the pointer words S|0x37FF,
-S|0x0FFF and the offsets of the stage 5 words. Stage 4 stores
-the registers of the previous stage for the block before its first into S at
-S + 0x0FFF to S + 0x10FE, and its own stores replace those bytes later.
+and has no separate prologue or epilogue. Every butterfly and exchange carries
+the predicate of its group or block, which ``vcmp`` sets from the first-layer
+twiddle. That twiddle is zero after the last group, and the predicates start
+clear, so the groups before the first and after the last write no register and
+leave the sticky magnitudes alone. Their loads read inside the buffer. Each
+output pointer starts as many groups back as it is advanced before the first
+group's store, which gives the pointer words S|0x37FF, S|0x0FFF and the offsets
+of the stage 5 words.
+
+In stages 0 to 3 and 5 the stores carry the group predicate too, so they write
+nothing outside the groups. Stage 4 has one predicate register for a block, and
+its stores of the block before the first are not predicated. They write
+registers of stage 3 into S + 0x0FFF to S + 0x10FE, and the stage's own stores
+replace those bytes later.
 
 8.3 Scaling
 -----------

@@ -39,7 +39,6 @@ BACKGROUND    = [(0x18000, 0x19000), (0x38000, 0x39000)]
 
 # Address register modes
 BITREV_STEP   = 0x2000
-MODE_LINEAR   = 0
 MODE_BITREV   = 3
 
 # Loop shapes
@@ -48,7 +47,6 @@ BODY_PASSES   = 4
 BLOCKS        = 16
 WINDOWS       = 17
 WINDOW        = 29
-STAGES        = 6
 
 # =============================================================================
 # Arithmetic helpers
@@ -108,7 +106,6 @@ class Flow:
     def __init__(self):
         self.labels = {DATA: [[(16 * v + lane, 0) for lane in range(LANES)]
                               for v in range(VECTORS)]}
-        self.values = None
         self.tables_a = [[0] * LANES]
         self.tables_b = []
         self.loads = []
@@ -456,6 +453,8 @@ def program_text(seed):
               "    csrw VA_MODE4, r0", "    csrw VA_MODE5, r0",
               "    csrw VA_MODE6, r0", "    csrw VA_MODE7, r0",
               "    csrw VA_ADDR2, r3", "    csrw VA_ADDR3, r4"]
+    # BEXP starts with the seven halvings that no reduce counts: both layers
+    # of stage 0 and the second layer of every later stage
     lines += load_constant(5, 1)
     lines += load_constant(6, 7)
     lines += ["    csrw SC0, r5", "    csrw SC1, r5", "    csrw BEXP, r6", ""]
