@@ -37,6 +37,14 @@ $(TB_BUILD)/main/elab.stamp: $(TB_DEPENDS) tools/sim.mk
 	$(call TB_MAIN_ELAB,$(TB_FILES),$(TB_BUILD)/main)
 	@touch $@
 
+# The same testbench at 4 lanes, for the tests of dv/tests/lists/lanes4.txt
+TB_LANES4_FILES = +define+TB_LANES=4 $(TB_FILES)
+
+$(TB_BUILD)/lanes4/elab.stamp: $(TB_DEPENDS) tools/sim.mk
+	@mkdir -p $(@D)
+	$(call TB_MAIN_ELAB,$(TB_LANES4_FILES),$(TB_BUILD)/lanes4)
+	@touch $@
+
 # Unknown values start random, so that a missing reset shows up as a mismatch.
 # Warnings stay non-fatal here because the lint target already holds the RTL.
 $(TB_BUILD)/verilator/Vtb_top: $(TB_DEPENDS) dv/dv.mk
@@ -73,10 +81,12 @@ endif
 DV_BUILD_main      = $(TB_BUILD)/main/elab.stamp
 DV_BUILD_verilator = $(TB_BUILD)/verilator/Vtb_top
 DV_BUILD_model     = model-build
+DV_BUILD_lanes4    = $(TB_BUILD)/lanes4/elab.stamp
 DV_LOCK_main       = $(TB_BUILD)/main
 DV_LOCK_verilator  = $(TB_BUILD)/verilator
 DV_LOCK_model      = $(MODEL_BUILD_DIR)/model
-DV_BUILD_KINDS    := main verilator model
+DV_LOCK_lanes4     = $(TB_BUILD)/lanes4
+DV_BUILD_KINDS    := main verilator model lanes4
 
 # $(1) build kind, $(2) log
 define DV_BUILD
@@ -131,6 +141,21 @@ test-%_vl:
 	    > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,$*_vl,$$log)
+
+# A name ending in _l4 runs its program at 4 lanes, on the model and on the
+# 4-lane build
+test-%_l4:
+	@mkdir -p $(BUILD_DIR)/tests/$*_l4
+	@log=$(BUILD_DIR)/tests/$*_l4/run.log; built=0; status=0; \
+	: > $(BUILD_DIR)/tests/$*_l4/build.log; \
+	$(call DV_BUILD,model,$(BUILD_DIR)/tests/$*_l4/build.log); \
+	$(call DV_BUILD,lanes4,$(BUILD_DIR)/tests/$*_l4/build.log); \
+	if [ $$built -eq 0 ]; then \
+	  python3 dv/run_test.py $* --sim main --lanes 4 --seed $(SEED) --max-cycles $(DV_MAX_CYCLES) \
+	    --model $(MODEL_BIN) --results $(RESULTS_DIR) --result-name $*_l4 --work $(abspath $(BUILD_DIR))/tests/$*_l4/work \
+	    --run-cmd '$(call TB_MAIN_RUN,$(TB_LANES4_FILES),$(TB_BUILD)/lanes4)' > $$log 2>&1 || status=$$?; \
+	fi; \
+	$(call RECORD_RESULT,$*_l4,$$log)
 
 # ------------------------------------------------------------------------------
 # Interrupt and trigger latency

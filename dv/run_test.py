@@ -64,7 +64,7 @@ def known_failures():
 # Steps
 # =============================================================================
 
-def source_of(test, work):
+def source_of(test, work, lanes):
     generated = re.fullmatch(r"rand_([a-z]+)_(\d+)", test)
     if generated:
         generator = os.path.join(GEN_DIR, "rand_%s.py" % generated.group(1))
@@ -72,8 +72,10 @@ def source_of(test, work):
             raise TestFailure("generator %s not found" % generator)
         source = os.path.join(work, test + ".s")
         log = os.path.join(work, "generate.log")
-        if run([sys.executable, generator, "--seed", generated.group(2), "-o", source],
-               log, "generate") != 0:
+        command = [sys.executable, generator, "--seed", generated.group(2), "-o", source]
+        if lanes != LANES:
+            command += ["--lanes", str(lanes)]
+        if run(command, log, "generate") != 0:
             raise TestFailure("generator failed:\n" + tail(log))
         return source
     source = os.path.join(CASES_DIR, test + ".s")
@@ -115,11 +117,12 @@ def assemble(source, prefix, work):
         raise TestFailure("assembler failed:\n" + tail(log))
 
 
-def run_model(model, prefix, work, max_cycles, background, expected=None, final=False):
+def run_model(model, prefix, work, max_cycles, background, expected=None, final=False,
+              lanes=LANES):
     if not os.path.exists(model):
         raise TestFailure("reference model %s not built" % model)
     log = os.path.join(work, "model.log")
-    command = [model, "--lanes", str(LANES), "--load", prefix + ".load",
+    command = [model, "--lanes", str(lanes), "--load", prefix + ".load",
                "--check", prefix + ".check", "--apb", prefix + ".apb",
                "--stim", prefix + ".stim", "--log", os.path.join(work, "model.commit"),
                "--image", os.path.join(work, "model.img"), "--max-cycles", str(max_cycles),
@@ -302,6 +305,8 @@ def main():
     parser.add_argument("--results", default=os.path.join(ROOT, "build", "results"))
     parser.add_argument("--result-name", default=None)
     parser.add_argument("--max-cycles", type=int, default=200000)
+    parser.add_argument("--lanes", type=int, default=LANES, choices=[4, 16],
+                        help="lanes of the model, which must match the simulator's build")
     args = parser.parse_args()
 
     result_name = args.result_name or args.test
@@ -326,12 +331,18 @@ def main():
                 plusargs.append("+load=" + prefix + ".load")
             run_simulation(args.run_cmd, plusargs, work, sim_name)
         else:
-            source = source_of(args.test, work)
+            source = source_of(args.test, work, args.lanes)
             prefix = os.path.join(work, args.test)
             assemble(source, prefix, work)
             background, extra, reference, final = test_options(source)
+            # The background regions lie above the 32 KiB that a 4-lane VMEM
+            # half holds, and the AXI subordinate reaches only 16 bytes of each
+            # of its lines there, so the 4-lane runs go without background DMA
+            if args.lanes != LANES:
+                background = False
             expected = expected_error(source)
-            run_model(args.model, prefix, work, args.max_cycles, background, expected, final)
+            run_model(args.model, prefix, work, args.max_cycles, background, expected, final,
+                      args.lanes)
             if expected is not None:
                 check_model_error(expected, work)
                 raise ModelOnly()
@@ -372,7 +383,8 @@ def main():
         verdict = "FAIL"
         detail = str(failure)
 
-    known = known_failures().get(args.test)
+    reasons = known_failures()
+    known = reasons.get(result_name, reasons.get(args.test))
     with open(os.path.join(args.results, result_name + ".result"), "w") as out:
         out.write(verdict + "\n")
     if verdict == "PASS":

@@ -4,8 +4,12 @@
 # =============================================================================
 
 import argparse
+import os
 import random
 import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import vmem_map  # noqa: E402
 
 FUNCTIONS = ["add", "sub", "adds", "subs", "and", "or", "xor", "min", "max", "minu", "maxu"]
 GRAINS = ["b", "h", "w"]
@@ -20,10 +24,21 @@ KERNEL_SPACING = 0x20
 IVEC = 0x700
 LINES = 29
 
+# Kernel memory accesses: stores of the constant sources into half 0 and
+# loads into a register of each kernel's own from half 1
+KERNEL_STORES = 0x01000
+KERNEL_LOADS = 0x21000
+KERNEL_REGION = 0x200
+KERNEL_LOAD_TARGETS = ["v%d" % index for index in range(5, 9)]
+LOAD_LATENCY = 6
+
 
 class Generator:
-    def __init__(self, seed):
+    def __init__(self, seed, lanes=16, kernel_memory=False):
         self.rng = random.Random(seed)
+        self.lanes = lanes
+        self.kernel_memory = kernel_memory
+        self.accesses = []
         self.target = {"kernel": 0, "tight": 0}
         self.pool = "tight"
         self.scratch = 0
@@ -77,6 +92,8 @@ class Generator:
             else:
                 body.append("nop")
         looped = rng.random() < 0.5
+        if self.kernel_memory:
+            body = self.memory_ops(index, body)
         name = "kb_%d" % index
         lines = [".org 0x%03x" % (KERNEL_BASE + KERNEL_SPACING * index), ".kernel " + name]
         if looped:
@@ -92,6 +109,33 @@ class Generator:
             lines.append(label + "    " + op)
         lines.append(".endkernel")
         self.kernels.append((name, pops, lines))
+
+    # A kernel stores at most once, into a slice of its own, and loads at most
+    # once, only when the body is long enough that a loop or a restart never
+    # has two loads of its register in flight
+    def memory_ops(self, index, body):
+        rng = self.rng
+        step = 4 * self.lanes
+        slice_bytes = KERNEL_REGION // 4
+        stored = False
+        loaded = len(body) >= LOAD_LATENCY
+        result = []
+        for op in body:
+            access = ""
+            choice = rng.random()
+            if choice < 0.3 and not stored:
+                offset = slice_bytes * index + rng.randrange(0, slice_bytes - step + 1)
+                access = "vst.w [va1+%d], %s" % (offset, rng.choice(SOURCES))
+                self.accesses.append(KERNEL_STORES + offset)
+                stored = True
+            elif choice < 0.5 and loaded:
+                offset = rng.randrange(0, KERNEL_REGION - step)
+                access = "vld.w %s, [va2+%d]" % (KERNEL_LOAD_TARGETS[index], offset)
+                self.accesses.append(KERNEL_LOADS + offset)
+                loaded = False
+            result.append(" || ".join(part for part in (op, access) if part != "nop" and part)
+                          or "nop")
+        return result
 
     # -------------------------------------------------------------------------
     # Blocks
@@ -153,6 +197,13 @@ class Generator:
             head.append("    vmov.w %s, %s" % (vector, CONSTANTS[index]))
         for register in SCRATCH:
             head.append("    movi %s, 0" % register)
+        if self.kernel_memory:
+            head += ["    movi r7, 0x%04x || movi r8, 0x%04x" % (KERNEL_STORES & 0xFFFF,
+                                                            KERNEL_LOADS & 0xFFFF),
+                     "    csrw VA_ADDR1, r7 || movhi r8, %d" % (KERNEL_LOADS >> 16),
+                     "    csrw VA_ADDR2, r8"]
+            for vector in KERNEL_LOAD_TARGETS:
+                head.append("    vmov.w %s, r0" % vector)
         for index in range(0, len(TARGETS), 2):
             head.append("    vmov.w %s, r0 || vmov.w %s, r0" % (TARGETS[index], TARGETS[index + 1]))
         head += ["    nop"] * 3
@@ -178,6 +229,9 @@ class Generator:
             self.emit("vst.w [va0+%d]" % (64 * (index % 8)) + ", " + vector)
             if index % 8 == 7:
                 self.emit("vaadd va0, 512")
+        if self.kernel_memory:
+            for index, vector in enumerate(KERNEL_LOAD_TARGETS):
+                self.emit("vst.w [va0+%d], %s" % (256 + 64 * index, vector))
         for index, register in enumerate(SCRATCH + ["r40"]):
             self.emit("stw %s, [r6+%d]" % (register, 4 * index))
         self.emit("halt")
@@ -194,7 +248,11 @@ class Generator:
             line = rng.randrange(LINES)
             self.lines.append(".stim %d irq %d 1" % (cycle, line))
             self.lines.append(".stim %d irq %d 0" % (cycle + rng.randint(1, 5), line))
-        self.lines += [".check 0x10100 48", ".check 0x40800 1536"]
+        self.lines += [".check 0x10100 48", vmem_map.check_line(0x800, 1536, self.lanes)]
+        if self.kernel_memory:
+            self.lines.append(vmem_map.check_line(KERNEL_STORES, KERNEL_REGION, self.lanes))
+            values = [rng.randrange(256) for _ in range(KERNEL_REGION)]
+            self.lines += vmem_map.data_lines(KERNEL_LOADS, values, self.lanes)
         return "\n".join(self.lines) + "\n"
 
 
@@ -202,9 +260,10 @@ def main():
     parser = argparse.ArgumentParser(description="random coupling programs")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("-o", "--output", required=True)
+    parser.add_argument("--lanes", type=int, default=16, choices=[4, 16])
     args = parser.parse_args()
     with open(args.output, "w") as out:
-        out.write(Generator(args.seed).build())
+        out.write(Generator(args.seed, args.lanes).build())
     return 0
 
 

@@ -124,12 +124,12 @@ def program(trials):
     return "\n".join(lines) + "\n"
 
 
-def routine_entries(prefix, stims, model, limit):
+def routine_entries(prefix, stims, model, limit, lanes):
     """Runs the model and returns the issue cycles of every routine's first packet."""
     with open(prefix + ".stim", "w") as out:
         for cycle, line in stims:
             out.write("%d irq %d 1\n%d irq %d 0\n" % (cycle, line, cycle + 1, line))
-    subprocess.run([model, "--lanes", "16", "--load", prefix + ".load", "--check",
+    subprocess.run([model, "--lanes", str(lanes), "--load", prefix + ".load", "--check",
                     prefix + ".check", "--apb", prefix + ".apb", "--stim", prefix + ".stim",
                     "--log", prefix + ".log", "--image", prefix + ".img", "--max-cycles",
                     str(limit)], stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
@@ -168,6 +168,7 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("-o", "--output", required=True)
     parser.add_argument("--trials", type=int, default=TRIALS)
+    parser.add_argument("--lanes", type=int, default=16, choices=[4, 16])
     parser.add_argument("--model", default=os.environ.get(
         "MVD_MODEL", os.path.join(ROOT, "build", "model", "mvd_model")))
     args = parser.parse_args()
@@ -195,7 +196,7 @@ def main():
         subprocess.run([sys.executable, ASSEMBLER, source, "-o", prefix], check=True)
         for index, (_, line, offset) in enumerate(trials):
             limit = (stims[-1][0] + 400) if stims else 2000
-            entries = routine_entries(prefix, stims, args.model, limit)
+            entries = routine_entries(prefix, stims, args.model, limit, args.lanes)
             if len(entries) <= index:
                 sys.stderr.write("rand_irqlat.py: trial %d never starts\n" % index)
                 return 1

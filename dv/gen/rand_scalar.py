@@ -306,6 +306,8 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--length", type=int, default=120, help="packets before the halt")
     parser.add_argument("-o", "--output", required=True)
+    parser.add_argument("--lanes", type=int, default=16, choices=[4, 16],
+                        help="the program has no vector operation and does not change")
     args = parser.parse_args()
     with open(args.output, "w") as out:
         out.write(Generator(args.seed).build(args.length))

@@ -77,7 +77,7 @@ def program(times):
     return "\n".join(lines) + "\n"
 
 
-def arm_cycles(text, events, model):
+def arm_cycles(text, events, model, lanes):
     """Runs the model once and returns the issue cycle of every trial's trig.arm."""
     with tempfile.TemporaryDirectory() as work:
         source = os.path.join(work, "trial.s")
@@ -88,7 +88,7 @@ def arm_cycles(text, events, model):
         with open(prefix + ".stim", "w") as out:
             for cycle, value, step in events:
                 out.write("%d time %x %d\n" % (cycle, value, step))
-        subprocess.run([model, "--lanes", "16", "--load", prefix + ".load", "--check",
+        subprocess.run([model, "--lanes", str(lanes), "--load", prefix + ".load", "--check",
                         prefix + ".check", "--apb", prefix + ".apb", "--stim", prefix + ".stim",
                         "--log", prefix + ".log", "--image", prefix + ".img"],
                        stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
@@ -107,6 +107,7 @@ def main():
     parser = argparse.ArgumentParser(description="trigger latency trials")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("-o", "--output", required=True)
+    parser.add_argument("--lanes", type=int, default=16, choices=[4, 16])
     parser.add_argument("--model", default=os.environ.get(
         "MVD_MODEL", os.path.join(ROOT, "build", "model", "mvd_model")))
     args = parser.parse_args()
@@ -119,7 +120,7 @@ def main():
 
     # The trials' timeline does not depend on the armed times, so one run with
     # placeholder times gives every arm cycle
-    cycles = arm_cycles(program([0] * TRIALS), events, args.model)
+    cycles = arm_cycles(program([0] * TRIALS), events, args.model, args.lanes)
     if len(cycles) != TRIALS:
         sys.stderr.write("rand_triglat.py: %d of %d trials armed\n" % (len(cycles), TRIALS))
         return 1

@@ -4,8 +4,12 @@
 # =============================================================================
 
 import argparse
+import os
 import random
 import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import vmem_map  # noqa: E402
 
 GRAINS = ["b", "h", "w"]
 REAL_FN = ["add", "sub", "adds", "subs", "and", "or", "xor", "andn", "sll", "srl", "sra",
@@ -340,13 +344,11 @@ class Generator:
     def data(self):
         text = ["", ".check 0x10100 16"]
         for half in range(2):
-            text.append(".check 0x%05x %d" % (0x40000 + HALF_BASE[half], REGION))
-            text.append(".check 0x%05x %d" % (0x40000 + DUMP_BASE[half], 18 * 64))
+            text.append(vmem_map.check_line(HALF_BASE[half], REGION, self.lanes))
+            text.append(vmem_map.check_line(DUMP_BASE[half], 18 * 64, self.lanes))
         for half in range(2):
-            text.append(".data 0x%05x" % (0x40000 + HALF_BASE[half]))
-            for _ in range(REGION // 16):
-                values = [self.rng.randrange(256) for _ in range(16)]
-                text.append("    .byte " + ", ".join("0x%02x" % v for v in values))
+            values = [self.rng.randrange(256) for _ in range(REGION)]
+            text += vmem_map.data_lines(HALF_BASE[half], values, self.lanes)
         return text
 
 

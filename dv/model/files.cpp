@@ -28,6 +28,18 @@ bool parse_hex(const std::string &text, uint64_t &value) {
   return *end == '\0';
 }
 
+// VMEM byte of an AXI subordinate offset, or -1 for a byte with no storage.
+// The subordinate moves 64-byte lines at the line index [17:6] whatever the
+// lane count, and a line of the 4-lane VMEM holds only its bytes 0 to 15,
+// so there each AXI line maps onto 16 consecutive bytes of the half.
+int64_t vmem_of_axi(uint32_t offset, int lanes) {
+  uint32_t line_bytes = uint32_t(lanes) * 4;
+  if (line_bytes >= 64) return offset;
+  uint32_t column = offset & 63;
+  if (column >= line_bytes) return -1;
+  return (offset & 0x20000) | (((offset >> 6) & 0x7FF) * line_bytes) | column;
+}
+
 bool blank(const std::string &line) {
   return line.find_first_not_of(" \t\r") == std::string::npos;
 }
@@ -89,9 +101,11 @@ bool Model::read_load(const std::string &path) {
       } else if (where >= AXI_VMEM && where < AXI_VMEM + VMEM_BYTES) {
         if (in_background_vmem(uint32_t(where - AXI_VMEM)))
           return "load image reaches the background VMEM region";
+        int64_t stored = vmem_of_axi(uint32_t(where - AXI_VMEM), lanes_);
+        if (stored < 0) continue;
         for (Arch *state : {&vis_, &com_}) {
-          state->vmem[where - AXI_VMEM] = value;
-          state->vmem_defined[where - AXI_VMEM] = 1;
+          state->vmem[stored] = value;
+          state->vmem_defined[stored] = 1;
         }
       } else if (where >= AXI_TMEM && where < AXI_TMEM_END) {
         // Bytes 48 to 63 of a template have no storage and drop their writes
@@ -267,9 +281,11 @@ bool Model::write_image(const std::string &path) {
           value = com_.dmem[where - AXI_DMEM];
           defined = com_.dmem_defined[where - AXI_DMEM];
         } else if (where >= AXI_VMEM && where < AXI_VMEM + VMEM_BYTES) {
-          value = com_.vmem[where - AXI_VMEM];
-          defined = com_.vmem_defined[where - AXI_VMEM];
-          if (sys_.ram_bad[where - AXI_VMEM] && complete) {
+          // A byte without storage reads as zero
+          int64_t stored = vmem_of_axi(where - AXI_VMEM, lanes_);
+          defined = stored < 0 || com_.vmem_defined[stored];
+          if (stored >= 0) value = com_.vmem[stored];
+          if (stored >= 0 && sys_.ram_bad[stored] && complete) {
             char text[80];
             std::snprintf(text, sizeof text, "checked byte 0x%08x has bad parity", where);
             messages.push_back(text);

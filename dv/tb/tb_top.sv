@@ -4,10 +4,15 @@
 
 `timescale 1ns / 1ps
 
+// The 4-lane build defines TB_LANES
+`ifndef TB_LANES
+`define TB_LANES 16
+`endif
+
 module tb_top;
   import mvd_pkg::*;
 
-  localparam int LANES = 16;
+  localparam int LANES = `TB_LANES;
   localparam int CLOCK_HALF = 1;
   localparam int RESET_CYCLES = 8;
   localparam int DRAIN_CYCLES = 16;
@@ -337,6 +342,11 @@ module tb_top;
 
   typedef logic [7:0] strb_queue_t[$];
 
+  localparam logic [2:0] AXI_SIZE_8 = 3'd3;
+  localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
+
   axi_request_t aw_queue[$];
   axi_request_t ar_queue[$];
   axi_wbeat_t   w_queue [$];
@@ -441,6 +451,13 @@ module tb_top;
   task automatic axi_write(input logic [3:0] id, input logic [31:0] addr,
                            input logic [63:0] data[$], input logic [7:0] strb[$],
                            input bit no_delay, output logic [1:0] resp);
+    axi_write_burst(id, addr, AXI_SIZE_8, AXI_BURST_INCR, data, strb, no_delay, resp);
+  endtask
+
+  task automatic axi_write_burst(input logic [3:0] id, input logic [31:0] addr,
+                                 input logic [2:0] size, input logic [1:0] burst,
+                                 input logic [63:0] data[$], input logic [7:0] strb[$],
+                                 input bit no_delay, output logic [1:0] resp);
     axi_request_t request;
     int           epoch;
     epoch = reset_epoch;
@@ -448,8 +465,8 @@ module tb_top;
         id: id,
         addr: addr,
         len: 8'(data.size() - 1),
-        size: 3'd3,
-        burst: 2'b01,
+        size: size,
+        burst: burst,
         delay: no_delay ? 8'd0 : 8'(random_delay())
     };
     aw_queue.push_back(request);
@@ -473,6 +490,13 @@ module tb_top;
 
   task automatic axi_read(input logic [3:0] id, input logic [31:0] addr, input int beats,
                           input bit no_delay, output logic [63:0] data[$], output logic [1:0] resp);
+    axi_read_burst(id, addr, AXI_SIZE_8, AXI_BURST_INCR, beats, no_delay, data, resp);
+  endtask
+
+  task automatic axi_read_burst(input logic [3:0] id, input logic [31:0] addr,
+                                input logic [2:0] size, input logic [1:0] burst, input int beats,
+                                input bit no_delay, output logic [63:0] data[$],
+                                output logic [1:0] resp);
     axi_request_t request;
     int           received;
     int           epoch;
@@ -481,8 +505,8 @@ module tb_top;
         id: id,
         addr: addr,
         len: 8'(beats - 1),
-        size: 3'd3,
-        burst: 2'b01,
+        size: size,
+        burst: burst,
         delay: no_delay ? 8'd0 : 8'(random_delay())
     };
     ar_queue.push_back(request);
@@ -974,6 +998,15 @@ module tb_top;
     return cycle - run_cycle;
   endfunction
 
+  // 20 digits for each lane that the build has, lane LANES - 1 first
+  function automatic string accumulator_text(input logic [LANES_MAX*2*ACC_PART_W-1:0] data);
+    string text;
+    text = "";
+    for (int lane = LANES - 1; lane >= 0; lane--)
+      text = {text, $sformatf("%020h", data[2*ACC_PART_W*lane+:2*ACC_PART_W])};
+    return text;
+  endfunction
+
   function automatic void trace_before_run(string kind);
     if (!run_known || cycle < run_cycle) begin
       $error("trace %s event before the run cycle", kind);
@@ -1031,8 +1064,8 @@ module tb_top;
       for (int port = 0; port < 2; port++) begin
         if (dut.trace_acc[port].valid) begin
           trace_before_run("A");
-          $fwrite(log_file, "%08d A %01h %0320h\n", rel_cycle(), dut.trace_acc[port].idx,
-                  dut.trace_acc[port].data);
+          $fwrite(log_file, "%08d A %01h %s\n", rel_cycle(), dut.trace_acc[port].idx,
+                  accumulator_text(dut.trace_acc[port].data));
         end
       end
 
