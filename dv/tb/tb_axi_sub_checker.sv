@@ -107,6 +107,104 @@ module tb_axi_sub_checker #(
   end
 
   // ===========================================================================
+  // Burst rules of the manager
+  // ===========================================================================
+
+  localparam int STRB_W = DATA_W / 8;
+  localparam logic [1:0] BURST_FIXED = 2'b00;
+  localparam logic [1:0] BURST_WRAP = 2'b10;
+
+  typedef struct {
+    logic [31:0] addr;
+    logic [7:0]  len;
+    logic [2:0]  size;
+    logic [1:0]  burst;
+  } burst_t;
+
+  typedef struct {
+    logic [STRB_W-1:0] strb;
+    logic              last;
+  } write_beat_t;
+
+  function automatic void request_rules(string channel, logic [31:0] addr, logic [7:0] len,
+                                        logic [2:0] size, logic [1:0] burst);
+    if (burst == 2'b11) $error("AXI sub: %s burst type reserved", channel);
+    if ((1 << size) > STRB_W) $error("AXI sub: %s size %0d wider than the bus", channel, size);
+    if (burst == BURST_WRAP && !(len inside {8'd1, 8'd3, 8'd7, 8'd15}))
+      $error("AXI sub: %s WRAP burst of %0d beats", channel, int'(len) + 1);
+    if (burst == BURST_WRAP && (addr & ((32'h1 << size) - 1)) != 0)
+      $error("AXI sub: %s WRAP burst at 0x%08h not aligned to its size", channel, addr);
+    if (burst == BURST_FIXED && len > 8'd15)
+      $error("AXI sub: %s FIXED burst of %0d beats", channel, int'(len) + 1);
+  endfunction
+
+  // Byte lanes that beat N of a burst may use
+  function automatic logic [STRB_W-1:0] active_lanes(burst_t burst, int beat);
+    int unsigned bytes;
+    int unsigned span;
+    logic [31:0] aligned;
+    logic [31:0] address;
+    logic [31:0] boundary;
+    logic [STRB_W-1:0] lanes;
+    int unsigned lower;
+    int unsigned upper;
+    bytes   = 1 << burst.size;
+    aligned = burst.addr & ~32'(bytes - 1);
+    address = burst.addr;
+    if (beat != 0 && burst.burst != BURST_FIXED) begin
+      address = aligned + 32'(beat * bytes);
+      if (burst.burst == BURST_WRAP) begin
+        span     = bytes * (int'(burst.len) + 1);
+        boundary = burst.addr & ~32'(span - 1);
+        address  = boundary + 32'((aligned - boundary + 32'(beat * bytes)) % span);
+      end
+    end
+    lower = address % STRB_W;
+    upper = (address & ~32'(bytes - 1)) % STRB_W + bytes - 1;
+    lanes = '0;
+    for (int lane = 0; lane < STRB_W; lane++) if (lane >= lower && lane <= upper) lanes[lane] = 1'b1;
+    return lanes;
+  endfunction
+
+  burst_t      write_bursts_r[$];
+  write_beat_t write_beats_r [$];
+  int          write_beat_r;
+
+  always @(posedge i_clk) begin
+    burst_t      burst;
+    write_beat_t beat;
+    if (!i_rst_n) begin
+      write_bursts_r.delete();
+      write_beats_r.delete();
+      write_beat_r = 0;
+    end else begin
+      if (i_awvalid && i_awready) begin
+        request_rules("write", i_awaddr, i_awlen, i_awsize, i_awburst);
+        write_bursts_r.push_back('{i_awaddr, i_awlen, i_awsize, i_awburst});
+      end
+      if (i_arvalid && i_arready) request_rules("read", i_araddr, i_arlen, i_arsize, i_arburst);
+      if (i_wvalid && i_wready) write_beats_r.push_back('{i_wstrb, i_wlast});
+
+      // Data may run ahead of its address, so beats are checked once both are in
+      while (write_bursts_r.size() != 0 && write_beats_r.size() != 0) begin
+        burst = write_bursts_r[0];
+        beat  = write_beats_r.pop_front();
+        if ((beat.strb & ~active_lanes(burst, write_beat_r)) != '0)
+          $error("AXI sub: write strobes 0x%02h outside the lanes of beat %0d at 0x%08h",
+                 beat.strb, write_beat_r, burst.addr);
+        if (beat.last != (write_beat_r == int'(burst.len)))
+          $error("AXI sub: WLAST %0b on beat %0d of a %0d-beat burst", beat.last, write_beat_r,
+                 int'(burst.len) + 1);
+        write_beat_r++;
+        if (write_beat_r > int'(burst.len)) begin
+          void'(write_bursts_r.pop_front());
+          write_beat_r = 0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 

@@ -513,6 +513,230 @@ task automatic bus_test_dbg_reset();
   dbg_expect(APB_STATUS, 32'h9, "STATUS after HALT");
 endtask
 
+// ===========================================================================
+// Burst kinds and narrow transfers against a byte-array model
+// ===========================================================================
+
+// One window in each memory, every one inside a 4 KiB page
+localparam int BURST_WINDOW_BYTES = 512;
+localparam int BURST_TRIALS = 24;
+localparam int TEMPLATE_STORED_BYTES = 48;
+
+typedef enum int {
+  KIND_NARROW,
+  KIND_UNALIGNED,
+  KIND_FIXED,
+  KIND_WRAP
+} burst_kind_e;
+
+logic [31:0] burst_windows[5] = '{
+    AXI_IMEM_BASE + 32'h0000_9000,
+    AXI_DMEM_BASE + 32'h0000_0800,
+    AXI_VMEM_BASE + 32'h0000_2000,
+    AXI_VMEM_BASE + 32'h0002_3E00,
+    AXI_TMEM_BASE
+};
+
+// Testbench's own copy of every byte the bursts reach
+logic [7:0] burst_model[logic [31:0]];
+
+function automatic bit template_hole(logic [31:0] address);
+  return address >= AXI_TMEM_BASE && address < AXI_TMEM_BASE + AXI_TMEM_SIZE
+      && address[5:0] >= TEMPLATE_STORED_BYTES;
+endfunction
+
+function automatic logic [7:0] model_byte(logic [31:0] address);
+  if (template_hole(address)) return 8'h00;
+  if (!burst_model.exists(address)) return 8'hxx;
+  return burst_model[address];
+endfunction
+
+// Address of beat N as the AMBA AXI4 specification defines it
+function automatic logic [31:0] burst_beat_address(logic [31:0] start, logic [2:0] size,
+                                                   logic [1:0] burst, int beats, int beat);
+  int unsigned bytes;
+  int unsigned span;
+  logic [31:0] aligned;
+  logic [31:0] boundary;
+  if (beat == 0 || burst == AXI_BURST_FIXED) return start;
+  bytes   = 1 << size;
+  aligned = start & ~32'(bytes - 1);
+  if (burst != AXI_BURST_WRAP) return aligned + 32'(beat * bytes);
+  span     = bytes * beats;
+  boundary = start & ~32'(span - 1);
+  return boundary + 32'((aligned - boundary + 32'(beat * bytes)) % span);
+endfunction
+
+function automatic logic [7:0] burst_lanes(logic [31:0] address, logic [2:0] size);
+  int unsigned bytes;
+  int unsigned lower;
+  int unsigned upper;
+  logic [7:0]  lanes;
+  bytes = 1 << size;
+  lower = address % 8;
+  upper = (address & ~32'(bytes - 1)) % 8 + bytes - 1;
+  lanes = '0;
+  for (int lane = 0; lane < 8; lane++) if (lane >= lower && lane <= upper) lanes[lane] = 1'b1;
+  return lanes;
+endfunction
+
+function automatic logic [63:0] model_word(logic [31:0] address);
+  logic [63:0] word;
+  for (int lane = 0; lane < 8; lane++) word[8*lane+:8] = model_byte({address[31:3], 3'(lane)});
+  return word;
+endfunction
+
+// Fills every window with full-width INCR bursts and reads it back
+task automatic burst_seed();
+  logic [63:0] data[$];
+  logic [ 7:0] strb[$];
+  foreach (burst_windows[index]) begin
+    random_burst(BURST_WINDOW_BYTES / 8, data, strb);
+    write_expect(4'(index), burst_windows[index], data, strb, 2'b00);
+    foreach (data[word])
+    for (int lane = 0; lane < 8; lane++)
+    if (!template_hole(burst_windows[index] + 32'(8 * word + lane)))
+      burst_model[burst_windows[index]+32'(8*word+lane)] = data[word][8*lane+:8];
+    for (int word = 0; word < BURST_WINDOW_BYTES / 8; word++)
+      data[word] = model_word(burst_windows[index] + 32'(8 * word));
+    read_expect(4'(index + 8), burst_windows[index], data);
+  end
+endtask
+
+// Reads every window with full-width INCR bursts and compares it with the model
+task automatic burst_sweep(input string when);
+  logic [63:0] data [$];
+  logic [ 1:0] resp;
+  foreach (burst_windows[index]) begin
+    axi_read(4'(index), burst_windows[index], BURST_WINDOW_BYTES / 8, 1'b0, data, resp);
+    if (resp !== 2'b00)
+      bus_fail($sformatf("%s: sweep of 0x%08h answered %b", when, burst_windows[index], resp));
+    foreach (data[word]) begin
+      if (data[word] !== model_word(burst_windows[index] + 32'(8 * word))) begin
+        bus_fail($sformatf("%s: 0x%08h holds 0x%016h, model 0x%016h", when,
+                           burst_windows[index] + 32'(8 * word), data[word],
+                           model_word(burst_windows[index] + 32'(8 * word))));
+        break;
+      end
+    end
+  end
+endtask
+
+// Draws the size, length and start of one burst inside a window
+task automatic burst_pick(input burst_kind_e kind, input logic [31:0] window,
+                          output logic [2:0] size, output logic [1:0] burst, output int beats,
+                          output logic [31:0] start);
+  int unsigned bytes;
+  int unsigned span;
+  int unsigned offset;
+  case (kind)
+    KIND_NARROW: begin
+      size  = 3'(random_next() % 3);
+      burst = AXI_BURST_INCR;
+      beats = random_next() % 4 == 0 ? 17 + random_next() % 48 : 1 + random_next() % 16;
+    end
+    KIND_UNALIGNED: begin
+      size  = 3'(1 + random_next() % 3);
+      burst = AXI_BURST_INCR;
+      beats = 1 + random_next() % 16;
+    end
+    KIND_FIXED: begin
+      size  = 3'(random_next() % 4);
+      burst = AXI_BURST_FIXED;
+      beats = 1 + random_next() % 16;
+    end
+    default: begin
+      size  = 3'(random_next() % 4);
+      burst = AXI_BURST_WRAP;
+      beats = 2 << (random_next() % 4);
+    end
+  endcase
+  bytes = 1 << size;
+  span  = kind == KIND_FIXED ? bytes : bytes * beats + bytes;
+  offset = random_next() % (BURST_WINDOW_BYTES - span);
+  case (kind)
+    KIND_NARROW, KIND_WRAP: offset &= ~(bytes - 1);
+    KIND_UNALIGNED: if (offset % bytes == 0) offset += 1 + random_next() % (bytes - 1);
+    default: ;
+  endcase
+  start = window + 32'(offset);
+endtask
+
+// Writes one burst with strobes inside its lanes and updates the model
+task automatic burst_write_check(input logic [3:0] id, input logic [31:0] start,
+                                 input logic [2:0] size, input logic [1:0] burst, input int beats,
+                                 input string what);
+  logic [63:0] data[$];
+  logic [ 7:0] strb[$];
+  logic [ 7:0] lanes;
+  logic [31:0] address;
+  logic [ 1:0] resp;
+  for (int beat = 0; beat < beats; beat++) begin
+    address = burst_beat_address(start, size, burst, beats, beat);
+    lanes   = burst_lanes(address, size);
+    data.push_back({random_next(), random_next()});
+    strb.push_back(random_next() % 2 == 0 ? lanes : lanes & 8'(random_next()));
+    for (int lane = 0; lane < 8; lane++) begin
+      if (strb[beat][lane] && !template_hole({address[31:3], 3'(lane)}))
+        burst_model[{address[31:3], 3'(lane)}] = data[beat][8*lane+:8];
+    end
+  end
+  axi_write_burst(id, start, size, burst, data, strb, 1'b0, resp);
+  if (resp !== 2'b00)
+    bus_fail($sformatf("%s write at 0x%08h, size %0d, %0d beats: answered %b", what, start,
+                       1 << size, beats, resp));
+endtask
+
+// Reads one burst and compares each beat's lanes with the model. The other
+// lanes must hold the rest of the aligned 8-byte word (Interface, section 3.1).
+task automatic burst_read_check(input logic [3:0] id, input logic [31:0] start,
+                                input logic [2:0] size, input logic [1:0] burst, input int beats,
+                                input string what);
+  logic [63:0] data[$];
+  logic [63:0] expected;
+  logic [ 7:0] lanes;
+  logic [31:0] address;
+  logic [ 1:0] resp;
+  bit          reported;
+  axi_read_burst(id, start, size, burst, beats, 1'b0, data, resp);
+  if (resp !== 2'b00)
+    bus_fail($sformatf("%s read at 0x%08h, size %0d, %0d beats: answered %b", what, start,
+                       1 << size, beats, resp));
+  reported = 1'b0;
+  for (int beat = 0; beat < beats && beat < data.size() && !reported; beat++) begin
+    address  = burst_beat_address(start, size, burst, beats, beat);
+    lanes    = burst_lanes(address, size);
+    expected = model_word(address);
+    for (int lane = 0; lane < 8 && !reported; lane++) begin
+      if (data[beat][8*lane+:8] !== expected[8*lane+:8]) begin
+        bus_fail($sformatf("%s read at 0x%08h, size %0d, %0d beats: beat %0d at 0x%08h reads 0x%016h, model 0x%016h (%s lane %0d)",
+                           what, start, 1 << size, beats, beat, address, data[beat], expected,
+                           lanes[lane] ? "active" : "inactive", lane));
+        reported = 1'b1;
+      end
+    end
+  end
+endtask
+
+task automatic bus_test_bursts(input burst_kind_e kind);
+  logic [2:0] size;
+  logic [1:0] burst;
+  int         beats;
+  logic [31:0] start;
+  string      what;
+  what = kind.name();
+  burst_seed();
+  for (int trial = 0; trial < BURST_TRIALS; trial++) begin
+    foreach (burst_windows[index]) begin
+      burst_pick(kind, burst_windows[index], size, burst, beats, start);
+      if (random_next() % 4 != 0) burst_write_check(4'(index), start, size, burst, beats, what);
+      burst_pick(kind, burst_windows[index], size, burst, beats, start);
+      burst_read_check(4'(index + 8), start, size, burst, beats, what);
+    end
+  end
+  burst_sweep(what);
+endtask
+
 task automatic run_bus_test(input string name);
   case (name)
     "dbg_reset": bus_test_dbg_reset();
@@ -521,6 +745,10 @@ task automatic run_bus_test(input string name);
     "reset_apb": bus_test_reset_apb();
     "decerr":    bus_test_decerr();
     "axi_id":    bus_test_axi_id();
+    "axi_narrow":    bus_test_bursts(KIND_NARROW);
+    "axi_unaligned": bus_test_bursts(KIND_UNALIGNED);
+    "axi_fixed":     bus_test_bursts(KIND_FIXED);
+    "axi_wrap":      bus_test_bursts(KIND_WRAP);
     default:     bus_fail($sformatf("unknown bus test '%s'", name));
   endcase
   repeat (4) @(posedge clk);
