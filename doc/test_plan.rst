@@ -33,6 +33,12 @@ Traps                     every decode trap and precise trap of the built units,
 Random scalar             generated legal programs on fixed seeds                             built
 Bus ports                 reset in mid-traffic on APB and AXI, an access in the first cycle   built
                           after reset, DECERR, bursts, IDs, random ready and valid
+AXI burst kinds           narrow INCR bursts of 1, 2 and 4 bytes, unaligned first beats,      built
+                          FIXED and WRAP bursts of every size, reads and writes into IMEM,
+                          DMEM, both VMEM halves and the templates with strobes inside the
+                          active lanes, against the testbench's byte-array model
+                          (``bus_axi_narrow``, ``bus_axi_unaligned``, ``bus_axi_fixed``,
+                          ``bus_axi_wrap``)
 Lane array                every vector operation at every grain, saturation and rounding,     built
                           accumulator wrap at 40 bits, butterflies with -j and both scales,
                           ``vbfp``, ``vcmac`` chains, mixed-latency producers
@@ -171,8 +177,15 @@ Debug                     CTRL.HALT and RUN in tight mode, in loose mode with a 
                           DBG_CAUSE and START_PC after every halt, HALT and a breakpoint
                           before a trigger's first packet, reset in a triggered kernel with
                           an access in the first cycle after reset, CTRL writes without
-                          effect, random halts, steps and breakpoints on coupling programs
-                          (``dbg_*``, ``bus_dbg_reset``, ``rand_dbg``)
+                          effect, random halts, steps and breakpoints on coupling programs,
+                          a step that both streams hold until HALT, STEP and watchpoint
+                          requests in a decode-trap window, a kernel breakpoint on the
+                          resume packet of an evicted kernel, ``vst.m`` watchpoints, LO
+                          above HI, triggers due while halted and in the cycles after RUN,
+                          random programs whose kernels load and store (``dbg_*``,
+                          ``bus_dbg_reset``, ``rand_dbg``, ``rand_dbgmem``)
+4 lanes                   the random programs of every area on a 4-lane build of the          built
+                          testbench and the model at 4 lanes (``*_l4``)
 FFT benchmark             ``fft4096`` cycles from the simulator's log and SQNR against NumPy  built
                           over 30 seeds (seed 1 on the simulator, 2 to 30 on the model)
 Chained demap             demap beside the FFT within 5% of the longer kernel                 planned

@@ -224,6 +224,11 @@ it needs the model built, and it retries a HALT that the model cannot follow.
 After 14 halts it clears the breakpoints and watchpoints and lets the program
 run to its end.
 
+The programs ``rand_dbgmem_<seed>`` are built the same way from kernels that
+also load and store. Each kernel stores one source vector into a slice of its
+own at VMEM 0x1000 and loads at most once from VMEM 0x21000 into a register of
+its own, and WP1 watches a byte of one of these accesses.
+
 2.11 Debug counters
 -------------------
 
@@ -629,3 +634,79 @@ parts of +8231 or -8231 (-12 dBFS if full scale is taken per part) the same
 program gives 60.54 dB on the model for seed 1 without saturating. The program
 fills most of the IMEM because it is unrolled, and it runs in tight mode, not
 as a kernel.
+
+9 Runs at 4 Lanes
+=================
+
+9.1 Builds
+----------
+
+A test named ``<name>_l4`` runs the program ``<name>`` at 4 lanes. The
+testbench is elaborated a second time with the macro ``TB_LANES`` set to 4,
+which gives ``tb_top`` and ``mvd_top`` their LANES, into its own build folder
+(``lanes4``), and the model runs with ``--lanes 4``. A generator is called with
+``--lanes 4`` and produces a program that is legal at that lane count.
+``dv/tests/lists/lanes4.txt`` lists the random programs of every area, and
+``make test`` runs them.
+
+9.2 Memory view
+---------------
+
+At 4 lanes a VMEM line holds 16 bytes and a half holds 32 KiB (Meilen-VDSP
+Vector Memory, section 7). The AXI subordinate reaches line L of a half at
+64 L (Meilen-VDSP Interface, section 3.2), so only bytes 0 to 15 of each 64-byte
+AXI line are stored, and the others read as zero. The model maps the load image
+and the read-back through this rule, and the generators place their VMEM data
+and check regions through it (``dv/gen/vmem_map.py``). The differences from a
+16-lane run are listed in the following table.
+
+==============================  ============================  ================================
+Item                            16 lanes                      4 lanes
+==============================  ============================  ================================
+vector register, VMEM line      64 bytes                      16 bytes
+VMEM bytes of a half            128 KiB                       32 KiB, aliased above
+AXI view of a VMEM half         every byte                    bytes 0 to 15 of each 64-byte
+                                                              line
+background DMA                  on unless a program opts out  off
+A event                         320 digits                    80 digits
+==============================  ============================  ================================
+
+The background DMA is off because its VMEM regions lie above 32 KiB and the
+AXI view holds only a quarter of its patterns. The model does not alias VMEM
+addresses above 32 KiB of a half, so a 4-lane program must keep its vector
+accesses below that address, as the generators do. The DMA's VMEM endpoint is
+not compared at 4 lanes.
+
+10 AXI Subordinate Bursts
+=========================
+
+The bus tests of the following table drive the subordinate with the burst kinds
+of the AMBA AXI4 specification and compare every read with a byte-array model
+kept by the testbench.
+
+=====================  =========  ==================  ====================  ==============
+Test                   Type       Bytes a beat        Start                 Beats
+=====================  =========  ==================  ====================  ==============
+``bus_axi_narrow``     INCR       1, 2 or 4           aligned to the size   1 to 64
+``bus_axi_unaligned``  INCR       2, 4 or 8           not aligned           1 to 16
+``bus_axi_fixed``      FIXED      1, 2, 4 or 8        any                   1 to 16
+``bus_axi_wrap``       WRAP       1, 2, 4 or 8        aligned to the size   2, 4, 8 or 16
+=====================  =========  ==================  ====================  ==============
+
+Each test fills a 512-byte window in the IMEM, the DMEM, each VMEM half and
+the templates with full-width INCR bursts, then runs 24 rounds of a random
+write (in three rounds of four) and a random read in every window, and at the
+end reads every window back with full-width bursts. The beat addresses and
+active byte lanes are those of the AMBA AXI4 specification. A write strobe is
+every active lane in half of the beats and a random subset of them in the
+others, and the model takes the bytes whose strobe is set. Template bytes 48 to
+63 stay zero. A read beat must equal the model in its active lanes and, in the
+other lanes, the rest of the aligned 8-byte word (Meilen-VDSP Interface, section
+3.1). Every response must be OKAY.
+
+The subordinate checker applies the manager's burst rules to every transfer of
+every bus test and program: no reserved burst type, no size above 8 bytes,
+WRAP bursts of 2, 4, 8 or 16 beats with a start aligned to the size, FIXED
+bursts of at most 16 beats, write strobes inside the active lanes and WLAST on
+the last beat. The 4 KiB rule is not checked, because ``bus_decerr`` sends
+bursts past the end of a region on purpose.
