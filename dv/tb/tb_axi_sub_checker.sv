@@ -162,7 +162,8 @@ module tb_axi_sub_checker #(
     lower = address % STRB_W;
     upper = (address & ~32'(bytes - 1)) % STRB_W + bytes - 1;
     lanes = '0;
-    for (int lane = 0; lane < STRB_W; lane++) if (lane >= lower && lane <= upper) lanes[lane] = 1'b1;
+    for (int lane = 0; lane < STRB_W; lane++)
+      if (lane >= lower && lane <= upper) lanes[lane] = 1'b1;
     return lanes;
   endfunction
 

@@ -698,6 +698,7 @@ task automatic burst_read_check(input logic [3:0] id, input logic [31:0] start,
   logic [31:0] address;
   logic [ 1:0] resp;
   bit          reported;
+  string       burst_text;
   axi_read_burst(id, start, size, burst, beats, 1'b0, data, resp);
   if (resp !== 2'b00)
     bus_fail($sformatf("%s read at 0x%08h, size %0d, %0d beats: answered %b", what, start,
@@ -709,8 +710,10 @@ task automatic burst_read_check(input logic [3:0] id, input logic [31:0] start,
     expected = model_word(address);
     for (int lane = 0; lane < 8 && !reported; lane++) begin
       if (data[beat][8*lane+:8] !== expected[8*lane+:8]) begin
-        bus_fail($sformatf("%s read at 0x%08h, size %0d, %0d beats: beat %0d at 0x%08h reads 0x%016h, model 0x%016h (%s lane %0d)",
-                           what, start, 1 << size, beats, beat, address, data[beat], expected,
+        burst_text = $sformatf("%s read at 0x%08h, size %0d, %0d beats", what, start,
+                               1 << size, beats);
+        bus_fail($sformatf("%s: beat %0d at 0x%08h reads 0x%016h, model 0x%016h (%s lane %0d)",
+                           burst_text, beat, address, data[beat], expected,
                            lanes[lane] ? "active" : "inactive", lane));
         reported = 1'b1;
       end
