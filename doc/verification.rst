@@ -673,9 +673,9 @@ A event                         320 digits                    80 digits
 
 The background DMA is off because its VMEM regions lie above 32 KiB and the
 AXI view holds only a quarter of its patterns. The model does not alias VMEM
-addresses above 32 KiB of a half, so a 4-lane program must keep its vector
-accesses below that address, as the generators do. The DMA's VMEM endpoint is
-not compared at 4 lanes.
+addresses above 32 KiB of a half and reports a vector access there as a program
+error, so a 4-lane program keeps its vector accesses below that address, as the
+generators do. The DMA's VMEM endpoint is not compared at 4 lanes.
 
 10 AXI Subordinate Bursts
 =========================

@@ -5,6 +5,7 @@
 #pragma once
 
 #include <cstdint>
+#include <cstdio>
 #include <deque>
 #include <functional>
 #include <string>
@@ -27,6 +28,7 @@ constexpr int VLEN_MAX = 64;
 constexpr int LANES_MAX = 16;
 constexpr uint32_t DMEM_BYTES = 0x10000;
 constexpr uint32_t VMEM_BYTES = 0x40000;
+constexpr uint32_t VMEM_HALF_LINES = 2048;
 constexpr uint32_t IMEM_BYTES = 0x10000;
 constexpr uint32_t PC_MASK = 0x7FF;
 
@@ -359,6 +361,21 @@ class Model {
 
   void error(const std::string &text);
   void fatal(const std::string &text);
+
+  // A half of fewer lanes holds LANES x 4 x 2048 bytes and aliases above
+  // them. The model keeps every byte apart, so an access there is reported.
+  template <typename Address>
+  void check_vmem_span(Address byte_address, int count) {
+    uint32_t held = uint32_t(vbytes_) * VMEM_HALF_LINES;
+    for (int k = 0; k < count; ++k) {
+      if ((byte_address(k) & 0x1FFFF) < held) continue;
+      char text[96];
+      std::snprintf(text, sizeof text, "VMEM byte 0x%05x lies above the %u bytes of a half",
+                    byte_address(k), held);
+      error(text);
+      return;
+    }
+  }
   void log(int64_t cycle, const std::string &body);
   std::string key_name(int key) const;
 

@@ -535,6 +535,7 @@ void Model::exec_vl(int slot, uint32_t word) {
   for (int k = 0; k < count; ++k) enable[k] = predicate[(k / element) * element];
 
   auto byte_address = [half, offset](int k) { return half | ((offset + uint32_t(k)) & 0x1FFFF); };
+  check_vmem_span(byte_address, count);
 
   // Port slot, parity and background regions
   {
@@ -627,6 +628,7 @@ void Model::exec_vl_mmrf(uint32_t word) {
   uint32_t offset = uint32_t(int64_t(address & 0x1FFFF) + imm) & 0x1FFFF;
   int count = vbytes_;
   auto byte_address = [half, offset](int k) { return half | ((offset + uint32_t(k)) & 0x1FFFF); };
+  check_vmem_span(byte_address, count);
 
   std::vector<uint32_t> bytes;
   for (int k = 0; k < count; ++k) bytes.push_back(byte_address(k));
