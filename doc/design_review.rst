@@ -150,3 +150,97 @@ had the same review. Its cases are listed in the following table.
      own request after ``rti``, and the sequencer              late.
      waits for ever with no trap.
 ===  ==============================================  ========  ==================================================  ==================================
+
+5 Review of the DMA Timing, CSR Access and AXI Burst Specification
+==================================================================
+
+The timing section of the DMA engine, the reads of a CSR in the commit cycle of
+its own write and the FIXED and WRAP bursts of the AXI subordinate had the same
+review. It read the DMA Engine datasheet, the Interface (sections 1.3, 1.4, 2.6,
+2.7, 3 and 4) and the Trigger and Interrupt Unit datasheet (sections 3 and 5),
+and for context the Programming Model (section 6.2), the Coupling Control
+(section 6.3), the Scalar Unit (section 7.2), the Vector Memory (section 6), the
+Memory Map (sections 3 and 4), the Front End (section 4.2) and the Verification
+document (sections 2.11 and 7.1). The RTL and the reference model were not
+read. The test lists and the unit testbenches of the DMA engine and the AXI
+subordinate were read only to fill the coverage column. The findings are listed
+in the following table.
+
+===  ==============================================  ========  ==================================================  ==================================
+#    Failing case                                    Severity  Fix or outcome                                      Coverage
+===  ==============================================  ========  ==================================================  ==================================
+1    A verifier reads in the Interface, section      medium    The Interface, section 2.7, now says that the DMA   ``unit_dma_s1``, ``unit_dma_s2``
+     2.7, that the cycle in which a DMA transfer               Engine datasheet, section 7, gives that cycle from  (cycles of one beat each way and
+     ends is not architected, while the DMA Engine             those inputs, that a program cannot know them and   of a STOP in the check cycle)
+     datasheet, section 7, now gives that cycle                relies only on the final contents, the final
+     from the AXI responses and the memory grants.             STATUS and DONE, and that DONE and ERROR are set
+                                                               after the last burst completes. Open: the
+                                                               Verification document, section 7.1, still says
+                                                               that DMA timing is not architected and must
+                                                               confine this to program tests.
+2    A STOP is written in cycle s, and a B response  medium    The DMA Engine datasheet, section 6.2, now says     none yet
+     with SLVERR for a burst already sent reaches              that an error that reaches the channel before it
+     the channel in s + 5. The DMA Engine                      finishes is kept ahead of a STOP, also of a STOP
+     datasheet, section 6.2, lets the first error              written in an earlier cycle, which is the outcome
+     set the cause and lists STOP as cause 5, so               of section 7.9.
+     CAUSE reads 5, while its section 7.9 gives 1.
+3    A STOP is written in the finish cycle F.        medium    The DMA Engine datasheet, section 7.8, now says     none yet
+     STATUS reads BUSY in F and a STOP reaches a               that a STOP in F still reaches the channel, which
+     busy channel, but the channel finishes in F,              ends with ERROR and CAUSE 5 unless an error
+     so the transfer could end with DONE or with               reached it, and that a STOP from F + 1 has no
+     ERROR and cause 5.                                        effect. The bound of section 6.3 needs this
+                                                               outcome.
+4    A 16-beat burst from the VMEM at 0x20 with      high      Section 1 now takes the offset from the first       none yet (the random rounds of
+     ACNT 512 to an AXI address on a 4 KiB boundary            source address for a local source and from the      ``unit_dma_s1`` can draw such a
+     starts at slot position 1, so its beat 15 goes            first destination address otherwise, as section     burst, but no check names the slot
+     to position 16 of a 16-beat slot, which lies              7.7 did, and section 7.7 refers to section 1.       position)
+     outside the slot. The DMA Engine                          Open: whether the position wraps modulo 16, or a
+     datasheet, section 1, also took the offset                burst that starts at position 1 is cut at 15
+     from the first local address, which an                    beats.
+     AXI-to-AXI burst lacks and a local-to-local
+     burst has twice.
+5    On the VMEM port the DMA reader is granted      low       Open: whether a grant to a lone requester passes    none yet
+     alone in t, and in t + 1 the reader and the               the VMEM turn (DMA Engine datasheet, section 7.7).
+     writer both present new requests. The turn                The DMEM rule of the Scalar Unit, section 7.2,
+     passes after every grant to the requester that            passes it only while both request.
+     was not granted, which gives the writer if a
+     lone grant passes the turn and the reader if
+     it does not.
+6    RREADY and BREADY in the first cycle after      low       Section 5.1 and the Interface, section 1.4, now     none yet
+     reset: the DMA Engine datasheet, section 7.1,             give the second cycle after reset. No R beat or B
+     gives them high from the second cycle, while              response can arrive in the first cycle, because
+     its section 5.1 and the Interface, section                reset abandons every burst.
+     1.4, gave every cycle after reset.
+7    An INCR burst of 16 beats of 16 bytes at        low       Open: which bytes the region check uses for the     ``unit_sys_axi_s1`` to ``_s3``
+     0xFF80 has its first byte in the IMEM and,                reserved type and for beat sizes above 8 bytes.     send both kinds with that reading
+     counted with its own beat size, its last byte             The unit testbench of the subordinate checks the
+     in the DMEM. A burst of the reserved type has             reserved type at its first byte and counts a
+     no defined last byte. The Interface, section              larger size as 8 bytes, and so expects SLVERR in
+     3.1, names the checked bytes only for INCR,               the example.
+     FIXED and WRAP, so DECERR and SLVERR both fit.
+8    A WRAP write of four 8-byte beats to the IMEM   low       The Interface, section 3.2, now says that a WRAP    ``unit_sys_axi_s1`` to ``_s3`` (a
+     at 0x08 wraps from 0x18 to 0x00 inside one                burst of more than 32 bytes reaches another packet  32-byte WRAP write of 2-byte beats
+     packet. The Interface, section 3.2, said that             when it wraps, and that one of 32 bytes or less     on each memory, data only)
+     a WRAP burst reaches another packet when it               stays inside one packet and is gathered whole, as
+     wraps, so the packet could be written once                the rule on the next beat gives.
+     whole or by two read-merge-writes.
+===  ==============================================  ========  ==================================================  ==================================
+
+The following cases were worked through with no finding. A done or error event
+in *F* + 1 sets its pending bit and ``o_irq`` in *F* + 2, and as a line edge in
+*F* + 1 it brings the handler's first packet in *F* + 7, as the Programming
+Model, section 6.2, and the Trigger and Interrupt Unit datasheet, sections 3.1
+and 3.3, give. The single-beat example of the DMA Engine datasheet, section
+7.9, gives the stated cycles. A START of a busy channel, a START or a W1C write
+in *F*, a STOP in the START or the check cycle, two channels that finish
+together, a ``csrw`` and an APB write to one register, and a ``csrr`` in the
+commit cycle of a ``csrw`` to a DMA, TIU or counter register all have one
+stated outcome, which agrees with the forwarding of the Front End, section 4.2.
+The slot, queue and credit counts hold with 16 bursts in flight, full buffers
+and discards. No error of a channel can reach it after *F*, because a failed
+burst is counted no earlier than the cycle in which its error reaches the
+channel. Reset with bursts in flight has its outcome in the DMA Engine
+datasheet, section 9, and the Interface, section 4.2. The beat addresses of
+WRAP bursts of 2, 4, 8 and 16 beats at every aligned start, of narrow unaligned
+FIXED bursts and of INCR bursts across a region boundary follow from the
+Interface, section 3.1.

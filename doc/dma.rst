@@ -50,7 +50,8 @@ local read buffer           8       slots of 16 beats, two banks of 64 x 256 bit
 
 Each buffer bank is a 1R1W RAM behind the ``mvd_ram_1r1w`` wrapper. Beat *k* of
 a burst is placed at position *k* + *p* of its slot, where *p* is bit 5 of the
-first local address of the burst, so that both halves of a 64-byte VMEM line sit
+burst's first source address when the source is a local memory, and of its first
+destination address otherwise, so that both halves of a 64-byte VMEM line sit
 in one row of the two banks. A VMEM line is then read or written in one access.
 
 2 Ports
@@ -179,9 +180,9 @@ scheduled and returned with the last R beat or with the B response, so at most
 
 Read addresses leave through a two-entry queue and the registered AR channel.
 A read burst is issued only when its whole slot is reserved, so RREADY is high
-in every cycle after reset. The R channel is registered at the port. Each AXI ID
-keeps the queue of its own slots in issue order, so the beats of different IDs
-may arrive interleaved and in any order. A burst whose slot has received its
+in every cycle from the second cycle after reset. The R channel is registered at
+the port. Each AXI ID keeps the queue of its own slots in issue order, so the
+beats of different IDs may arrive interleaved and in any order. A burst whose slot has received its
 last beat is handed to the sink that its destination names.
 
 5.2 AXI Write
@@ -270,7 +271,8 @@ Cause  Name             Event
 
 The first error of a channel sets its cause. Of errors in one cycle, an R
 response is kept ahead of a B response, and a B response ahead of a parity
-error. An error is kept ahead of STOP.
+error. An error that reaches the channel before it finishes is kept ahead of a
+STOP, also of a STOP written in an earlier cycle.
 
 Every end with ERROR pulses the error event when CFG.ERR_IE is set, including
 an invalid descriptor and a STOP. A STOP reaches only a busy channel, and a
@@ -483,9 +485,7 @@ two beats per request from *t* + 1, while fewer than 3 line writes are between
 their read grant and their memory grant. A read covers two beats when the
 destination is the VMEM, the destination address of the beat has bit 5 clear,
 the beat lies at an even position of its slot and at least two beats of the
-burst are left. The position of beat *k* is *k* + *p* (section 1), where *p*
-is bit 5 of the burst's first source address when the source is a local
-memory, and of its first destination address otherwise.
+burst are left. The position of a beat in its slot is given in section 1.
 
 A read granted in *g* gives a line write that is presented from *g* + 2 and
 held until its grant. Line writes are presented in the order of their reads.
@@ -527,8 +527,10 @@ its sink takes it, and nothing of it is written. A burst that its sink took in
 an earlier cycle is written in full.
 
 A write of 1 to CTRL.STOP in cycle *s* reaches a busy channel in *s*. A STOP
-in the cycle of the START, or in the check cycle *c* + 1 of an invalid
-descriptor, has no effect.
+in the finish cycle *F* (section 7.9) still reaches it, so the transfer ends
+with ERROR and CAUSE 5 unless an error reached it, and a STOP from *F* + 1 has
+no effect. A STOP in the cycle of the START, or in the check cycle *c* + 1 of
+an invalid descriptor, has no effect.
 
 7.9 Finish, Status and Events
 -----------------------------

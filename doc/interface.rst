@@ -100,7 +100,8 @@ most 16 bursts are in flight, counting a read from its address handshake to
 its last R beat and a write from its address handshake to its B response.
 Responses of different IDs may return in any order and R beats of different
 IDs may interleave. ``o_m_rready`` and ``o_m_bready`` are high in every cycle
-after reset, and all valid and ready outputs are low while ``i_rst_n`` is low.
+from the second cycle after reset, and all valid and ready outputs are low while
+``i_rst_n`` is low.
 
 ==================  =====  =====  ===========================================  ==================
 Port                Dir    Width  Description                                  Timing
@@ -399,15 +400,17 @@ STATUS.CAUSE       RO     1 SLVERR, 2 DECERR, 3 VMEM parity, 4 invalid descripto
 =================  =====  ======================================================================
 
 SUMMARY at 0x600 is read-only and holds BUSY in [7:0], DONE in [15:8] and
-ERROR in [23:16], bit *n* for channel *n*. DONE and ERROR are set when the last
+ERROR in [23:16], bit *n* for channel *n*. DONE and ERROR are set after the last
 burst of the transfer has completed, which for an AXI destination is its B
 response and for a local destination the grant of its last line write. The
 done event (interrupt line 29) pulses in the cycle in which DONE reads 1 for
 the first time if CFG.DONE_IE is set, and the error event (line 30) likewise
-for ERROR and CFG.ERR_IE. The cycle in which a transfer ends depends on free
-memory cycles and on the AXI latency and is not architected. Only the final
-contents of the destination, the final STATUS and the rule that data are in
-place once DONE reads 1 are architected.
+for ERROR and CFG.ERR_IE. The cycle in which a transfer ends depends on the
+memory cycles that the core leaves free and on the AXI latency, and the
+Meilen-VDSP DMA Engine datasheet, section 7, gives it from those inputs. A
+program cannot know them, so it relies only on the final contents of the
+destination, the final STATUS and the rule that data are in place once DONE
+reads 1.
 
 2.8 Debug Registers
 -------------------
@@ -600,9 +603,10 @@ Templates    template, address [11:6]     384 bits          byte enables
 
 The IMEM macros have no write mask, so the subordinate always writes whole
 packets. Write beats are gathered into a packet buffer until the burst ends or
-its next beat lies in another packet, which a WRAP burst also reaches when it
-wraps. A packet whose 32 bytes were all written is written
-in one request. Otherwise the packet is read, the new bytes are merged in, and
+its next beat lies in another packet, which a WRAP burst of more than 32 bytes
+also reaches when it wraps. A WRAP burst of 32 bytes or less stays inside one
+packet and is gathered whole. A packet whose 32 bytes were all written is
+written in one request. Otherwise the packet is read, the new bytes are merged in, and
 the result is written back. This read-merge-write takes five cycles when every
 grant is given, so single-beat writes to the IMEM run at a fraction of the rate
 of a burst that covers whole packets.
