@@ -194,15 +194,15 @@ in the following table.
      ACNT 512 to an AXI address on a 4 KiB boundary            source address for a local source and from the      ``unit_dma_s1`` can draw such a
      starts at slot position 1, so its beat 15 goes            first destination address otherwise, as section     burst, but no check names the slot
      to position 16 of a 16-beat slot, which lies              7.7 did, and section 7.7 refers to section 1.       position)
-     outside the slot. The DMA Engine                          Open: whether the position wraps modulo 16, or a
-     datasheet, section 1, also took the offset                burst that starts at position 1 is cut at 15
-     from the first local address, which an                    beats.
+     outside the slot. The DMA Engine                          Positions count modulo 16, as section 1 now says,
+     datasheet, section 1, also took the offset                so the last beat takes position 0, which the burst
+     from the first local address, which an                    leaves free.
      AXI-to-AXI burst lacks and a local-to-local
      burst has twice.
-5    On the VMEM port the DMA reader is granted      low       Open: whether a grant to a lone requester passes    none yet
-     alone in t, and in t + 1 the reader and the               the VMEM turn (DMA Engine datasheet, section 7.7).
-     writer both present new requests. The turn                The DMEM rule of the Scalar Unit, section 7.2,
-     passes after every grant to the requester that            passes it only while both request.
+5    On the VMEM port the DMA reader is granted      low       Section 7.7 now says that the VMEM turn passes to   none yet
+     alone in t, and in t + 1 the reader and the               the other port after every grant, also a grant to
+     writer both present new requests. The turn                a lone requester. The DMEM rule of the Scalar
+     passes after every grant to the requester that            Unit, section 7.2, is a different port.
      was not granted, which gives the writer if a
      lone grant passes the turn and the reader if
      it does not.
@@ -211,12 +211,12 @@ in the following table.
      gives them high from the second cycle, while              response can arrive in the first cycle, because
      its section 5.1 and the Interface, section                reset abandons every burst.
      1.4, gave every cycle after reset.
-7    An INCR burst of 16 beats of 16 bytes at        low       Open: which bytes the region check uses for the     ``unit_sys_axi_s1`` to ``_s3``
-     0xFF80 has its first byte in the IMEM and,                reserved type and for beat sizes above 8 bytes.     send both kinds with that reading
-     counted with its own beat size, its last byte             The unit testbench of the subordinate checks the
-     in the DMEM. A burst of the reserved type has             reserved type at its first byte and counts a
-     no defined last byte. The Interface, section              larger size as 8 bytes, and so expects SLVERR in
-     3.1, names the checked bytes only for INCR,               the example.
+7    An INCR burst of 16 beats of 16 bytes at        low       The Interface, section 3.1, now says that a burst   ``unit_sys_axi_s1`` to ``_s3``
+     0xFF80 has its first byte in the IMEM and,                of the reserved type is checked at its first byte   send both kinds with that reading
+     counted with its own beat size, its last byte             and that the region check counts a beat size above
+     in the DMEM. A burst of the reserved type has             8 bytes as 8 bytes, which gives SLVERR in the
+     no defined last byte. The Interface, section              example, as the unit testbench of the subordinate
+     3.1, names the checked bytes only for INCR,               expects.
      FIXED and WRAP, so DECERR and SLVERR both fit.
 8    A WRAP write of four 8-byte beats to the IMEM   low       The Interface, section 3.2, now says that a WRAP    ``unit_sys_axi_s1`` to ``_s3`` (a
      at 0x08 wraps from 0x18 to 0x00 inside one                burst of more than 32 bytes reaches another packet  32-byte WRAP write of 2-byte beats

@@ -53,6 +53,8 @@ a burst is placed at position *k* + *p* of its slot, where *p* is bit 5 of the
 burst's first source address when the source is a local memory, and of its first
 destination address otherwise, so that both halves of a 64-byte VMEM line sit
 in one row of the two banks. A VMEM line is then read or written in one access.
+Positions count modulo 16, so the last beat of a 16-beat burst with *p* = 1
+takes position 0, which the burst leaves free.
 
 2 Ports
 =======
@@ -499,8 +501,8 @@ engine after reset, and the turn passes in every cycle in which both request.
 On the VMEM port the reader and the writer take turns. A request that was
 presented and not granted in *t* - 1 is presented again in *t* ahead of the
 other one. Otherwise, when both request, the request whose turn it is goes
-first. The turn starts with the reader after reset and passes, after every
-grant, to the requester that was not granted. The DMEM read port serves the
+first. The turn starts with the reader after reset and passes to the other
+port after every grant, whether or not the other port requested. The DMEM read port serves the
 reader and the write port the writer.
 
 7.8 Errors, Discards and STOP

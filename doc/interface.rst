@@ -562,8 +562,9 @@ Meilen-VDSP Memory Map, section 3. A burst that fails the check gets one error
 response for all its beats, and none of its beats reaches a memory. An INCR
 burst is checked at its first and last byte. FIXED and WRAP bursts stay inside
 an aligned block of at most 128 bytes, which never crosses a region boundary,
-so they are checked at their first byte. The checks and their responses are
-listed in the following table in order of priority.
+so they are checked at their first byte, and so is a burst of the reserved type.
+For the region check a beat size above 8 bytes counts as 8 bytes. The checks
+and their responses are listed in the following table in order of priority.
 
 =====================================================  ========  =====================
 Condition                                              Response  Read data
