@@ -185,11 +185,11 @@ in the following table.
      set the cause and lists STOP as cause 5, so               of section 7.9.
      CAUSE reads 5, while its section 7.9 gives 1.
 3    A STOP is written in the finish cycle F.        medium    The DMA Engine datasheet, section 7.8, now says     none yet
-     STATUS reads BUSY in F and a STOP reaches a               that a STOP in F still reaches the channel, which
-     busy channel, but the channel finishes in F,              ends with ERROR and CAUSE 5 unless an error
-     so the transfer could end with DONE or with               reached it, and that a STOP from F + 1 has no
-     ERROR and cause 5.                                        effect. The bound of section 6.3 needs this
-                                                               outcome.
+     STATUS reads BUSY in F and a STOP reaches a               that a STOP written in F or later has no effect,
+     busy channel, but the channel finishes in F,              because every byte is in place by then, so the
+     so the transfer could end with DONE or with               transfer ends with DONE unless an error reached
+     ERROR and cause 5.                                        it. This is the outcome of the finish rule of
+                                                               section 7.9, which reads the STOPs before F.
 4    A 16-beat burst from the VMEM at 0x20 with      high      Section 1 now takes the offset from the first       none yet (the random rounds of
      ACNT 512 to an AXI address on a 4 KiB boundary            source address for a local source and from the      ``unit_dma_s1`` can draw such a
      starts at slot position 1, so its beat 15 goes            first destination address otherwise, as section     burst, but no check names the slot

@@ -528,11 +528,11 @@ finishes. A discarded burst is released and completes in the cycle in which
 its sink takes it, and nothing of it is written. A burst that its sink took in
 an earlier cycle is written in full.
 
-A write of 1 to CTRL.STOP in cycle *s* reaches a busy channel in *s*. A STOP
-in the finish cycle *F* (section 7.9) still reaches it, so the transfer ends
-with ERROR and CAUSE 5 unless an error reached it, and a STOP from *F* + 1 has
-no effect. A STOP in the cycle of the START, or in the check cycle *c* + 1 of
-an invalid descriptor, has no effect.
+A write of 1 to CTRL.STOP in cycle *s* reaches a busy channel in *s* when *s*
+lies before its finish cycle *F* (section 7.9). A STOP in *F* or later has no
+effect, because every byte of the transfer is in place by then, so the transfer
+ends with DONE unless an error reached it. A STOP in the cycle of the START, or
+in the check cycle *c* + 1 of an invalid descriptor, has no effect either.
 
 7.9 Finish, Status and Events
 -----------------------------
