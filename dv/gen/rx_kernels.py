@@ -1,0 +1,220 @@
+#!/usr/bin/env python3
+# =============================================================================
+# rx_kernels.py : channel estimation, combining and demap code
+# =============================================================================
+
+import numpy as np
+
+import rx_common as rx
+from rx_sched import Loop, Op, fold, loop_lines
+
+# Templates that copy one word lane into every lane
+BROADCAST_FIRST = 4
+
+# VAGU modes
+LINEAR = 0
+STRIDE = 1
+
+
+def half(address):
+    return (address >> 17) & 1
+
+
+# =============================================================================
+# Tables in the load image
+# =============================================================================
+
+def pilot_table():
+    """Conjugate pilots in Q15, each repeated for the four antennas, with a
+    padding row that the last iteration of kb_chest loads but does not use."""
+    conj = np.conj(rx.pilot_symbols())
+    words = []
+    for value in conj:
+        words += rx.to_words([complex(rx.q15(value.real), rx.q15(value.imag))]) * rx.ANTENNAS
+    return words + [0] * 24
+
+
+def weight_vector():
+    """Lane l holds l / 16 in Q15, the weight of the next pilot."""
+    return rx.to_words([complex(lane * 2048, 0) for lane in range(rx.LANES)])
+
+
+def broadcast_templates():
+    lines = []
+    for lane in range(8):
+        lines.append(".template %d, w, %s" % (BROADCAST_FIRST + lane,
+                                               ", ".join([str(lane)] * rx.LANES)))
+    return lines
+
+
+# =============================================================================
+# Scalar set-up
+# =============================================================================
+
+def csr_lines(pairs, temps=(1, 2, 3)):
+    """movi, movhi and csrw of each (CSR, value), three deep in flight."""
+    lines = []
+    stages = len(pairs) + 2
+    for step in range(stages):
+        parts = []
+        if step < len(pairs):
+            value = pairs[step][1] & 0xFFFFFFFF
+            low = value & 0xFFFF
+            parts.append("movi r%d, 0x%x" % (temps[step % 3], low))
+        if 1 <= step <= len(pairs):
+            value = pairs[step - 1][1] & 0xFFFFFFFF
+            parts.append("movhi r%d, 0x%x" % (temps[(step - 1) % 3], value >> 16))
+        if 2 <= step:
+            parts.append("csrw %s, r%d" % (pairs[step - 2][0], temps[(step - 2) % 3]))
+        lines.append(" || ".join(parts))
+    return lines
+
+
+def vagu(index, address, mode=LINEAR, step=0):
+    pairs = [("VA_ADDR%d" % index, address), ("VA_MODE%d" % index, mode)]
+    if mode == STRIDE:
+        pairs.append(("VA_STEP%d" % index, step))
+    return pairs
+
+
+# =============================================================================
+# kb_chest: least squares at the pilots
+# =============================================================================
+
+def chest_kernel(layout, name="kb_chest"):
+    """Loads eight symbol vectors a pass into one 8x8 block row of the MMRF,
+    two pilot rows of the four antennas, and reads column 0, which holds the
+    pilot of each. A multiply by the conjugate pilots gives the estimates in
+    the order of the table: row m holds antennas 0 to 3 of pilot m."""
+    y_half = half(layout["symbol"])
+    table_half = half(layout["pilots"])
+    out_half = half(layout["estimates"])
+    ops = []
+    for row in range(8):
+        antenna = row % 4
+        token = "@va%d" % antenna
+        ops.append(Op("vl", "vld.m m{d}.r%d, [va%d]+" % (row, antenna), dest="rows",
+                      srcs=[(token, 1 if row < 4 else 0)], lat=6, chain=row > 0, chain_lat=0,
+                      half=y_half, mmrf="w", tokens=[token]))
+    ops.append(Op("vl", "vld.w {d}, [va4]+", dest="conj", srcs=[("@va4", 1)], lat=6,
+                  half=table_half, tokens=["@va4"]))
+    ops.append(Op("v", "mcol.rd {d}, m{0}.c0", dest="column", srcs=["rows"], lat=4, mmrf="r"))
+    ops.append(Op("v", "vcmul {d}, {0}, {1}", dest="estimate", srcs=["column", "conj"], lat=4))
+    ops.append(Op("vl", "vst.32.w [va5]+, {0}", srcs=["estimate", ("@va5", 1)],
+                  half=out_half, tokens=["@va5"]))
+    setup = [Op("v", "mcfg 8x8", dest="@order", lat=6)]
+    for op in ops[:8]:
+        op.srcs.append(("@order", 0))
+    loop = Loop(ops, rx.PILOTS // 2, setup=setup, classes={"rows": "mx"})
+    lines = loop.lines()
+    folded = fold(lines, loop.ii * loop.unroll)
+
+    # Rows 256 and -1 repeat rows 0 and 255, since the response is periodic
+    tail = ["nop"] * 4 + ["vld.16.w v0, [va6+0]", "vld.16.w v1, [va5-16]"] + ["nop"] * 4 + \
+        ["vst.16.w [va5+0], v0", "vst.16.w [va6-16], v1"]
+    body = loop_lines(folded, name)
+    return [".kernel %s" % name] + body + tail + [".endkernel"], loop, folded
+
+
+def chest_setup(layout):
+    pairs = []
+    for antenna in range(rx.ANTENNAS):
+        pairs += vagu(antenna, layout["symbol"] + antenna * rx.POINTS * 4)
+    pairs += vagu(4, layout["pilots"], STRIDE, 32)
+    pairs += vagu(5, layout["estimates"])
+    pairs += vagu(6, layout["estimates"])
+    return pairs
+
+
+# =============================================================================
+# kb_eq: interpolation and maximum-ratio combining
+# =============================================================================
+
+def eq_kernel(layout, name="kb_eq"):
+    """Per vector of 16 subcarriers and antenna, the two neighbouring pilot
+    estimates are broadcast, the response is interpolated between them, and
+    the combiner accumulates conj(H) Y and |H|^2. The estimate of the next
+    pilot is kept for the next vector, whose first pilot it is."""
+    y_half = half(layout["symbol"])
+    table_half = half(layout["estimates"])
+    out_half = half(layout["combined"])
+    ops = [Op("vl", "vld.w {d}, [va4]+", dest="row", srcs=[("@va4", 1)], lat=6,
+              half=table_half, tokens=["@va4"], when=lambda n, count: n >= -1)]
+    for antenna in range(rx.ANTENNAS):
+        ops.append(Op("v", "vshuf.w {d}, {0}, tm%d" % (BROADCAST_FIRST + 4 + antenna),
+                      dest="next%d" % antenna, srcs=["row"], lat=4,
+                      when=lambda n, count: n >= -1))
+    for antenna in range(rx.ANTENNAS):
+        token = "@va%d" % antenna
+        ops.append(Op("vl", "vld.w {d}, [va%d]+" % antenna, dest="y%d" % antenna,
+                      srcs=[(token, 1)], lat=6, half=y_half, tokens=[token]))
+        ops.append(Op("v", "vcsub {d}, {0}, {1}", dest="step%d" % antenna,
+                      srcs=["next%d" % antenna, ("next%d" % antenna, 1)], lat=4))
+        ops.append(Op("v", "vcmul {d}, {0}, {1}", dest="ramp%d" % antenna,
+                      srcs=["step%d" % antenna, "weights"], lat=4))
+        ops.append(Op("v", "vcadd {d}, {0}, {1}", dest="h%d" % antenna,
+                      srcs=[("next%d" % antenna, 1), "ramp%d" % antenna], lat=4))
+    for antenna in range(rx.ANTENNAS):
+        first = antenna == 0
+        mode = "vcmac.zero.conj" if first else "vcmac.conj"
+        ops.append(Op("v", mode + " {d}, {0}, {1}", dest="z", srcs=["y%d" % antenna,
+                      "h%d" % antenna], lat=4, chain=not first, chain_lat=1))
+        ops.append(Op("v", mode + " {d}, {0}, {0}", dest="g", srcs=["h%d" % antenna], lat=4,
+                      chain=not first, chain_lat=1))
+    ops.append(Op("v", "vacc.rd {d}, {0}, %d" % rx.COMBINE_SHIFT, dest="zout", srcs=["z"], lat=4))
+    ops.append(Op("v", "vacc.rd {d}, {0}, %d" % rx.COMBINE_SHIFT, dest="gout", srcs=["g"], lat=4))
+    ops.append(Op("vl", "vst.w [va5]+, {0}", srcs=["zout", ("@va5", 1)], half=out_half,
+                  tokens=["@va5"]))
+    ops.append(Op("vl", "vst.w [va6]+, {0}", srcs=["gout", ("@va6", 1)], half=out_half,
+                  tokens=["@va6"]))
+    classes = {"z": "acc", "g": "acc"}
+    setup = [Op("vl", "vld.w {d}, [va7+0]".replace("{d}", "v31"), dest="weights", lat=6,
+                half=half(layout["weights"]))]
+    # One spare V slot a pass keeps the loop short enough for the I-Buff
+    loop = Loop(ops, rx.POINTS // rx.LANES, first=-1, fixed={"weights": "v31"},
+                classes=classes, reserved=("v31",), setup=setup, ii_min=14)
+    lines = loop.lines()
+    folded = fold(lines, loop.ii * loop.unroll)
+    return [".kernel %s" % name] + loop_lines(folded, name) + [".endkernel"], loop, folded
+
+
+def eq_setup(layout):
+    pairs = []
+    for antenna in range(rx.ANTENNAS):
+        pairs += vagu(antenna, layout["symbol"] + antenna * rx.POINTS * 4)
+    pairs += vagu(4, layout["estimates"] - 16, STRIDE, 16)
+    pairs += vagu(5, layout["combined"])
+    pairs += vagu(6, layout["gains"])
+    pairs += vagu(7, layout["weights"])
+    return pairs
+
+
+# =============================================================================
+# Program text
+# =============================================================================
+
+def program(generator, title, code, kernels, data, checks, stim=(), options=()):
+    lines = ["; Generated by dv/gen/%s, do not edit" % generator,
+             "; " + title, ""]
+    lines += [";! " + option for option in options]
+    if options:
+        lines.append("")
+    lines += ["    " + line if not line.startswith((".", ";")) and ":" not in line.split()[0]
+              else line for line in code]
+    for origin, kernel in kernels:
+        lines += ["", ".org 0x%x" % origin]
+        lines += ["    " + line if not line.startswith(".") and ":" not in line.split()[0]
+                  else line for line in kernel]
+    lines.append("")
+    lines += list(stim)
+    lines += list(data)
+    lines.append("")
+    lines += [".check 0x%x 0x%x" % (address, length) for address, length in checks]
+    return "\n".join(lines) + "\n"
+
+
+def spin(cycles, counter="r10", label="spin"):
+    """SU packets that pass the given number of cycles in a loop."""
+    return ["movi %s, %d" % (counter, cycles),
+            "loop lp0, %s, %s, %s" % (counter, label, label),
+            "nop", "nop", "%s: nop" % label]

@@ -1,0 +1,85 @@
+#!/usr/bin/env python3
+# =============================================================================
+# rx_checks.py : NumPy checks shared by the receive-chain programs
+# =============================================================================
+
+import os
+import sys
+
+import numpy as np
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "gen"))
+
+import rx_common as rx
+
+# Worst errors allowed against double precision, in LSB of a part
+ESTIMATE_ERROR = 2
+COMBINE_SQNR   = 50.0
+
+
+def symbol(memory, address, antennas=rx.ANTENNAS):
+    words = rx.image_words(memory, address, antennas * rx.POINTS)
+    return rx.from_words(words).reshape(antennas, rx.POINTS)
+
+
+def estimates(memory, address):
+    """Rows -1 to 256 of the pilot table, antennas 0 to 3 in each row."""
+    words = rx.image_words(memory, address - 16, 4 * (rx.PILOTS + 2))
+    table = rx.from_words(words).reshape(rx.PILOTS + 2, rx.ANTENNAS)
+    return table.T
+
+
+def check_estimates(y, memory, address, name):
+    """Least squares at the pilots against the table in the image, with the
+    two wrap rows."""
+    reference = rx.ls_pilots(y)
+    seen = estimates(memory, address)
+    expected = np.concatenate([reference[:, -1:], reference, reference[:, :1]], axis=1)
+    error = np.max(np.abs(np.concatenate([(expected - seen).real, (expected - seen).imag])))
+    print("%s: pilot estimates, worst error %.2f LSB, SQNR %.1f dB"
+          % (name, error, rx.sqnr_db(expected, seen)))
+    if not error <= ESTIMATE_ERROR:
+        print("FAIL: estimate error above %d LSB" % ESTIMATE_ERROR)
+        return 1
+    return 0
+
+
+def check_combined(y, memory, combined, gains, name):
+    """z and g of every subcarrier against maximum-ratio combining of the
+    interpolated double-precision estimates."""
+    h = rx.interpolate(rx.ls_pilots(y))
+    z_ref, g_ref = rx.combine(y, h)
+    z = rx.from_words(rx.image_words(memory, combined, rx.POINTS))
+    g = rx.from_words(rx.image_words(memory, gains, rx.POINTS))
+    z_sqnr = rx.sqnr_db(z_ref, z)
+    g_sqnr = rx.sqnr_db(g_ref, g)
+    print("%s: combined symbols SQNR %.1f dB, gains SQNR %.1f dB, worst errors %.1f and %.1f LSB"
+          % (name, z_sqnr, g_sqnr, np.max(np.abs(z_ref - z)), np.max(np.abs(g_ref - g))))
+    failures = 0
+    if not min(z_sqnr, g_sqnr) >= COMBINE_SQNR:
+        print("FAIL: combining SQNR below %.0f dB" % COMBINE_SQNR)
+        failures += 1
+    if np.any(g.imag != 0):
+        print("FAIL: a gain word has an imaginary part")
+        failures += 1
+    return failures
+
+
+def check_demap(z_words, g_words, carriers, out_bytes, name, sent=None):
+    """Exact hard decisions of every RE from its input words."""
+    failures = 0
+    errors = 0
+    for index, k in enumerate(carriers):
+        expected = rx.demap(z_words[index], g_words[index], k >= rx.QPSK_END)
+        if out_bytes[index] != expected:
+            if failures < 8:
+                print("FAIL: RE %d (subcarrier %d): expected 0x%x, seen 0x%x"
+                      % (index, k, expected, out_bytes[index]))
+            failures += 1
+        if sent is not None and expected != sent[index]:
+            errors += 1
+    print("%s: %d REs demapped, %d differ from NumPy" % (name, len(carriers), failures))
+    if sent is not None:
+        print("%s: %d REs differ from the bits sent" % (name, errors))
+    return failures
