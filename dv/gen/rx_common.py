@@ -189,6 +189,17 @@ def demap(z_word, g_word, sixteen):
     return bits
 
 
+def combined_words(seed, first, count):
+    """z and g words of a window of subcarriers, from the double-precision
+    chain on the quantized symbol, as the DMA leaves them in the DMEM for a
+    later demap. Returns the z words, g words and bits sent."""
+    y, _, bits = received(seed)
+    y = quantize(y)
+    z, g = combine(y, interpolate(ls_pilots(y)))
+    window = slice(first, first + count)
+    return to_words(quantize(z[window])), to_words(quantize(g[window] + 0j)), bits[window]
+
+
 def sqnr_db(reference, seen):
     error = np.sum(np.abs(reference - seen) ** 2)
     power = np.sum(np.abs(reference) ** 2)

@@ -218,3 +218,79 @@ def spin(cycles, counter="r10", label="spin"):
     return ["movi %s, %d" % (counter, cycles),
             "loop lp0, %s, %s, %s" % (counter, label, label),
             "nop", "nop", "%s: nop" % label]
+
+
+# =============================================================================
+# Scalar demap
+# =============================================================================
+
+# Scalar registers of the demap: pointers, constants and loop counters
+Z_POINTER     = "r20"
+OUT_POINTER   = "r21"
+G_POINTER     = "r22"
+UPPER_MASK    = "r29"
+SIGN_MASK     = "r30"
+SIGN_GATHER   = "r31"
+THRESHOLD     = "r28"
+COUNTER       = "r27"
+DEMAP_RESERVED = tuple("r%d" % n for n in range(19, 32))
+
+
+def demap_ops(sixteen):
+    """One block of 16 subcarriers: the pilot word is skipped and the 15 data
+    REs are demapped into one byte each."""
+    ops = []
+    for index in range(15):
+        step = 8 if index == 14 else 4
+        z, b = "z%d" % index, "b%d" % index
+        ops.append(Op("sls", "ldw.pm {d}, [%s], %d" % (Z_POINTER, step), dest=z, lat=3,
+                      srcs=[("@z", 1 if index == 0 else 0)], tokens=["@z"]))
+        ops.append(Op("s", "and {d}, {0}, %s" % SIGN_MASK, dest="sign%d" % index, srcs=[z]))
+        # Signs of both parts land in bits 0 and 1 of the high product word
+        ops.append(Op("s0", "mulhu {d}, {0}, %s" % SIGN_GATHER, dest=b,
+                      srcs=["sign%d" % index], lat=3))
+        if sixteen:
+            g = "g%d" % index
+            ops.append(Op("sls", "ldw.pm {d}, [%s], %d" % (G_POINTER, step), dest=g, lat=3,
+                          srcs=[("@g", 1 if index == 0 else 0)], tokens=["@g"]))
+            ops.append(Op("s0", "mul {d}, {0}, %s" % THRESHOLD, dest="limit%d" % index,
+                          srcs=[g], lat=3))
+            ops.append(Op("s", "slli {d}, {0}, 16", dest="re%d" % index, srcs=[z]))
+            ops.append(Op("s", "and {d}, {0}, %s" % UPPER_MASK, dest="im%d" % index, srcs=[z]))
+            ops.append(Op("s", "abs {d}, {0}", dest="are%d" % index, srcs=["re%d" % index]))
+            ops.append(Op("s", "abs {d}, {0}", dest="aim%d" % index, srcs=["im%d" % index]))
+            for part, bit in (("are", 4), ("aim", 8)):
+                flag = "%s_flag%d" % (part, index)
+                ops.append(Op("s", "cmp.ltu {d}, {0}, {1}", dest=flag,
+                              srcs=["limit%d" % index, "%s%d" % (part, index)]))
+                ops.append(Op("s", "({0}) ori {d}, {d}, %d" % bit, dest=b, srcs=[flag],
+                              chain=True))
+        ops.append(Op("sls", "stb.pm {0}, [%s], 1" % OUT_POINTER, srcs=[b, ("@out", 1)],
+                      tokens=["@out"]))
+    return ops
+
+
+def demap_loop(sixteen, blocks, name):
+    """SU packets of a demap loop over the given number of blocks."""
+    ops = demap_ops(sixteen)
+    classes = {}
+    for op in ops:
+        if op.dest and not op.dest.startswith("@"):
+            classes[op.dest] = "p" if "_flag" in op.dest else "r"
+    loop = Loop(ops, blocks, classes=classes, reserved=DEMAP_RESERVED + ("r1", "r2", "r3"))
+    lines = loop.lines()
+    folded = fold(lines, loop.ii * loop.unroll, counter=COUNTER)
+    code = ["movi %s, %d" % (COUNTER, folded["repeats"])] + loop_lines(folded, name, COUNTER)
+    return code, loop, folded
+
+
+def demap_setup(z_address, g_address, out_address):
+    """Pointers and constants of the demap. The z pointer starts past the
+    pilot word of the first block."""
+    values = [(Z_POINTER, z_address + 4), (G_POINTER, g_address + 4), (OUT_POINTER, out_address),
+              (UPPER_MASK, 0xFFFF0000), (SIGN_MASK, 0x80008000), (SIGN_GATHER, 0x00020004),
+              (THRESHOLD, rx.THRESHOLD_Q16)]
+    low = ["movi %s, 0x%x" % (register, value & 0xFFFF) for register, value in values]
+    high = ["movhi %s, 0x%x" % (register, (value >> 16) & 0xFFFF) for register, value in values]
+    lines = low + high
+    return [" || ".join(lines[k:k + 2]) for k in range(0, len(lines), 2)]

@@ -419,7 +419,10 @@ def fold(lines, period, nested=True, limit=MAX_KERNEL, counter=None):
     bodies = (end - steady) // period
     if counter is not None:
         start = end - bodies * period
-        return {"prefix": lines[:start], "body": lines[start:], "repeats": bodies,
+        if start < 1:
+            bodies -= 1
+            start += period
+        return {"prefix": lines[:start], "body": lines[start:start + period], "repeats": bodies,
                 "form": "register"}
     best = None
     for repeats in range(bodies, 1, -1):
