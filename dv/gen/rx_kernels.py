@@ -9,7 +9,7 @@ import rx_common as rx
 from rx_sched import Loop, Op, fold, loop_lines
 
 # Templates that copy one word lane into every lane
-BROADCAST_FIRST = 4
+BROADCAST_FIRST = 16
 
 # VAGU modes
 LINEAR = 0

@@ -18,6 +18,19 @@ ESTIMATE_ERROR = 2
 COMBINE_SQNR   = 50.0
 
 
+def check_no_trap(image_path, name):
+    """The program must reach its halt without a trap, so the commit log that
+    lies beside the image holds no T event."""
+    log = os.path.splitext(image_path)[0] + ".commit"
+    with open(log) as handle:
+        traps = [line.strip() for line in handle if line.split()[1:2] == ["T"]]
+    for line in traps[:4]:
+        print("FAIL: trap in %s: %s" % (os.path.basename(log), line))
+    if not traps:
+        print("%s: no trap in %s" % (name, os.path.basename(log)))
+    return len(traps)
+
+
 def symbol(memory, address, antennas=rx.ANTENNAS):
     words = rx.image_words(memory, address, antennas * rx.POINTS)
     return rx.from_words(words).reshape(antennas, rx.POINTS)

@@ -21,6 +21,7 @@ def main():
     try:
         y = checks.symbol(rx.read_image(args.load), SYMBOL)
         failures = checks.check_estimates(y, rx.read_image(args.image), ESTIMATES, "rx_chest")
+        failures += checks.check_no_trap(args.image, "rx_chest")
     except (OSError, KeyError, ValueError) as problem:
         print("FAIL: %s" % problem)
         return 1

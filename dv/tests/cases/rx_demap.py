@@ -34,6 +34,7 @@ def main():
         _, _, sent = rx.combined_words(SEED, FIRST, WINDOW)
         failures = checks.check_demap([z[p] for p in positions], [g[p] for p in positions],
                                       carriers, out, "rx_demap", [sent[p] for p in positions])
+        failures += checks.check_no_trap(args.image, "rx_demap")
     except (OSError, KeyError, ValueError) as problem:
         print("FAIL: %s" % problem)
         return 1

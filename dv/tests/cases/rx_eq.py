@@ -25,6 +25,7 @@ def main():
         image = rx.read_image(args.image)
         failures = checks.check_estimates(y, image, ESTIMATES, "rx_eq")
         failures += checks.check_combined(y, image, COMBINED, GAINS, "rx_eq")
+        failures += checks.check_no_trap(args.image, "rx_eq")
     except (OSError, KeyError, ValueError) as problem:
         print("FAIL: %s" % problem)
         return 1

@@ -122,8 +122,8 @@ kb_chest_end: mcol.rd v1, m0.c0 || vst.32.w [va5]+, v3 || vld.m m2.r5, [va1]+
     nop
     nop
     nop
-    vshuf.w v15, v14, tm8 || vshuf.w v16, v14, tm9
-    vshuf.w v17, v14, tm10 || vshuf.w v18, v14, tm11
+    vshuf.w v15, v14, tm20 || vshuf.w v16, v14, tm21
+    vshuf.w v17, v14, tm22 || vshuf.w v18, v14, tm23
     nop
     nop
     nop
@@ -136,8 +136,8 @@ kb_chest_end: mcol.rd v1, m0.c0 || vst.32.w [va5]+, v3 || vld.m m2.r5, [va1]+
     nop
     nop
     nop
-    vshuf.w v1, v0, tm8 || vshuf.w v2, v0, tm9
-    vshuf.w v3, v0, tm10 || vshuf.w v4, v0, tm11
+    vshuf.w v1, v0, tm20 || vshuf.w v2, v0, tm21
+    vshuf.w v3, v0, tm22 || vshuf.w v4, v0, tm23
     nop
     nop
     vcsub v0, v1, v15 || vcsub v5, v2, v16 || vld.w v6, [va0]+
@@ -150,8 +150,8 @@ kb_chest_end: mcol.rd v1, m0.c0 || vst.32.w [va5]+, v3 || vld.m m2.r5, [va1]+
     nop
     vcadd v7, v15, v12 || vcadd v8, v16, v13
     vcadd v12, v17, v0 || vcadd v13, v18, v5
-    vshuf.w v15, v14, tm8 || vshuf.w v16, v14, tm9
-    vshuf.w v17, v14, tm10 || vshuf.w v18, v14, tm11
+    vshuf.w v15, v14, tm20 || vshuf.w v16, v14, tm21
+    vshuf.w v17, v14, tm22 || vshuf.w v18, v14, tm23
     vcmac.zero.conj acc1, v6, v7 || vcmac.zero.conj acc0, v7, v7 || loop lp0, 2, kb_eq_outer, kb_eq_end
 kb_eq_outer: vcmac.conj acc1, v9, v8 || vcmac.conj acc0, v8, v8
     vcsub v5, v15, v1 || vcsub v6, v16, v2 || vld.w v7, [va0]+
@@ -164,8 +164,8 @@ kb_eq_outer: vcmac.conj acc1, v9, v8 || vcmac.conj acc0, v8, v8
     vacc.rd v8, acc1, 15 || vacc.rd v9, acc0, 15
     vcadd v13, v1, v10 || vcadd v20, v2, v11
     vcadd v11, v3, v5 || vcadd v21, v4, v6
-    vshuf.w v1, v0, tm8 || vshuf.w v2, v0, tm9
-    vshuf.w v3, v0, tm10 || vshuf.w v4, v0, tm11 || vst.w [va5]+, v8
+    vshuf.w v1, v0, tm20 || vshuf.w v2, v0, tm21
+    vshuf.w v3, v0, tm22 || vshuf.w v4, v0, tm23 || vst.w [va5]+, v8
     vcmac.zero.conj acc1, v7, v13 || vcmac.zero.conj acc0, v13, v13 || vst.w [va6]+, v9
     vcmac.conj acc1, v14, v20 || vcmac.conj acc0, v20, v20
     vcsub v0, v1, v15 || vcsub v5, v2, v16 || vld.w v6, [va0]+
@@ -178,8 +178,8 @@ kb_eq_outer: vcmac.conj acc1, v9, v8 || vcmac.conj acc0, v8, v8
     vacc.rd v19, acc1, 15 || vacc.rd v20, acc0, 15
     vcadd v7, v15, v12 || vcadd v8, v16, v13
     vcadd v12, v17, v0 || vcadd v13, v18, v5
-    vshuf.w v15, v14, tm8 || vshuf.w v16, v14, tm9
-    vshuf.w v17, v14, tm10 || vshuf.w v18, v14, tm11 || vst.w [va5]+, v19
+    vshuf.w v15, v14, tm20 || vshuf.w v16, v14, tm21
+    vshuf.w v17, v14, tm22 || vshuf.w v18, v14, tm23 || vst.w [va5]+, v19
     vcmac.zero.conj acc1, v6, v7 || vcmac.zero.conj acc0, v7, v7 || vst.w [va6]+, v20 || loop lp1, 63, kb_eq_inner, kb_eq_end
 kb_eq_inner: vcmac.conj acc1, v9, v8 || vcmac.conj acc0, v8, v8
     vcsub v5, v15, v1 || vcsub v6, v16, v2 || vld.w v7, [va0]+
@@ -192,8 +192,8 @@ kb_eq_inner: vcmac.conj acc1, v9, v8 || vcmac.conj acc0, v8, v8
     vacc.rd v8, acc1, 15 || vacc.rd v9, acc0, 15
     vcadd v13, v1, v10 || vcadd v20, v2, v11
     vcadd v11, v3, v5 || vcadd v21, v4, v6
-    vshuf.w v1, v0, tm8 || vshuf.w v2, v0, tm9
-    vshuf.w v3, v0, tm10 || vshuf.w v4, v0, tm11 || vst.w [va5]+, v8
+    vshuf.w v1, v0, tm20 || vshuf.w v2, v0, tm21
+    vshuf.w v3, v0, tm22 || vshuf.w v4, v0, tm23 || vst.w [va5]+, v8
     vcmac.zero.conj acc1, v7, v13 || vcmac.zero.conj acc0, v13, v13 || vst.w [va6]+, v9
     vcmac.conj acc1, v14, v20 || vcmac.conj acc0, v20, v20
     vcsub v0, v1, v15 || vcsub v5, v2, v16 || vld.w v6, [va0]+
@@ -206,8 +206,8 @@ kb_eq_inner: vcmac.conj acc1, v9, v8 || vcmac.conj acc0, v8, v8
     vacc.rd v19, acc1, 15 || vacc.rd v20, acc0, 15
     vcadd v7, v15, v12 || vcadd v8, v16, v13
     vcadd v12, v17, v0 || vcadd v13, v18, v5
-    vshuf.w v15, v14, tm8 || vshuf.w v16, v14, tm9
-    vshuf.w v17, v14, tm10 || vshuf.w v18, v14, tm11 || vst.w [va5]+, v19
+    vshuf.w v15, v14, tm20 || vshuf.w v16, v14, tm21
+    vshuf.w v17, v14, tm22 || vshuf.w v18, v14, tm23 || vst.w [va5]+, v19
 kb_eq_end: vcmac.zero.conj acc1, v6, v7 || vcmac.zero.conj acc0, v7, v7 || vst.w [va6]+, v20
 .endkernel
 
@@ -2399,14 +2399,14 @@ kb_eq_end: vcmac.zero.conj acc1, v6, v7 || vcmac.zero.conj acc0, v7, v7 || vst.w
 .data 0x62800
     .word 0x00000000, 0x00000800, 0x00001000, 0x00001800, 0x00002000, 0x00002800, 0x00003000, 0x00003800
     .word 0x00004000, 0x00004800, 0x00005000, 0x00005800, 0x00006000, 0x00006800, 0x00007000, 0x00007800
-.template 4, w, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0
-.template 5, w, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1
-.template 6, w, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2
-.template 7, w, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3
-.template 8, w, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4
-.template 9, w, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5
-.template 10, w, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6
-.template 11, w, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7
+.template 16, w, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0
+.template 17, w, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1
+.template 18, w, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2
+.template 19, w, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3
+.template 20, w, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4
+.template 21, w, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5, 5
+.template 22, w, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6, 6
+.template 23, w, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7
 
 .check 0x61400 0x1020
 .check 0x64000 0x4000
