@@ -629,3 +629,123 @@ parts of +8231 or -8231 (-12 dBFS if full scale is taken per part) the same
 program gives 60.54 dB on the model for seed 1 without saturating. The program
 fills most of the IMEM because it is unrolled, and it runs in tight mode, not
 as a kernel.
+
+9 Receive Chain
+===============
+
+9.1 Symbol
+----------
+
+The receive chain takes one OFDM symbol of 4,096 subcarriers from each of four
+antennas. Subcarrier *k* of antenna *a* is a complex 16-bit word at
+``symbol`` + 0x4000 *a* + 4 *k* of the VMEM, with the real part in bits
+[15:0]. Every 16th subcarrier (*k* = 16 *m*, *m* = 0 to 255) carries a known
+QPSK pilot *p*\ :sub:`m` of unit modulus, the same on every antenna. The pilots
+are drawn once from seed 7 (``pilot_symbols`` in ``dv/gen/rx_common.py``). The
+other 3,840 subcarriers carry data, QPSK below subcarrier 2,048 and 16-QAM from
+2,048 on, both of unit mean power.
+
+The test symbols are made in double precision: a channel of six Rayleigh taps
+with an exponential profile for each antenna, an amplitude of 4,000, noise
+30 dB below the signal, and rounding to 16 bits. The same values serve as the
+expected inputs of every later stage.
+
+9.2 Channel Estimation
+----------------------
+
+``kb_chest`` forms the least-squares estimate at every pilot,
+*H*\ :sub:`a,m` = *Y*\ :sub:`a,16m` conj(*p*\ :sub:`m`), which needs no
+division because the pilots have unit modulus. A pass loads two pilot rows of
+the four antennas into one 8x8 block row of the MMRF with ``vld.m``, reads
+column 0, which holds the pilot of each row, and multiplies it with ``vcmul``
+by the conjugate pilots in Q15. Passes alternate between the two block rows,
+so that the loads of one pass never wait for the column read of the last.
+
+The estimates are written as a table of 16-byte rows, row *m* holding antennas
+0 to 3 of pilot *m*. The response of taps spaced in time repeats every 4,096
+subcarriers, so after the 256 rows the kernel writes row 256 as a copy of row 0
+and row -1 as a copy of row 255. The kernel has 64 packets and is started by
+``trig.arm q0, 0x1_0000, kb_chest`` in ``rx_chest``.
+
+Between the pilots the response is interpolated linearly, *H*\ :sub:`a,16m+l` =
+*H*\ :sub:`a,m` + (*H*\ :sub:`a,m+1` - *H*\ :sub:`a,m`) *l* / 16 for *l* = 0 to
+15, with *H*\ :sub:`a,256` = *H*\ :sub:`a,0`. The interpolation runs inside
+``kb_eq`` as each vector is combined, because the response of four antennas
+would fill 64 KiB, half of a VMEM half.
+
+9.3 Combining
+-------------
+
+``kb_eq`` combines the four antennas by maximum-ratio combining without the
+division. For every subcarrier it forms
+
+* *z* = sat(round(sum over *a* of *Y*\ :sub:`a` conj(*H*\ :sub:`a`) / 2\ :sup:`15`)),
+* *g* = sat(round(sum over *a* of \|*H*\ :sub:`a`\|\ :sup:`2` / 2\ :sup:`15`)),
+
+where *z* / *g* estimates the symbol sent. The sums run in the accumulators
+with ``vcmac`` and are read with ``vacc.rd`` at a shift of 15. *g* is written
+as a complex word with a zero imaginary part. The demap compares with
+thresholds scaled by *g*, so no division is needed anywhere. Per vector and
+antenna the kernel loads one estimate row, broadcasts the next pilot's estimate
+with ``vshuf`` (templates 20 to 23 copy word lane 4 + *a* into every lane),
+interpolates with ``vcsub``, ``vcmul`` by the lane weights *l* / 16 in Q15 and
+``vcadd``, and accumulates. The estimate of the next pilot is kept for the next
+vector, whose first pilot it is. The kernel has 94 packets and writes *z* and
+*g* of every subcarrier, pilots included, in natural order.
+
+9.4 Demap
+---------
+
+The demap runs on the scalar unit from the DMEM and makes hard decisions. It
+reads the *z* words of a window of subcarriers, whole blocks of 16 starting at
+a pilot, and the *g* words of its 16-QAM part, skips the pilots and writes one
+byte per data RE. With re and im the parts of *z*, the bits are listed in the
+following table.
+
+=====  ===========================================================  ===============
+Bit    Set when                                                     Modulation
+=====  ===========================================================  ===============
+0      re < 0                                                       QPSK, 16-QAM
+1      im < 0                                                       QPSK, 16-QAM
+2      \|re\| x 65,536 > 41,449 x *g*                               16-QAM
+3      \|im\| x 65,536 > 41,449 x *g*                               16-QAM
+=====  ===========================================================  ===============
+
+The factor 41,449 / 65,536 is 2 / sqrt(10) rounded, the boundary between the
+inner and outer levels of unit-power 16-QAM. A 16-QAM part is (1 - 2 *b*\
+:sub:`0`)(1 + 2 *b*\ :sub:`2`) / sqrt(10) for the real part and likewise with
+bits 1 and 3, a Gray mapping on each axis. Other bits of the byte are zero. The
+signs of both parts are gathered into bits 0 and 1 by one ``mulhu`` of
+*z* AND 0x8000_8000 with 0x0002_0004, and the magnitudes are compared
+unsigned, so a part of -32,768 counts as 32,768.
+
+The demap input of a symbol comes from the DMEM, where the DMA moves the
+combined words in the bank cycles that the core leaves idle. Outside the
+final-state comparison a program cannot wait for a transfer to end (section
+7.5), so each program demaps a window that its load image places in the DMEM,
+standing for the words that the DMA moved during the previous symbol.
+
+9.5 Programs
+------------
+
+The generators in ``dv/gen`` write the programs of the following table, and a
+NumPy script beside each program checks its results. ``dv/gen/rx_sched.py``
+schedules the loops of the kernels and of the demap modulo an initiation
+interval, gives each value a register per unrolled pass, and folds the packets
+into a prologue and a loop of the sequencer or the SU. Passes after the last
+one keep the pipeline full to its end, so their loads read defined padding
+behind every input, but none of them reaches a store.
+
+==================  =======================  =====================================================
+Program             Generator                Check against NumPy
+==================  =======================  =====================================================
+``rx_chest``        ``rx_chest.py``          estimate table within 2 LSB of double precision
+``rx_eq``           ``rx_eq.py``             estimate table, and *z* and *g* of every subcarrier
+                                             at 50 dB SQNR or better
+``rx_demap``        ``rx_demap.py``          every byte exactly, 960 QPSK and 960 16-QAM REs
+``rx_req_lines``    ``rx_req_lines.py``      the results of the requirements' example lines, and
+                                             the estimate table of ``kb_chest``
+==================  =======================  =====================================================
+
+Every check also fails when the commit log holds a trap. The programs run like
+any other, compared with the model in every cycle beside the background DMA.

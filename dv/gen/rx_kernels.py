@@ -294,3 +294,70 @@ def demap_setup(z_address, g_address, out_address):
     high = ["movhi %s, 0x%x" % (register, (value >> 16) & 0xFFFF) for register, value in values]
     lines = low + high
     return [" || ".join(lines[k:k + 2]) for k in range(0, len(lines), 2)]
+
+
+# =============================================================================
+# DMA descriptors
+# =============================================================================
+
+DMA_AXI  = 0
+DMA_VMEM = 1
+DMA_DMEM = 2
+DMA_REGISTERS = ["SRC", "DST", "ACNT", "BCNT", "CCNT", "SRC_BSTRIDE", "DST_BSTRIDE",
+                 "SRC_CSTRIDE", "DST_CSTRIDE", "CFG", "CTRL"]
+
+
+def dma_pairs(channel, source, destination, row, rows=1, source_step=0, destination_step=0,
+              source_end=DMA_AXI, destination_end=DMA_VMEM):
+    """CSR writes of one channel's descriptor and its START, as (CSR, value)."""
+    values = [source, destination, row, rows, 1, source_step, destination_step, 0, 0,
+              source_end | (destination_end << 2), 1]
+    return [("0x%03x" % (0x100 + 0x10 * channel + index), value)
+            for index, value in enumerate(values)]
+
+
+# =============================================================================
+# Demap chunks
+# =============================================================================
+
+def demap_chunk(window, first_qpsk, qpsk_blocks, first_qam, qam_blocks, name):
+    """SU packets that demap QPSK blocks first_qpsk onwards and 16-QAM blocks
+    first_qam onwards of a window whose z words, g words and output bytes
+    start at window['z'], window['g'] and window['bits']. Blocks count from
+    the start of the window, and the g words start with its first 16-QAM
+    block, window['qam'] blocks in."""
+    code = []
+    if qpsk_blocks:
+        code += ["; QPSK blocks %d to %d" % (first_qpsk, first_qpsk + qpsk_blocks - 1)]
+        code += demap_pointers(window["z"] + 64 * first_qpsk + 4, None,
+                               window["bits"] + 15 * first_qpsk)
+        code += demap_loop(False, qpsk_blocks, name + "_qpsk")[0]
+    if qam_blocks:
+        code += ["; 16-QAM blocks %d to %d" % (first_qam, first_qam + qam_blocks - 1)]
+        code += demap_pointers(window["z"] + 64 * first_qam + 4,
+                               window["g"] + 64 * (first_qam - window["qam"]) + 4,
+                               window["bits"] + 15 * first_qam)
+        code += demap_loop(True, qam_blocks, name + "_qam")[0]
+    return code
+
+
+def demap_pointers(z_address, g_address, out_address):
+    values = [(Z_POINTER, z_address), (OUT_POINTER, out_address)]
+    if g_address is not None:
+        values.append((G_POINTER, g_address))
+    low = " || ".join("movi %s, 0x%x" % (r, v & 0xFFFF) for r, v in values[:2])
+    high = " || ".join("movhi %s, 0x%x" % (r, v >> 16) for r, v in values[:2])
+    lines = [low, high]
+    if g_address is not None:
+        lines.append("movi %s, 0x%x" % (G_POINTER, g_address & 0xFFFF))
+        lines.append("movhi %s, 0x%x" % (G_POINTER, g_address >> 16))
+    return lines
+
+
+def demap_constants():
+    values = [(UPPER_MASK, 0xFFFF0000), (SIGN_MASK, 0x80008000), (SIGN_GATHER, 0x00020004),
+              (THRESHOLD, rx.THRESHOLD_Q16)]
+    low = ["movi %s, 0x%x" % (r, v & 0xFFFF) for r, v in values]
+    high = ["movhi %s, 0x%x" % (r, v >> 16) for r, v in values]
+    lines = low + high
+    return [" || ".join(lines[k:k + 2]) for k in range(0, len(lines), 2)]

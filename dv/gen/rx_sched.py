@@ -144,10 +144,34 @@ def dependences(ops):
     return edges
 
 
-def schedule(ops, ii_min=1):
+def priority_order(ops, edges):
+    """A topological order of the in-iteration edges that takes the op with
+    the longest path to the end of the iteration first."""
+    height = {id(op): 0 for op in ops}
+    for op in reversed(ops):
+        for producer, consumer, latency, distance in edges:
+            if producer is op and distance == 0:
+                height[id(op)] = max(height[id(op)], height[id(consumer)] + latency)
+    waiting = {id(op): sum(1 for p, c, l, d in edges if c is op and d == 0) for op in ops}
+    order = []
+    ready = [op for op in ops if waiting[id(op)] == 0]
+    while ready:
+        ready.sort(key=lambda op: (-height[id(op)], ops.index(op)))
+        op = ready.pop(0)
+        order.append(op)
+        for producer, consumer, latency, distance in edges:
+            if producer is op and distance == 0:
+                waiting[id(consumer)] -= 1
+                if waiting[id(consumer)] == 0:
+                    ready.append(consumer)
+    return order
+
+
+def schedule(ops, ii_min=1, by_height=False):
     """Places every op at an offset inside one iteration for the smallest
     initiation interval whose modulo slot table and loop-carried needs hold."""
     edges = dependences(ops)
+    order = priority_order(ops, edges) if by_height else ops
     bound = {"v": 2, "vl": 2, "sls": 1, "ctl": 1}
     counts = {}
     for op in ops:
@@ -162,7 +186,7 @@ def schedule(ops, ii_min=1):
     while ii <= MAX_II:
         rows = [Table() for _ in range(ii)]
         placed = True
-        for op in ops:
+        for op in order:
             earliest = 0
             for producer, consumer, latency, distance in edges:
                 if consumer is op and distance == 0:
@@ -313,13 +337,13 @@ class Loop:
     must find defined memory, while none of them reaches its stores."""
 
     def __init__(self, ops, count, first=0, fixed=None, classes=None, reserved=(),
-                 setup=(), ii_min=1):
+                 setup=(), ii_min=1, by_height=False):
         self.ops = ops
         self.count = count
         self.first = first
         self.fixed = dict(fixed or {})
         self.setup = list(setup)
-        self.ii = schedule(ops, ii_min)
+        self.ii = schedule(ops, ii_min, by_height)
         classes = dict(classes or {})
         for op in ops:
             if op.dest is not None and op.dest not in self.fixed and not op.dest.startswith("@"):
