@@ -175,6 +175,12 @@ Debug                     CTRL.HALT and RUN in tight mode, in loose mode with a 
                           (``dbg_*``, ``bus_dbg_reset``, ``rand_dbg``)
 FFT benchmark             ``fft4096`` cycles from the simulator's log and SQNR against NumPy  built
                           over 30 seeds (seed 1 on the simulator, 2 to 30 on the model)
+Receive chain             ``kb_chest`` started by ``trig.arm q0, 0x1_0000, kb_chest``, the    built
+                          estimate table against least squares in NumPy (``rx_chest``),
+                          interpolation and combining of four antennas against NumPy
+                          (``rx_eq``), the scalar demap of QPSK and 16-QAM REs byte for byte
+                          (``rx_demap``), the requirements' example lines as written
+                          (``rx_req_lines``)
 Chained demap             demap beside the FFT within 5% of the longer kernel                 planned
 ========================  ==================================================================  ========
 

@@ -722,8 +722,11 @@ unsigned, so a part of -32,768 counts as 32,768.
 The demap input of a symbol comes from the DMEM, where the DMA moves the
 combined words in the bank cycles that the core leaves idle. Outside the
 final-state comparison a program cannot wait for a transfer to end (section
-7.5), so each program demaps a window that its load image places in the DMEM,
-standing for the words that the DMA moved during the previous symbol.
+7.5), so the programs compared in every cycle demap a window that their load
+image places in the DMEM, standing for the words that the DMA moved during the
+previous symbol. ``rx_dma_demap`` moves the words of ``kb_eq`` with the DMA,
+polls SUMMARY until both channels are done and demaps the copy, and it is
+compared by final state.
 
 9.5 Programs
 ------------
@@ -745,6 +748,9 @@ Program             Generator                Check against NumPy
 ``rx_demap``        ``rx_demap.py``          every byte exactly, 960 QPSK and 960 16-QAM REs
 ``rx_req_lines``    ``rx_req_lines.py``      the results of the requirements' example lines, and
                                              the estimate table of ``kb_chest``
+``rx_dma_demap``    ``rx_dma_demap.py``      estimates, *z* and *g*, both channels ended with
+                                             DONE, the DMEM copy equal to its VMEM source, and
+                                             every demapped byte exactly
 ==================  =======================  =====================================================
 
 Every check also fails when the commit log holds a trap. The programs run like

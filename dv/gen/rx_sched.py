@@ -144,9 +144,10 @@ def dependences(ops):
     return edges
 
 
-def priority_order(ops, edges):
+def priority_order(ops, edges, rng=None):
     """A topological order of the in-iteration edges that takes the op with
-    the longest path to the end of the iteration first."""
+    the longest path to the end of the iteration first, with ties, or with a
+    random generator every choice, broken at random."""
     height = {id(op): 0 for op in ops}
     for op in reversed(ops):
         for producer, consumer, latency, distance in edges:
@@ -156,8 +157,11 @@ def priority_order(ops, edges):
     order = []
     ready = [op for op in ops if waiting[id(op)] == 0]
     while ready:
-        ready.sort(key=lambda op: (-height[id(op)], ops.index(op)))
-        op = ready.pop(0)
+        if rng is None:
+            ready.sort(key=lambda op: (-height[id(op)], ops.index(op)))
+            op = ready.pop(0)
+        else:
+            op = ready.pop(rng.randrange(len(ready)))
         order.append(op)
         for producer, consumer, latency, distance in edges:
             if producer is op and distance == 0:
@@ -167,11 +171,11 @@ def priority_order(ops, edges):
     return order
 
 
-def schedule(ops, ii_min=1, by_height=False):
+def schedule(ops, ii_min=1, by_height=False, rng=None, ii_max=MAX_II):
     """Places every op at an offset inside one iteration for the smallest
     initiation interval whose modulo slot table and loop-carried needs hold."""
     edges = dependences(ops)
-    order = priority_order(ops, edges) if by_height else ops
+    order = priority_order(ops, edges, rng) if by_height or rng else ops
     bound = {"v": 2, "vl": 2, "sls": 1, "ctl": 1}
     counts = {}
     for op in ops:
@@ -183,7 +187,7 @@ def schedule(ops, ii_min=1, by_height=False):
     s0_count = sum(1 for op in ops if op.unit == "s0")
     ii = max(ii, s0_count)
 
-    while ii <= MAX_II:
+    while ii <= ii_max:
         rows = [Table() for _ in range(ii)]
         placed = True
         for op in order:
@@ -203,7 +207,7 @@ def schedule(ops, ii_min=1, by_height=False):
             compact(ops, edges, rows, ii)
             return ii
         ii += 1
-    raise ScheduleError("no schedule up to II %d" % MAX_II)
+    raise ScheduleError("no schedule up to II %d" % ii_max)
 
 
 def compact(ops, edges, rows, ii):
@@ -337,13 +341,13 @@ class Loop:
     must find defined memory, while none of them reaches its stores."""
 
     def __init__(self, ops, count, first=0, fixed=None, classes=None, reserved=(),
-                 setup=(), ii_min=1, by_height=False):
+                 setup=(), ii_min=1, by_height=False, rng=None, ii_max=MAX_II):
         self.ops = ops
         self.count = count
         self.first = first
         self.fixed = dict(fixed or {})
         self.setup = list(setup)
-        self.ii = schedule(ops, ii_min, by_height)
+        self.ii = schedule(ops, ii_min, by_height, rng, ii_max)
         classes = dict(classes or {})
         for op in ops:
             if op.dest is not None and op.dest not in self.fixed and not op.dest.startswith("@"):
