@@ -84,6 +84,16 @@ def received(seed, amplitude=AMPLITUDE):
     return amplitude * h * x + noise, x, bits
 
 
+def time_symbol(seed, rms=4000.0):
+    """Time samples of the four antennas, scaled to the given rms per part
+    and rounded, with the symbols and bits sent. The FFT of these samples is
+    the received symbol."""
+    y, x, bits = received(seed)
+    samples = np.fft.ifft(y, axis=1)
+    samples *= rms / np.sqrt(np.mean(np.abs(samples) ** 2) / 2)
+    return quantize(samples), x, bits
+
+
 def quantize(values):
     re = np.clip(np.round(values.real), -32768, 32767).astype(np.int64)
     im = np.clip(np.round(values.imag), -32768, 32767).astype(np.int64)

@@ -57,8 +57,9 @@ def main():
     code += kernels.demap_constants()
     window = {"z": Z_DMEM, "g": G_DMEM, "bits": BITS, "qam": (QAM - FIRST) // 16}
     blocks = (QAM - FIRST) // 16
-    code += kernels.demap_chunk(window, 0, blocks, blocks, COUNT // 16 - blocks, "demap")
-    code += ["halt"]
+    routines, offsets = kernels.demap_routines()
+    code += kernels.demap_chunk(window, 0, blocks, blocks, COUNT // 16 - blocks, offsets)
+    code += ["halt"] + routines
     data = common_data(args.seed)
     data += [".data 0x%x" % (rx.AXI_DMEM + Z_DMEM), ".space 0x%x" % (4 * COUNT + 0x100)]
     data += [".data 0x%x" % (rx.AXI_DMEM + G_DMEM), ".space 0x%x" % (4 * (FIRST + COUNT - QAM) + 0x100)]

@@ -12,8 +12,10 @@ from rx_sched import Loop, Op, fold, loop_lines
 BROADCAST_FIRST = 16
 
 # VAGU modes
-LINEAR = 0
-STRIDE = 1
+LINEAR  = 0
+STRIDE  = 1
+BITREV  = 3
+BITREV_STEP = 0x2000
 
 
 def half(address):
@@ -72,7 +74,7 @@ def csr_lines(pairs, temps=(1, 2, 3)):
 
 def vagu(index, address, mode=LINEAR, step=0):
     pairs = [("VA_ADDR%d" % index, address), ("VA_MODE%d" % index, mode)]
-    if mode == STRIDE:
+    if mode in (STRIDE, BITREV):
         pairs.append(("VA_STEP%d" % index, step))
     return pairs
 
@@ -116,10 +118,21 @@ def chest_kernel(layout, name="kb_chest"):
     return [".kernel %s" % name] + body + tail + [".endkernel"], loop, folded
 
 
-def chest_setup(layout):
+def symbol_pointers(layout):
+    """va0 to va3 walk the four antennas in natural order. Where the symbol
+    is the output of kb_fft, its vectors lie in bit-reversed order."""
     pairs = []
     for antenna in range(rx.ANTENNAS):
-        pairs += vagu(antenna, layout["symbol"] + antenna * rx.POINTS * 4)
+        address = layout["symbol"] + antenna * rx.POINTS * 4
+        if layout.get("bitrev"):
+            pairs += vagu(antenna, address, BITREV, BITREV_STEP)
+        else:
+            pairs += vagu(antenna, address)
+    return pairs
+
+
+def chest_setup(layout):
+    pairs = symbol_pointers(layout)
     pairs += vagu(4, layout["pilots"], STRIDE, 32)
     pairs += vagu(5, layout["estimates"])
     pairs += vagu(6, layout["estimates"])
@@ -179,9 +192,7 @@ def eq_kernel(layout, name="kb_eq"):
 
 
 def eq_setup(layout):
-    pairs = []
-    for antenna in range(rx.ANTENNAS):
-        pairs += vagu(antenna, layout["symbol"] + antenna * rx.POINTS * 4)
+    pairs = symbol_pointers(layout)
     pairs += vagu(4, layout["estimates"] - 16, STRIDE, 16)
     pairs += vagu(5, layout["combined"])
     pairs += vagu(6, layout["gains"])
@@ -233,7 +244,9 @@ SIGN_MASK     = "r30"
 SIGN_GATHER   = "r31"
 THRESHOLD     = "r28"
 COUNTER       = "r27"
-DEMAP_RESERVED = tuple("r%d" % n for n in range(19, 32))
+# The demap takes r4 to r18 and r32 to r39, and the callers keep their own
+# values in r40 and up
+DEMAP_RESERVED = tuple("r%d" % n for n in list(range(19, 32)) + list(range(40, 64)))
 
 
 def demap_ops(sixteen):
@@ -320,7 +333,32 @@ def dma_pairs(channel, source, destination, row, rows=1, source_step=0, destinat
 # Demap chunks
 # =============================================================================
 
-def demap_chunk(window, first_qpsk, qpsk_blocks, first_qam, qam_blocks, name):
+ROUTINE_BLOCKS = 8
+LINK = "r63"
+
+
+def demap_routine(sixteen, name):
+    """A demap loop as a subroutine. The caller sets the pointers and
+    COUNTER to the block count less the returned offset, then calls it with
+    jal. The loop keeps one body per block, so the prologue is the same for
+    every count."""
+    code, loop, folded = demap_loop(sixteen, ROUTINE_BLOCKS, name)
+    if loop.unroll != 1:
+        raise RuntimeError("demap loop unrolled %d times" % loop.unroll)
+    offset = ROUTINE_BLOCKS - folded["repeats"]
+    lines = code[1:]
+    lines[0] = "%s: %s" % (name, lines[0])
+    return lines + ["jr %s" % LINK], offset
+
+
+def demap_routines():
+    qpsk, qpsk_offset = demap_routine(False, "demap_qpsk")
+    qam, qam_offset = demap_routine(True, "demap_qam")
+    return ["; demap loops, called with jal"] + qpsk + qam, {"qpsk": qpsk_offset,
+                                                              "qam": qam_offset}
+
+
+def demap_chunk(window, first_qpsk, qpsk_blocks, first_qam, qam_blocks, offsets):
     """SU packets that demap QPSK blocks first_qpsk onwards and 16-QAM blocks
     first_qam onwards of a window whose z words, g words and output bytes
     start at window['z'], window['g'] and window['bits']. Blocks count from
@@ -331,13 +369,15 @@ def demap_chunk(window, first_qpsk, qpsk_blocks, first_qam, qam_blocks, name):
         code += ["; QPSK blocks %d to %d" % (first_qpsk, first_qpsk + qpsk_blocks - 1)]
         code += demap_pointers(window["z"] + 64 * first_qpsk + 4, None,
                                window["bits"] + 15 * first_qpsk)
-        code += demap_loop(False, qpsk_blocks, name + "_qpsk")[0]
+        code += ["movi %s, %d" % (COUNTER, qpsk_blocks - offsets["qpsk"]),
+                 "jal %s, demap_qpsk" % LINK]
     if qam_blocks:
         code += ["; 16-QAM blocks %d to %d" % (first_qam, first_qam + qam_blocks - 1)]
         code += demap_pointers(window["z"] + 64 * first_qam + 4,
                                window["g"] + 64 * (first_qam - window["qam"]) + 4,
                                window["bits"] + 15 * first_qam)
-        code += demap_loop(True, qam_blocks, name + "_qam")[0]
+        code += ["movi %s, %d" % (COUNTER, qam_blocks - offsets["qam"]),
+                 "jal %s, demap_qam" % LINK]
     return code
 
 

@@ -217,6 +217,9 @@ def compact(ops, edges, rows, ii):
         successors = [(c, lat, d) for p, c, lat, d in edges if p is op]
         if not successors or op.dest is None or op.dest.startswith("@"):
             continue
+        # Only loads move, since a later reader would hold its sources longer
+        if any(not name.startswith("@") for name, _ in op.srcs):
+            continue
         latest = min(c.time + d * ii - lat for c, lat, d in successors)
         incoming = [(p, lat, d) for p, c, lat, d in edges if c is op]
         if any(p.time + lat > latest + d * ii for p, lat, d in incoming):

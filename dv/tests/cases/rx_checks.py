@@ -96,3 +96,88 @@ def check_demap(z_words, g_words, carriers, out_bytes, name, sent=None):
     if sent is not None:
         print("%s: %d REs differ from the bits sent" % (name, errors))
     return failures
+
+
+# =============================================================================
+# Symbol programs
+# =============================================================================
+
+FFT_SQNR = 55.0
+
+
+def bitrev8(value):
+    return int("{:08b}".format(value)[::-1], 2)
+
+
+def fft_output(memory, address):
+    """The kb_fft output of one antenna in natural order: natural vector V
+    lies at vector bitrev8(V) of the buffer."""
+    words = rx.image_words(memory, address, rx.POINTS)
+    order = []
+    for vector in range(rx.POINTS // rx.LANES):
+        place = bitrev8(vector)
+        order += words[16 * place:16 * place + 16]
+    return rx.from_words(order)
+
+
+def check_fft(samples, memory, address, exponent, name):
+    """The transform scaled by 2^BEXP against NumPy's FFT of the input."""
+    seen = fft_output(memory, address) * 2.0 ** exponent
+    sqnr = rx.sqnr_db(np.fft.fft(samples), seen)
+    print("%s: FFT at 0x%05x, BEXP %d, SQNR %.2f dB" % (name, address & 0x3FFFF, exponent, sqnr))
+    if not sqnr >= FFT_SQNR:
+        print("FAIL: FFT SQNR below %.0f dB" % FFT_SQNR)
+        return 1
+    return 0
+
+
+def read_commit(image_path):
+    log = os.path.splitext(image_path)[0] + ".commit"
+    events = []
+    with open(log) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) >= 2:
+                events.append((int(fields[0]), fields[1], fields[2:]))
+    return events
+
+
+def issues(events, stream, pc):
+    return [cycle for cycle, kind, fields in events
+            if kind == "I" and fields[0] == str(stream) and int(fields[1], 16) == pc]
+
+
+def generator(name):
+    """The generator module of a program, which shares its name."""
+    import importlib.util
+    path = os.path.join(ROOT, "dv", "gen", name + ".py")
+    spec = importlib.util.spec_from_file_location(name + "_generator", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def symbols_of(source):
+    sys.path.insert(0, os.path.join(ROOT, "dv", "asm"))
+    import mvdasm
+    with open(source) as handle:
+        return mvdasm.assemble(handle.read().splitlines()).ctx.symbols
+
+
+def check_early_wait(events, symbols, channel, transfer_bytes, name):
+    """The wait labelled early_wait issues before the first cycle in which the
+    channel's DONE could read 1, so the DMA still writes its destination."""
+    start = [cycle for cycle, kind, fields in events
+             if kind == "C" and int(fields[0], 16) == 0x100 + 0x10 * channel + 10
+             and int(fields[1], 16) & 1]
+    waits = issues(events, 0, symbols["early_wait"])
+    if not start or not waits:
+        print("FAIL: no START of channel %d or no early wait in the log" % channel)
+        return 1
+    earliest = start[0] + 1 + (transfer_bytes + 63) // 64
+    print("%s: START of channel %d commits in cycle %d, DONE no earlier than %d, "
+          "wait issues in %d" % (name, channel, start[0], earliest, waits[0]))
+    if not waits[0] < earliest:
+        print("FAIL: the wait may come after the transfer ended")
+        return 1
+    return 0

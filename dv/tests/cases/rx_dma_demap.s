@@ -88,7 +88,17 @@ poll: csrr r10, 0x180
     movi r20, 0x8004 || movi r21, 0xb800
     movhi r20, 0x0 || movhi r21, 0x0
     movi r27, 63
-    ldw.pm r4, [r20], 4
+    jal r63, demap_qpsk
+; 16-QAM blocks 64 to 127
+    movi r20, 0x9004 || movi r21, 0xbbc0
+    movhi r20, 0x0 || movhi r21, 0x0
+    movi r22, 0xa404
+    movhi r22, 0x0
+    movi r27, 63
+    jal r63, demap_qam
+    halt
+; demap loops, called with jal
+demap_qpsk: ldw.pm r4, [r20], 4
     ldw.pm r5, [r20], 4
     ldw.pm r6, [r20], 4
     and r7, r4, r30 || ldw.pm r8, [r20], 4
@@ -160,13 +170,8 @@ demap_qpsk_body: ldw.pm r4, [r20], 4
     nop
     nop
 demap_qpsk_end: stb.pm r4, [r21], 1
-; 16-QAM blocks 64 to 127
-    movi r20, 0x9004 || movi r21, 0xbbc0
-    movhi r20, 0x0 || movhi r21, 0x0
-    movi r22, 0xa404
-    movhi r22, 0x0
-    movi r27, 63
-    ldw.pm r4, [r20], 4
+    jr r63
+demap_qam: ldw.pm r4, [r20], 4
     nop
     ldw.pm r5, [r22], 4
     and r6, r4, r30 || slli r7, r4, 16 || ldw.pm r8, [r20], 4
@@ -342,7 +347,7 @@ demap_qam_body: ldw.pm r4, [r20], 4
     (p1) ori r7, r7, 4 || cmp.ltu p2, r5, r6
     (p2) ori r7, r7, 8
 demap_qam_end: stb.pm r7, [r21], 1
-    halt
+    jr r63
 
 .org 0x400
 .kernel kb_chest

@@ -1,0 +1,101 @@
+#!/usr/bin/env python3
+# =============================================================================
+# rx_fft.py : kb_fft calls for the receive-chain programs
+# =============================================================================
+
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import fft4096
+
+# Kernel entry values of every call
+BITREV_MODE  = 3
+BITREV_STEP  = 0x2000
+FIRST_SCALE  = 1
+FIRST_BEXP   = 7
+POINTER_MASK = [0, 0x37FF, 0, 0x37FF, 0, 0x37FF, 0, 0x37FF, 0, 0x0FFF, 0, 0x37FF]
+
+# SU registers that hold the table addresses between calls
+TABLE_B_REG = "r41"
+TABLE_A_REG = "r42"
+ONE_REG     = "r43"
+BEXP_REG    = "r44"
+WORD_REG    = "r45"
+
+
+class Fft:
+    """kb_fft with its tables. The transform of D is written back into D in
+    bit-reversed vector order, scaled by 2^-BEXP, with S as scratch."""
+
+    def __init__(self, table_a, table_b):
+        self.flow = fft4096.build_flow()
+        self.packets, self.labels = fft4096.kernel_packets()
+        self.table_a = table_a
+        self.table_b = table_b
+        if self.pointer_words(fft4096.DATA, fft4096.SCRATCH) != self.flow.pointers:
+            raise RuntimeError("kb_fft pointer words differ from the generator's")
+
+    @staticmethod
+    def pointer_words(data, scratch):
+        bases = [data, scratch, scratch, data] * 3
+        return [base | mask for base, mask in zip(bases, POINTER_MASK)]
+
+    def kernel(self, name="kb_fft"):
+        lines = [".kernel %s" % name]
+        names = {index: label for label, index in self.labels.items()}
+        for index, ops in enumerate(self.packets):
+            if index in names:
+                lines.append("fft_%s:" % names[index])
+            lines.append(" || ".join(
+                op.replace("stage,", "fft_stage,").replace("stage_end", "fft_stage_end")
+                  .replace("plain,", "fft_plain,").replace("plain_end", "fft_plain_end")
+                  .replace("turn,", "fft_turn,").replace("turn_end", "fft_turn_end")
+                  .replace("last,", "fft_last,").replace("last_end", "fft_last_end")
+                for op in ops) if ops else "nop")
+        return lines + [".endkernel"]
+
+    def count(self):
+        return len(self.packets)
+
+    def data(self, axi_vmem):
+        words_b = [w for vector in self.flow.tables_b for w in vector]
+        words_a = [w for vector in self.flow.tables_a for w in vector]
+        return (fft4096.data_lines(axi_vmem + self.table_b, words_b) +
+                fft4096.data_lines(axi_vmem + self.table_a, words_a))
+
+    def regions(self):
+        return [(self.table_b, 64 * len(self.flow.tables_b)),
+                (self.table_a, 64 * len(self.flow.tables_a))]
+
+    def constants(self):
+        """SU set-up once per program: modes and steps of va0 and va1, which
+        the kernel keeps, and registers for the per-call writes."""
+        lines = []
+        for register, value in ((TABLE_B_REG, self.table_b), (TABLE_A_REG, self.table_a),
+                                 (ONE_REG, FIRST_SCALE), (BEXP_REG, FIRST_BEXP),
+                                 (WORD_REG, BITREV_MODE)):
+            lines.append("movi %s, 0x%x" % (register, value & 0xFFFF))
+            lines.append("movhi %s, 0x%x" % (register, value >> 16))
+        lines += ["csrw VA_MODE0, %s" % WORD_REG, "csrw VA_MODE1, %s" % WORD_REG,
+                  "movi %s, 0x%x" % (WORD_REG, BITREV_STEP), "nop",
+                  "csrw VA_STEP0, %s" % WORD_REG, "csrw VA_STEP1, %s" % WORD_REG,
+                  "csrw VA_MODE2, r0", "csrw VA_MODE3, r0", "csrw SC1, %s" % ONE_REG]
+        return lines
+
+    def pushes(self, data, scratch):
+        """The 12 pointer words of one call, pushed in order."""
+        lines = []
+        for word in self.pointer_words(data, scratch):
+            lines.append("movi %s, 0x%x" % (WORD_REG, word & 0xFFFF))
+            lines.append("movhi %s, 0x%x" % (WORD_REG, word >> 16))
+            lines.append("bpush %s" % WORD_REG)
+        return lines
+
+    def entry(self):
+        """Tight-mode writes before every start_l: both table pointers, the
+        first-layer scale and the starting exponent."""
+        return [
+            "csrw VA_ADDR2, %s" % TABLE_B_REG, "csrw VA_ADDR3, %s" % TABLE_A_REG,
+            "csrw SC0, %s" % ONE_REG, "csrw BEXP, %s" % BEXP_REG]
