@@ -212,3 +212,19 @@ fft-seeds:
 	  $(foreach seed,$(FFT_SEEDS),--run $(seed):$(FFT_WORK)/fft4096_s$(seed)/work/fft4096_s$(seed).load:$(FFT_WORK)/fft4096_s$(seed)/work/sim_main.img) \
 	  || failed=1; \
 	exit $$failed
+
+# ------------------------------------------------------------------------------
+# Chained demap
+# ------------------------------------------------------------------------------
+
+# The FFT kernel alone, the demap alone and the pair, each in its own run,
+# measured on the simulator's commit logs
+RX_CHAIN_TESTS := rx_chain_fft rx_chain_demap rx_chain
+
+.PHONY: rx-chain
+rx-chain:
+	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-,$(RX_CHAIN_TESTS))
+	python3 dv/check_chain.py \
+	  --fft dv/tests/cases/rx_chain_fft.s:$(LATENCY_WORK)/rx_chain_fft/work/sim_main.commit \
+	  --demap dv/tests/cases/rx_chain_demap.s:$(LATENCY_WORK)/rx_chain_demap/work/sim_main.commit \
+	  --chain dv/tests/cases/rx_chain.s:$(LATENCY_WORK)/rx_chain/work/sim_main.commit

@@ -41,9 +41,12 @@ def symbol_words(seed):
     return words
 
 
-def common_data(seed):
+def common_data(seed, pad=True):
+    """Symbol, tables and templates. Without pad, the program places other
+    defined data right after the symbol for the loads that run past it."""
     data = rx.data_lines(rx.AXI_VMEM + LAYOUT["symbol"], symbol_words(seed))
-    data += [".space 0x%x" % SYMBOL_PAD]
+    if pad:
+        data += [".space 0x%x" % SYMBOL_PAD]
     data += rx.data_lines(rx.AXI_VMEM + LAYOUT["pilots"], kernels.pilot_table())
     data += [".space 0x%x" % TABLE_PAD]
     data += [".data 0x%x" % (rx.AXI_VMEM + LAYOUT["estimates"] - 16),

@@ -10,17 +10,30 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import fft4096
 import rx_common as rx
+import rx_fft
 import rx_kernels as kernels
 from rx_chest import LAYOUT, common_data, estimate_check
 
 SEED          = 21
-SOURCE        = 0x12000
-ROWS          = 0x13000
+SOURCE        = 0x14000
+ROWS          = 0x15000
 OUTPUT        = 0x2C000
 CHEST_ORIGIN  = 0x400
+FFT_ORIGIN    = 0x480
 TRIGGER_CYCLE = 150
 PRODUCT_SHIFT = 16
+
+# kb_fft buffers and tables, clear of the estimation layout. The FFT data
+# follows the symbol, so kb_chest's loads that run past the symbol find it,
+# and the FFT's own drain accesses past its data find the rows.
+FFT_DATA      = 0x10000
+FFT_SCRATCH   = 0x24000
+FFT_TABLE_B   = 0x19000
+FFT_TABLE_A   = 0x30000
+FFT_PACKETS   = 96
+EXPONENT      = 0x0100
 
 
 def random_words(rng, count):
@@ -52,16 +65,28 @@ def main():
              "mcol.rd v8, m2.c1", "vacc.rd v9, acc0, %d" % PRODUCT_SHIFT,
              "nop", "nop", "nop",
              "vst.w [va1+0], v4", "vst.w [va1+64], v6", "vst.w [va1+128], v8",
-             "vst.w [va1+192], v9", "wait", "halt"]
+             "vst.w [va1+192], v9", "wait"]
 
-    data = common_data(rx.PILOT_SEED + 5)
+    # The kernel is kb_fft followed by NOP packets up to the count of the line
+    fft = rx_fft.Fft(FFT_TABLE_A, FFT_TABLE_B)
+    padded = fft.kernel()[:-1] + ["nop"] * (FFT_PACKETS - fft.count()) + [".endkernel"]
+    code += ["; kb_fft as a 96-packet kernel"] + fft.constants()
+    code += fft.pushes(FFT_DATA, FFT_SCRATCH) + fft.entry()
+    code += ["start_l kb_fft, 96", "wait", "csrr r47, BEXP", "stw r47, [r0+0x%x]" % EXPONENT,
+             "halt"]
+
+    data = common_data(rx.PILOT_SEED + 5, pad=False)
     data += rx.data_lines(rx.AXI_VMEM + SOURCE, random_words(rng, 32))
     data += rx.data_lines(rx.AXI_VMEM + ROWS, random_words(rng, 256))
     data += [".template 5, h, " + ", ".join(str(rng.randrange(32)) for _ in range(32))]
+    data += rx.data_lines(rx.AXI_VMEM + FFT_DATA, [fft4096.word_of(s) for s in fft4096.qpsk(1)])
+    data += fft.data(rx.AXI_VMEM)
     stim = [".stim 0 time %x 1" % (0x10000 - TRIGGER_CYCLE)]
-    checks = [estimate_check(), (rx.AXI_VMEM + OUTPUT, 256)]
+    checks = [estimate_check(), (rx.AXI_VMEM + OUTPUT, 256),
+              (rx.AXI_VMEM + FFT_DATA, 0x4000), (rx.AXI_DMEM + EXPONENT, 8)]
     text = kernels.program("rx_req_lines.py", "the requirements' example lines, as written",
-                           code, [(CHEST_ORIGIN, chest)], data, checks, stim)
+                           code, [(CHEST_ORIGIN, chest), (FFT_ORIGIN, padded)], data, checks,
+                           stim)
     with open(args.output, "w") as out:
         out.write(text)
 

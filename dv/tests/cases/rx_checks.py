@@ -181,3 +181,62 @@ def check_early_wait(events, symbols, channel, transfer_bytes, name):
         print("FAIL: the wait may come after the transfer ended")
         return 1
     return 0
+
+
+# =============================================================================
+# Chained demap
+# =============================================================================
+
+def check_chain_run(mode, load_path, image_path):
+    """FFT of antenna 0 and the demap chunk, whichever the run holds, and the
+    wait that lands while the next symbol is still on its way."""
+    name = {"fft": "rx_chain_fft", "demap": "rx_chain_demap", "chain": "rx_chain"}[mode]
+    chain = generator("rx_chain")
+    symbol = generator("rx_symbol")
+    load = rx.read_image(load_path)
+    image = rx.read_image(image_path)
+    failures = 0
+    if mode != "demap":
+        samples = rx.from_words(rx.image_words(load, rx.AXI_VMEM + symbol.LAYOUT["symbol"],
+                                               rx.POINTS))
+        exponent = rx.image_words(image, rx.AXI_DMEM + symbol.EXPONENTS, 1)[0]
+        failures += check_fft(samples, image, rx.AXI_VMEM + symbol.LAYOUT["symbol"],
+                              exponent, name)
+    if mode != "fft":
+        previous = symbol.PREVIOUS
+        first_qpsk, qpsk, first_qam, qam = chain.CHUNK
+        blocks = list(range(first_qpsk, first_qpsk + qpsk)) + \
+            list(range(first_qam, first_qam + qam))
+        z = rx.image_words(load, rx.AXI_DMEM + previous["z"], symbol.WINDOW_COUNT)
+        g = [0] * (16 * previous["qam"]) + rx.image_words(
+            load, rx.AXI_DMEM + previous["g"], 16 * (symbol.WINDOW_COUNT // 16 - previous["qam"]))
+        carriers = [k for block in blocks
+                    for k in rx.data_carriers(symbol.WINDOW_FIRST + 16 * block, 16)]
+        positions = [k - symbol.WINDOW_FIRST for k in carriers]
+        out = []
+        for block in blocks:
+            out += rx.image_bytes(image, rx.AXI_DMEM + previous["bits"] + 15 * block, 15)
+        _, _, sent = rx.combined_words(symbol.PREVIOUS_SEED, symbol.WINDOW_FIRST,
+                                       symbol.WINDOW_COUNT)
+        failures += check_demap([z[p] for p in positions], [g[p] for p in positions],
+                                carriers, out, name, [sent[p] for p in positions])
+    source = os.path.join(ROOT, "dv", "tests", "cases", name + ".s")
+    failures += check_early_wait(read_commit(image_path), symbols_of(source), 0, 0x10000, name)
+    failures += check_no_trap(image_path, name)
+    return failures
+
+
+def model_run(name, work, model):
+    """Assembles a program of the cases and runs it on the model, beside the
+    background DMA like the simulation, and returns its commit log."""
+    import subprocess
+    source = os.path.join(ROOT, "dv", "tests", "cases", name + ".s")
+    prefix = os.path.join(work, name)
+    subprocess.run([sys.executable, os.path.join(ROOT, "dv", "asm", "mvdasm.py"), source,
+                    "-o", prefix], check=True, stderr=subprocess.DEVNULL)
+    log = prefix + ".commit"
+    subprocess.run([model, "--lanes", "16", "--load", prefix + ".load", "--check",
+                    prefix + ".check", "--apb", prefix + ".apb", "--stim", prefix + ".stim",
+                    "--log", log, "--image", prefix + ".img", "--max-cycles", "200000",
+                    "--background", "1"], check=True, stdout=subprocess.DEVNULL)
+    return source, log

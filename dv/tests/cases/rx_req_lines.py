@@ -12,13 +12,16 @@ import rx_checks as checks
 from mmrf_numeric import block, column_read, shuffle, words
 from rx_checks import rx
 
-SOURCE        = rx.AXI_VMEM + 0x12000
-ROWS          = rx.AXI_VMEM + 0x13000
+SOURCE        = rx.AXI_VMEM + 0x14000
+ROWS          = rx.AXI_VMEM + 0x15000
 OUTPUT        = rx.AXI_VMEM + 0x2C000
 TEMPLATE_5    = 0x80000 + 5 * 0x40
 SYMBOL        = rx.AXI_VMEM + 0x00000
 ESTIMATES     = rx.AXI_VMEM + 0x21410
 PRODUCT_SHIFT = 16
+FFT_DATA      = rx.AXI_VMEM + 0x10000
+EXPONENT      = rx.AXI_DMEM + 0x0100
+FFT_TARGET_DB = 60.0
 
 
 def complex_parts(values):
@@ -63,6 +66,16 @@ def main():
             failures += 0 if same else 1
         y = checks.symbol(load, SYMBOL)
         failures += checks.check_estimates(y, image, ESTIMATES, "rx_req_lines")
+
+        # start_l kb_fft, 96 runs the FFT benchmark's kernel on its seed-1 input
+        samples = rx.from_words(rx.image_words(load, FFT_DATA, rx.POINTS))
+        exponent = rx.image_words(image, EXPONENT, 1)[0]
+        seen = checks.fft_output(image, FFT_DATA) * 2.0 ** exponent
+        sqnr = rx.sqnr_db(np.fft.fft(samples), seen)
+        print("rx_req_lines: start_l kb_fft, 96       FFT SQNR %.2f dB, BEXP %d" % (sqnr, exponent))
+        if not sqnr >= FFT_TARGET_DB:
+            print("FAIL: FFT SQNR below %.0f dB" % FFT_TARGET_DB)
+            failures += 1
         failures += checks.check_no_trap(args.image, "rx_req_lines")
     except (OSError, KeyError, ValueError) as problem:
         print("FAIL: %s" % problem)

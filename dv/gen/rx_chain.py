@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+# =============================================================================
+# rx_chain.py : writes the chained demap and its two single runs
+# =============================================================================
+
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import rx_common as rx
+import rx_fft
+import rx_kernels as kernels
+import rx_symbol as symbol
+
+# The FFT of antenna 0 of the symbol, beside the demap of QPSK blocks 0 to 15
+# and 16-QAM blocks 64 to 79 of the previous symbol's window
+CHUNK   = (0, 16, 64, 16)
+LAYOUT  = symbol.LAYOUT
+RUNS    = {"fft": "rx_chain_fft", "demap": "rx_chain_demap", "chain": "rx_chain"}
+TITLES  = {"fft": "kb_fft of one antenna alone",
+           "demap": "the scalar demap of the previous symbol's REs alone",
+           "chain": "the scalar demap of the previous symbol's REs beside kb_fft"}
+KERNEL_ORIGIN = 0x680
+
+
+def program(mode, fft):
+    routines, offsets = kernels.demap_routines()
+    code = ["; kb_fft modes and table registers"] + fft.constants()
+    code += ["; demap constants"] + kernels.demap_constants()
+    code += ["movi %s, 0x%x" % (symbol.EXPONENT_BASE, symbol.EXPONENTS)]
+    code += ["; next symbol into half 1"]
+    code += kernels.csr_lines(kernels.dma_pairs(0, symbol.NEXT_AXI, LAYOUT["next"], 0x4000, 4,
+                                                0x4000, 0x4000))
+    code += ["; waits while the next symbol is still on its way",
+             "vmov.w v28, r0", "early_wait: wait"]
+    code += ["; pointer words and entry values of the FFT"]
+    code += fft.pushes(LAYOUT["symbol"], LAYOUT["scratch"]) + fft.entry()
+
+    first_qpsk, qpsk, first_qam, qam = CHUNK
+    chunk = kernels.demap_chunk(symbol.PREVIOUS, first_qpsk, qpsk, first_qam, qam, offsets)
+    if mode == "fft":
+        code += ["region: start_l kb_fft", "wait"]
+    elif mode == "demap":
+        code += ["region: nop"] + chunk
+    else:
+        code += ["region: start_l kb_fft"] + chunk + ["wait"]
+    if mode == "demap":
+        code += ["region_end: halt"]
+    else:
+        code += ["region_end: csrr r47, BEXP", "stw r47, [%s+0]" % symbol.EXPONENT_BASE, "halt"]
+    code += routines
+
+    z, g, _ = rx.combined_words(symbol.PREVIOUS_SEED, symbol.WINDOW_FIRST, symbol.WINDOW_COUNT)
+    samples, _, _ = rx.time_symbol(symbol.SEED)
+    upcoming, _, _ = rx.time_symbol(symbol.NEXT_SEED)
+    data = ["; time samples of antenna 0"]
+    data += rx.data_lines(rx.AXI_VMEM + LAYOUT["symbol"], rx.to_words(samples[0]))
+    data += ["; next symbol, moved in by the DMA"]
+    data += rx.data_lines(symbol.NEXT_AXI, rx.to_words(upcoming.ravel()))
+    data += ["; kb_fft tables"] + fft.data(rx.AXI_VMEM)
+    data += ["; previous symbol's window, as the DMA left it in the DMEM"]
+    data += rx.data_lines(rx.AXI_DMEM + symbol.PREVIOUS["z"], z)
+    data += [".space 0x%x" % symbol.DMEM_PAD]
+    data += rx.data_lines(rx.AXI_DMEM + symbol.PREVIOUS["g"],
+                          g[symbol.WINDOW_QAM - symbol.WINDOW_FIRST:])
+    data += [".space 0x%x" % symbol.DMEM_PAD]
+
+    checks = [(rx.AXI_VMEM + LAYOUT["next"], 0x10000)]
+    if mode != "demap":
+        checks.append((rx.AXI_VMEM + LAYOUT["symbol"], 0x4000))
+        checks.append((rx.AXI_DMEM + symbol.EXPONENTS, 8))
+    if mode != "fft":
+        checks.append((rx.AXI_DMEM + symbol.PREVIOUS["bits"] + 15 * first_qpsk, 15 * qpsk))
+        checks.append((rx.AXI_DMEM + symbol.PREVIOUS["bits"] + 15 * first_qam, 15 * qam))
+    return kernels.program("rx_chain.py", TITLES[mode], code,
+                           [(KERNEL_ORIGIN, fft.kernel())], data, checks)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("-o", "--output-dir", default=os.path.join(
+        os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases"))
+    args = parser.parse_args()
+    fft = rx_fft.Fft(LAYOUT["table_a"], LAYOUT["table_b"])
+    for mode, name in RUNS.items():
+        with open(os.path.join(args.output_dir, name + ".s"), "w") as out:
+            out.write(program(mode, fft))
+
+
+if __name__ == "__main__":
+    sys.exit(main())
