@@ -155,23 +155,23 @@ demap_qpsk_end: stb.pm r4, [r21], 1
     abs r8, r10 || abs r7, r9
     cmp.ltu p1, r5, r8 || cmp.ltu p2, r5, r7 || ldw.pm r9, [r22], 4
     (p1) ori r4, r4, 4 || and r5, r6, r30
+    mulhu r7, r5, r31 || (p2) ori r4, r4, 8 || ldw.pm r8, [r20], 4
+    mul r10, r9, r28 || slli r5, r6, 16 || stb.pm r4, [r21], 1
+    and r4, r6, r29 || abs r9, r5
+    abs r5, r4 || and r6, r8, r30 || ldw.pm r11, [r22], 4
+    cmp.ltu p1, r10, r9 || cmp.ltu p2, r10, r5
+    mulhu r4, r6, r31 || (p1) ori r7, r7, 4
+    mul r5, r11, r28 || (p2) ori r7, r7, 8 || ldw.pm r6, [r20], 8
+    slli r10, r8, 16 || and r9, r8, r29 || stb.pm r7, [r21], 1
+    abs r8, r10 || abs r7, r9
+    cmp.ltu p1, r5, r8 || cmp.ltu p2, r5, r7 || ldw.pm r9, [r22], 8
+    (p1) ori r4, r4, 4 || and r5, r6, r30
     mulhu r7, r5, r31 || (p2) ori r4, r4, 8
-    mul r5, r9, r28 || stb.pm r4, [r21], 1
-    slli r8, r6, 16 || and r4, r6, r29 || ldw.pm r9, [r20], 4
-    abs r10, r8 || abs r6, r4 || ldw.pm r11, [r22], 4
-    cmp.ltu p1, r5, r10 || cmp.ltu p2, r5, r6
-    (p1) ori r7, r7, 4 || and r4, r9, r30
-    mul r5, r11, r28 || (p2) ori r7, r7, 8
-    mulhu r8, r4, r31 || slli r6, r9, 16 || stb.pm r7, [r21], 1
-    and r7, r9, r29 || abs r4, r6 || ldw.pm r10, [r20], 8
-    abs r6, r7 || cmp.ltu p1, r5, r4 || ldw.pm r9, [r22], 8
-    (p1) ori r8, r8, 4 || cmp.ltu p2, r5, r6
-    (p2) ori r8, r8, 8
-    mul r5, r9, r28 || and r4, r10, r30 || stb.pm r8, [r21], 1
-    mulhu r7, r4, r31 || slli r6, r10, 16
-    and r8, r10, r29 || abs r4, r6
-    abs r6, r8 || cmp.ltu p1, r5, r4
-    (p1) ori r7, r7, 4 || cmp.ltu p2, r5, r6
+    mul r8, r9, r28 || slli r5, r6, 16 || stb.pm r4, [r21], 1
+    and r4, r6, r29 || abs r9, r5
+    abs r5, r4
+    cmp.ltu p1, r8, r9 || cmp.ltu p2, r8, r5
+    (p1) ori r7, r7, 4
     (p2) ori r7, r7, 8
     stb.pm r7, [r21], 1 || loop lp1, r27, demap_qam_body, demap_qam_end
 demap_qam_body: ldw.pm r4, [r20], 4
@@ -243,23 +243,23 @@ demap_qam_body: ldw.pm r4, [r20], 4
     abs r8, r10 || abs r7, r9
     cmp.ltu p1, r5, r8 || cmp.ltu p2, r5, r7 || ldw.pm r9, [r22], 4
     (p1) ori r4, r4, 4 || and r5, r6, r30
+    mulhu r7, r5, r31 || (p2) ori r4, r4, 8 || ldw.pm r8, [r20], 4
+    mul r10, r9, r28 || slli r5, r6, 16 || stb.pm r4, [r21], 1
+    and r4, r6, r29 || abs r9, r5
+    abs r5, r4 || and r6, r8, r30 || ldw.pm r11, [r22], 4
+    cmp.ltu p1, r10, r9 || cmp.ltu p2, r10, r5
+    mulhu r4, r6, r31 || (p1) ori r7, r7, 4
+    mul r5, r11, r28 || (p2) ori r7, r7, 8 || ldw.pm r6, [r20], 8
+    slli r10, r8, 16 || and r9, r8, r29 || stb.pm r7, [r21], 1
+    abs r8, r10 || abs r7, r9
+    cmp.ltu p1, r5, r8 || cmp.ltu p2, r5, r7 || ldw.pm r9, [r22], 8
+    (p1) ori r4, r4, 4 || and r5, r6, r30
     mulhu r7, r5, r31 || (p2) ori r4, r4, 8
-    mul r5, r9, r28 || stb.pm r4, [r21], 1
-    slli r8, r6, 16 || and r4, r6, r29 || ldw.pm r9, [r20], 4
-    abs r10, r8 || abs r6, r4 || ldw.pm r11, [r22], 4
-    cmp.ltu p1, r5, r10 || cmp.ltu p2, r5, r6
-    (p1) ori r7, r7, 4 || and r4, r9, r30
-    mul r5, r11, r28 || (p2) ori r7, r7, 8
-    mulhu r8, r4, r31 || slli r6, r9, 16 || stb.pm r7, [r21], 1
-    and r7, r9, r29 || abs r4, r6 || ldw.pm r10, [r20], 8
-    abs r6, r7 || cmp.ltu p1, r5, r4 || ldw.pm r9, [r22], 8
-    (p1) ori r8, r8, 4 || cmp.ltu p2, r5, r6
-    (p2) ori r8, r8, 8
-    mul r5, r9, r28 || and r4, r10, r30 || stb.pm r8, [r21], 1
-    mulhu r7, r4, r31 || slli r6, r10, 16
-    and r8, r10, r29 || abs r4, r6
-    abs r6, r8 || cmp.ltu p1, r5, r4
-    (p1) ori r7, r7, 4 || cmp.ltu p2, r5, r6
+    mul r8, r9, r28 || slli r5, r6, 16 || stb.pm r4, [r21], 1
+    and r4, r6, r29 || abs r9, r5
+    abs r5, r4
+    cmp.ltu p1, r8, r9 || cmp.ltu p2, r8, r5
+    (p1) ori r7, r7, 4
     (p2) ori r7, r7, 8
 demap_qam_end: stb.pm r7, [r21], 1
     halt
