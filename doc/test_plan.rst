@@ -181,7 +181,15 @@ Receive chain             ``kb_chest`` started by ``trig.arm q0, 0x1_0000, kb_ch
                           (``rx_eq``), the scalar demap of QPSK and 16-QAM REs byte for byte
                           (``rx_demap``), the requirements' example lines as written
                           (``rx_req_lines``)
-Chained demap             demap beside the FFT within 5% of the longer kernel                 planned
+Chained demap             demap beside ``kb_fft`` within 5% of the longer kernel alone, each  built
+                          alone in its own run (``rx_chain``, ``rx_chain_fft``,
+                          ``rx_chain_demap``, ``make rx-chain``)
+Receive symbol            four FFTs, ``kb_chest`` on its trigger, ``kb_eq`` and the demap of  built
+                          the previous symbol, the next symbol and the results moved by the
+                          DMA, a ``wait`` while the DMA writes the other half, cycles per
+                          symbol against the budget (``rx_symbol``), the demap of words that
+                          the DMA moved into the DMEM, compared by final state
+                          (``rx_dma_demap``)
 ========================  ==================================================================  ========
 
 3 Cover Points

@@ -664,8 +664,11 @@ so that the loads of one pass never wait for the column read of the last.
 The estimates are written as a table of 16-byte rows, row *m* holding antennas
 0 to 3 of pilot *m*. The response of taps spaced in time repeats every 4,096
 subcarriers, so after the 256 rows the kernel writes row 256 as a copy of row 0
-and row -1 as a copy of row 255. The kernel has 64 packets and is started by
-``trig.arm q0, 0x1_0000, kb_chest`` in ``rx_chest``.
+and row -1 as a copy of row 255. A pass takes 8 cycles when the conjugate
+pilots and the estimates lie in the other half from the symbol, and 9 when one
+of them shares its half, which gives 64 and 72 packets. ``rx_chest``,
+``rx_req_lines`` and ``rx_symbol`` start the kernel with
+``trig.arm q0, 0x1_0000, kb_chest``.
 
 Between the pilots the response is interpolated linearly, *H*\ :sub:`a,16m+l` =
 *H*\ :sub:`a,m` + (*H*\ :sub:`a,m+1` - *H*\ :sub:`a,m`) *l* / 16 for *l* = 0 to
@@ -751,7 +754,116 @@ Program             Generator                Check against NumPy
 ``rx_dma_demap``    ``rx_dma_demap.py``      estimates, *z* and *g*, both channels ended with
                                              DONE, the DMEM copy equal to its VMEM source, and
                                              every demapped byte exactly
+``rx_chain_fft``    ``rx_chain.py``          the FFT of antenna 0 at 55 dB SQNR or better
+``rx_chain_demap``  ``rx_chain.py``          480 demapped bytes exactly
+``rx_chain``        ``rx_chain.py``          both of the above, and the cycles of section 9.6
+``rx_symbol``       ``rx_symbol.py``         section 9.7
 ==================  =======================  =====================================================
 
 Every check also fails when the commit log holds a trap. The programs run like
 any other, compared with the model in every cycle beside the background DMA.
+
+9.6 Chained Demap
+-----------------
+
+The demap of one symbol's REs runs on the SU beside the FFT of the next, the
+software pipeline of chained scalar and vector kernels in "FT-Matrix: A
+Coordination-Aware Architecture for Signal Processing", section "Requirement of
+both tightly and loosely coupled execution". The SU issues ``start_l kb_fft``,
+demaps its blocks while the sequencer runs the FFT, and joins with ``wait``.
+The demap reads only the DMEM and the FFT only the VMEM, so neither holds the
+other.
+
+Three programs measure the pair, each in its own run with the same set-up.
+``rx_chain_fft`` runs the FFT of antenna 0 alone, ``rx_chain_demap`` demaps
+QPSK blocks 0 to 15 and 16-QAM blocks 64 to 79 of the previous symbol's window
+alone (480 REs), and ``rx_chain`` runs both. A run is measured from the issue
+of the packet labelled ``region`` (the ``start_l``, or the first packet of the
+demap) to the issue of the packet labelled ``region_end``, which follows the
+``wait`` or the last demap packet. ``make rx-chain`` runs the three programs
+and measures them on the simulator's commit logs with ``dv/check_chain.py``.
+The target holds when the pair takes at most 1.05 times the longer single run,
+and the measurement fails when the shorter single run is less than half of the
+longer one. The check of ``rx_chain`` in ``make test`` measures the single
+runs on the model.
+
+Before the measured region, every program starts a DMA transfer of the next
+symbol (64 KiB from the AXI side into VMEM half 1) and issues a ``wait`` 3
+cycles after the START commits. A transfer of *N* bytes cannot read DONE
+before 1 + *N* / 64 cycles after its START (Meilen-VDSP DMA Engine, section
+6.3), so this ``wait`` lands while the DMA still writes the other half. The
+checks read both cycles from the commit log and fail otherwise.
+
+9.7 Symbol
+----------
+
+``rx_symbol`` takes one symbol of four antennas through the whole chain, with
+the demap of the previous symbol's window beside the kernels. Its steps are
+listed in the following table.
+
+=====  ===============================  =================================================
+Step   SIMD side                        SU
+=====  ===============================  =================================================
+1      idle                             DMA of the next symbol into VMEM half 1, the
+                                        early ``wait`` of section 9.6
+2      ``kb_fft`` of antennas 0 to 3    16 QPSK and 14 16-QAM blocks beside each FFT,
+                                        the next FFT's 12 pointer words, ``wait``,
+                                        BEXP kept in the DMEM
+3      ``kb_chest``, started by its     arms the trigger during the last FFT, ``vrel``,
+       trigger                          8 16-QAM blocks, ``wait``
+4      ``kb_eq``                        ``start_l``, ``wait``
+5      idle                             DMA of this symbol's *z* and *g* window into DMEM
+                                        half 1 for the next demap, and of the demapped
+                                        bytes to the AXI side
+=====  ===============================  =================================================
+
+``kb_fft`` needs its data in VMEM half 0 and its scratch in half 1, and works
+in place, so the four antennas fill 0x00000 to 0x0FFFF, and their transforms
+lie there in bit-reversed vector order. ``kb_chest`` and ``kb_eq`` read them in
+natural order through address registers in bit-reverse mode (STEP 0x2000). The
+trigger time lies 100 cycles after the ``vrel`` in the model's run, so that the
+trigger's prefetch of ``kb_chest``, which waits for the last FFT to end, is
+complete. The generator runs the model once to place it.
+
+The check computes the FFT of every antenna against NumPy at 55 dB or better,
+the estimates and the combined words from the design's FFT output as in
+section 9.5, and the combined words end to end from NumPy's FFT, scaled by
+2^-BEXP of each antenna, at 45 dB or better. It also requires every demapped
+byte, every DMA destination equal to its source, ``kb_chest``'s first packet 4
+cycles after ``i_sys_time`` reaches 0x10000, the early ``wait`` of section 9.6,
+and at most 15,000 cycles from the first pointer word of antenna 0 to the
+``halt``. The time samples have an rms of 4,000 per part, so their peaks stay
+below 21,000. The 55 dB floor applies to these Gaussian-like samples, while the
+60 dB of the FFT benchmark applies to its QPSK input.
+
+The combiner weights antenna *a* by 2^-2 BEXP\ :sub:`a`, which is maximum-ratio
+combining when the four exponents are equal, as they are in this program. *z* /
+*g* still estimates the symbol when they differ.
+
+9.8 Results
+-----------
+
+The figures of the following table were measured on the simulator. Each line
+names the make target that measured it.
+
+=================================================  ============================  ==============================
+Measure                                            Result                        Target
+=================================================  ============================  ==============================
+``kb_chest`` first packet after ``i_sys_time``     4 cycles (cycle 204 for       ``make sim TEST=rx_chest``
+reaches 0x10000, and its run                       0x10000 in cycle 200),
+                                                   1,056 cycles
+Pilot estimates against NumPy                      0.61 LSB worst, 78.8 dB       ``make sim TEST=rx_chest``
+``kb_eq`` run, *z* and *g* against NumPy           3,622 cycles, 75.1 and        ``make sim TEST=rx_eq``
+                                                   76.8 dB SQNR
+Demap of 960 QPSK and 960 16-QAM REs               every byte equal, no bit      ``make sim TEST=rx_demap``
+                                                   error against the bits sent
+Chained demap: FFT alone, demap alone, the pair    2,240, 2,005 and 2,240        ``make rx-chain``
+                                                   cycles, ratio 1.000 (target
+                                                   at most 1.05)
+Cycles per symbol, four antennas                   14,218 (budget about 15,000)  ``make sim TEST=rx_symbol``
+Four ``kb_fft``, first to last packet              8,970 cycles                  ``make sim TEST=rx_symbol``
+``kb_chest`` and ``kb_eq`` in the symbol           1,188 and 3,622 cycles        ``make sim TEST=rx_symbol``
+FFT of the four antennas against NumPy             59.71 to 62.69 dB             ``make sim TEST=rx_symbol``
+Combining from the design's FFT, and end to end    56.7 and 55.2 dB (*z*)        ``make sim TEST=rx_symbol``
+``start_l kb_fft, 96`` on the benchmark's seed 1   66.13 dB                      ``make sim TEST=rx_req_lines``
+=================================================  ============================  ==============================
