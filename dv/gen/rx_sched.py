@@ -144,38 +144,10 @@ def dependences(ops):
     return edges
 
 
-def priority_order(ops, edges, rng=None):
-    """A topological order of the in-iteration edges that takes the op with
-    the longest path to the end of the iteration first, with ties, or with a
-    random generator every choice, broken at random."""
-    height = {id(op): 0 for op in ops}
-    for op in reversed(ops):
-        for producer, consumer, latency, distance in edges:
-            if producer is op and distance == 0:
-                height[id(op)] = max(height[id(op)], height[id(consumer)] + latency)
-    waiting = {id(op): sum(1 for p, c, l, d in edges if c is op and d == 0) for op in ops}
-    order = []
-    ready = [op for op in ops if waiting[id(op)] == 0]
-    while ready:
-        if rng is None:
-            ready.sort(key=lambda op: (-height[id(op)], ops.index(op)))
-            op = ready.pop(0)
-        else:
-            op = ready.pop(rng.randrange(len(ready)))
-        order.append(op)
-        for producer, consumer, latency, distance in edges:
-            if producer is op and distance == 0:
-                waiting[id(consumer)] -= 1
-                if waiting[id(consumer)] == 0:
-                    ready.append(consumer)
-    return order
-
-
-def schedule(ops, ii_min=1, by_height=False, rng=None, ii_max=MAX_II):
+def schedule(ops, ii_min=1):
     """Places every op at an offset inside one iteration for the smallest
     initiation interval whose modulo slot table and loop-carried needs hold."""
     edges = dependences(ops)
-    order = priority_order(ops, edges, rng) if by_height or rng else ops
     bound = {"v": 2, "vl": 2, "sls": 1, "ctl": 1}
     counts = {}
     for op in ops:
@@ -187,10 +159,10 @@ def schedule(ops, ii_min=1, by_height=False, rng=None, ii_max=MAX_II):
     s0_count = sum(1 for op in ops if op.unit == "s0")
     ii = max(ii, s0_count)
 
-    while ii <= ii_max:
+    while ii <= MAX_II:
         rows = [Table() for _ in range(ii)]
         placed = True
-        for op in order:
+        for op in ops:
             earliest = 0
             for producer, consumer, latency, distance in edges:
                 if consumer is op and distance == 0:
@@ -207,7 +179,7 @@ def schedule(ops, ii_min=1, by_height=False, rng=None, ii_max=MAX_II):
             compact(ops, edges, rows, ii)
             return ii
         ii += 1
-    raise ScheduleError("no schedule up to II %d" % ii_max)
+    raise ScheduleError("no schedule up to II %d" % MAX_II)
 
 
 def compact(ops, edges, rows, ii):
@@ -344,20 +316,18 @@ class Loop:
     must find defined memory, while none of them reaches its stores."""
 
     def __init__(self, ops, count, first=0, fixed=None, classes=None, reserved=(),
-                 setup=(), ii_min=1, by_height=False, rng=None, ii_max=MAX_II):
+                 setup=(), ii_min=1):
         self.ops = ops
         self.count = count
         self.first = first
         self.fixed = dict(fixed or {})
         self.setup = list(setup)
-        self.ii = schedule(ops, ii_min, by_height, rng, ii_max)
+        self.ii = schedule(ops, ii_min)
         classes = dict(classes or {})
         for op in ops:
             if op.dest is not None and op.dest not in self.fixed and not op.dest.startswith("@"):
                 classes.setdefault(op.dest, "v")
-        self.unroll, self.assignment = allocate(
-            [op for op in ops], self.ii,
-            {name: kind for name, kind in classes.items()}, reserved)
+        self.unroll, self.assignment = allocate(ops, self.ii, classes, reserved)
         self.depth = max(op.time for op in ops) + 1
 
     def packets(self):
@@ -409,7 +379,7 @@ class Loop:
                 if cycle >= end:
                     continue
                 if n >= self.count and op.unit in ("vl", "sls") and _is_store(op.text):
-                    return False
+                    raise ScheduleError("a pass after the last reaches its store")
                 names = {}
                 if op.dest is not None:
                     names["d"] = register_of(op.dest, n, self.unroll, self.assignment, self.fixed)
@@ -439,10 +409,11 @@ def _is_store(text):
     return head.startswith("vst") or head.startswith("st")
 
 
-def fold(lines, period, nested=True, limit=MAX_KERNEL, counter=None):
+def fold(lines, period, limit=MAX_KERNEL, counter=None):
     """Turns a flat packet list whose tail repeats with the given period into
-    a prefix and a loop that ends on the last packet. With nested set, long
-    runs use LP0 around LP1, which must be re-armed once per outer pass."""
+    a prefix and a loop that ends on the last packet. Runs longer than an
+    immediate count use LP0 around LP1, which is armed again once per outer
+    pass, and with a counter register the SU's LP1 takes any count."""
     end = len(lines)
     steady = end - period
     while steady > 0 and lines[steady - 1] == lines[steady - 1 + period]:
@@ -460,7 +431,7 @@ def fold(lines, period, nested=True, limit=MAX_KERNEL, counter=None):
         if repeats <= MAX_LOOP_IMM:
             shape = ("single", repeats, 0)
             size = end - repeats * period + period
-        elif nested:
+        else:
             shape = None
             for outer in range(2, MAX_LOOP_IMM + 1):
                 if repeats % outer == 0 and 1 <= repeats // outer - 1 <= MAX_LOOP_IMM:
@@ -469,8 +440,6 @@ def fold(lines, period, nested=True, limit=MAX_KERNEL, counter=None):
             if shape is None:
                 continue
             size = end - repeats * period + 2 * period
-        else:
-            continue
         if end - repeats * period < 1:
             continue
         if best is None or size < best[0]:
