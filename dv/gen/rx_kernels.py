@@ -316,8 +316,6 @@ def demap_setup(z_address, g_address, out_address):
 DMA_AXI  = 0
 DMA_VMEM = 1
 DMA_DMEM = 2
-DMA_REGISTERS = ["SRC", "DST", "ACNT", "BCNT", "CCNT", "SRC_BSTRIDE", "DST_BSTRIDE",
-                 "SRC_CSTRIDE", "DST_CSTRIDE", "CFG", "CTRL"]
 
 
 def dma_pairs(channel, source, destination, row, rows=1, source_step=0, destination_step=0,
