@@ -749,8 +749,9 @@ Program             Generator                Check against NumPy
 ``rx_eq``           ``rx_eq.py``             estimate table, and *z* and *g* of every subcarrier
                                              at 50 dB SQNR or better
 ``rx_demap``        ``rx_demap.py``          every byte exactly, 960 QPSK and 960 16-QAM REs
-``rx_req_lines``    ``rx_req_lines.py``      the results of the requirements' example lines, and
-                                             the estimate table of ``kb_chest``
+``rx_req_lines``    ``rx_req_lines.py``      the results of the requirements' example lines, the
+                                             estimate table of ``kb_chest``, and the output of
+                                             ``kb_fft`` at 60 dB SQNR or better
 ``rx_dma_demap``    ``rx_dma_demap.py``      estimates, *z* and *g*, both channels ended with
                                              DONE, the DMEM copy equal to its VMEM source, and
                                              every demapped byte exactly
@@ -760,8 +761,9 @@ Program             Generator                Check against NumPy
 ``rx_symbol``       ``rx_symbol.py``         section 9.7
 ==================  =======================  =====================================================
 
-Every check also fails when the commit log holds a trap. The programs run like
-any other, compared with the model in every cycle beside the background DMA.
+Every check also fails when the commit log holds a trap. Every program but
+``rx_dma_demap`` is compared with the model in every cycle, beside the
+background DMA like any other program.
 
 9.6 Chained Demap
 -----------------
