@@ -761,6 +761,10 @@ Program             Generator                Check against NumPy
 ``rx_symbol``       ``rx_symbol.py``         section 9.7
 ==================  =======================  =====================================================
 
+In ``rx_req_lines`` the 90 packets of ``kb_fft`` are followed by six NOP
+packets inside the kernel, so that ``start_l kb_fft, 96`` hands over a
+96-packet kernel as the line is written.
+
 Every check also fails when the commit log holds a trap. Every program but
 ``rx_dma_demap`` is compared with the model in every cycle, beside the
 background DMA like any other program.
