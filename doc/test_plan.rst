@@ -203,7 +203,21 @@ FFT benchmark             ``fft4096``, the ``kb_fft`` kernel run by the sequence
                           from ``start_l`` to the last store commit in the simulator's log
                           and SQNR against NumPy, seed 1 in ``make test`` and seeds 1 to 30
                           on the simulator in ``make fft-seeds``
-Chained demap             demap beside the FFT within 5% of the longer kernel                 planned
+Receive chain             ``kb_chest`` started by ``trig.arm q0, 0x1_0000, kb_chest``, the    built
+                          estimate table against least squares in NumPy (``rx_chest``),
+                          interpolation and combining of four antennas against NumPy
+                          (``rx_eq``), the scalar demap of QPSK and 16-QAM REs byte for byte
+                          (``rx_demap``), the requirements' example lines as written
+                          (``rx_req_lines``)
+Chained demap             demap beside ``kb_fft`` within 5% of the longer kernel alone, each  built
+                          alone in its own run (``rx_chain``, ``rx_chain_fft``,
+                          ``rx_chain_demap``, ``make rx-chain``)
+Receive symbol            four FFTs, ``kb_chest`` on its trigger, ``kb_eq`` and the demap of  built
+                          the previous symbol, the next symbol and the results moved by the
+                          DMA, a ``wait`` while the DMA writes the other half, cycles per
+                          symbol against the budget (``rx_symbol``), the demap of words that
+                          the DMA moved into the DMEM, compared by final state
+                          (``rx_dma_demap``)
 ========================  ==================================================================  ========
 
 3 Cover Points
