@@ -174,10 +174,10 @@ in the following table.
      ends is not architected, while the DMA Engine             those inputs, that a program cannot know them and   of a STOP in the check cycle)
      datasheet, section 7, now gives that cycle                relies only on the final contents, the final
      from the AXI responses and the memory grants.             STATUS and DONE, and that DONE and ERROR are set
-                                                               after the last burst completes. Open: the
-                                                               Verification document, section 7.1, still says
-                                                               that DMA timing is not architected and must
-                                                               confine this to program tests.
+                                                               after the last burst completes. The Verification
+                                                               document, section 7.1, now gives the timed
+                                                               comparison of the programs that wait for a
+                                                               channel.
 2    A STOP is written in cycle s, and a B response  medium    The DMA Engine datasheet, section 6.2, now says     none yet
      with SLVERR for a burst already sent reaches              that an error that reaches the channel before it
      the channel in s + 5. The DMA Engine                      finishes is kept ahead of a STOP, also of a STOP

@@ -216,7 +216,7 @@ Receive symbol            four FFTs, ``kb_chest`` on its trigger, ``kb_eq`` and 
                           the previous symbol, the next symbol and the results moved by the
                           DMA, a ``wait`` while the DMA writes the other half, cycles per
                           symbol against the budget (``rx_symbol``), the demap of words that
-                          the DMA moved into the DMEM, compared by final state
+                          the DMA moved into the DMEM, with the DMA timed by the model
                           (``rx_dma_demap``)
 ========================  ==================================================================  ========
 

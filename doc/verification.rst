@@ -863,13 +863,13 @@ signs of both parts are gathered into bits 0 and 1 by one ``mulhu`` of
 unsigned, so a part of -32,768 counts as 32,768.
 
 The demap input of a symbol comes from the DMEM, where the DMA moves the
-combined words in the bank cycles that the core leaves idle. Outside the
-final-state comparison a program cannot wait for a transfer to end (section
-7.5), so the programs compared in every cycle demap a window that their load
-image places in the DMEM, standing for the words that the DMA moved during the
-previous symbol. ``rx_dma_demap`` moves the words of ``kb_eq`` with the DMA,
-polls SUMMARY until both channels are done and demaps the copy, and it is
-compared by final state.
+combined words in the bank cycles that the core leaves idle. A program beside
+the background DMA cannot wait for its own transfer to end (section 7.1), so
+the chain and symbol programs demap a window that their load image places in
+the DMEM, standing for the words that the DMA moved during the previous
+symbol. ``rx_dma_demap`` moves the words of ``kb_eq`` with the DMA, polls
+SUMMARY until both channels are done and demaps the copy. It runs with the
+model's DMA timing (section 7.4) and is compared in every cycle.
 
 11.5 Programs
 -------------

@@ -74,7 +74,7 @@ def main():
         "rx_dma_demap.py",
         "kb_chest and kb_eq, the DMA moves z and g into the DMEM, the SU polls and demaps",
         code, [(CHEST_ORIGIN, chest), (EQ_ORIGIN, eq)], data, checks,
-        options=["compare final"])
+        options=["dma timing", "background off"])
     with open(args.output, "w") as out:
         out.write(text)
 
