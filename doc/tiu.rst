@@ -85,7 +85,9 @@ priority. Both are combinational from the two registers, so a line whose edge
 is in cycle *T* is requested from cycle *T* + 1. The global enable STATUS.IE and
 the entry itself belong to ``mvd_csr``. When the entry is taken, ``i_irq_ack``
 names the line with ``i_irq_ack_line``, and the pending bit is cleared at the
-end of that cycle. A trap that takes precedence gives no acknowledge, and the
+end of that cycle. For a line high in cycle *T* whose entry starts at once,
+that cycle is *T* + 3 (Meilen-VDSP Front End datasheet, section 4.1), and an
+event of lines 29 to 31 in cycle *E* counts as a line high in *E*. A trap that takes precedence gives no acknowledge, and the
 line stays pending. The entry window of ``mvd_csr`` holds the line it sampled,
 so a write that clears the pending bit while the entry is under way does not
 stop the entry. IRQ_NEXT reads the values of ``o_irq_req`` and

@@ -198,8 +198,8 @@ void DmaEngine::start(int number, int64_t cycle, const uint32_t *reg, bool valid
   }
 }
 
-// A STOP in the cycle of the START, or in the check cycle of an invalid
-// descriptor, has no effect
+// A STOP in the cycle of the START, in the check cycle of an invalid
+// descriptor, or in the finish cycle has no effect
 void DmaEngine::stop(int number, int64_t cycle) {
   EngineChannel &channel = channel_[number];
   if (!channel.busy || cycle <= channel.start) return;
@@ -600,7 +600,8 @@ void DmaEngine::step(int64_t t, const bool *vmem_free, const bool *dmem_free,
     channel.busy = false;
     channel.finish = t;
     if (channel.error_reach != DMA_NEVER) finished.push_back({number, true, channel.cause});
-    else if (channel.stop != DMA_NEVER) finished.push_back({number, true, DMA_CAUSE_STOPPED});
+    else if (channel.stop != DMA_NEVER && channel.stop < t)
+      finished.push_back({number, true, DMA_CAUSE_STOPPED});
     else finished.push_back({number, false, 0});
   }
 
