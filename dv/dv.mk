@@ -15,7 +15,9 @@ TESTS += $(DV_TESTS) $(addsuffix _vl,$(DV_VLT_TESTS))
 # One build per RTL folder, so a mutated copy never reuses the product build
 TB_BUILD   = $(BUILD_DIR)/tb/$(subst /,_,$(RTL_DIR))
 TB_SOURCES = dv/tb/tb_axi_sub_checker.sv dv/tb/tb_apb_checker.sv dv/tb/tb_axi_memory.sv \
-  dv/tb/tb_top.sv
+  dv/tb/tb_top.sv $(TB_PROOF_CHECKS)
+# Proof properties, bound into the core units
+TB_PROOF_CHECKS = dv/tb/tb_template_check.sv dv/tb/tb_mmrf_check.sv dv/tb/tb_vmem_check.sv
 TB_DEPENDS = $(TB_SOURCES) dv/tb/tb_bus_tests.svh $(wildcard $(RTL_DIR)/*/*.sv) \
   $(wildcard $(RTL_DIR)/*.f)
 TB_FILES   = -F $(RTL_DIR)/mvd_top_sim.f +incdir+dv/tb $(TB_SOURCES)
