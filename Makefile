@@ -199,7 +199,8 @@ prove-%:
 	@workdir=$(CURDIR)/$(BUILD_DIR)/formal/$*; \
 	(cd $(FORMAL_DIR) && sby -f -d $$workdir $*.sby) > $(BUILD_DIR)/formal/$*.log 2>&1; \
 	awk '{print $$1; exit}' $$workdir/status > $(BUILD_DIR)/formal/$*.verdict 2> /dev/null; \
-	echo "$* $$(cat $(BUILD_DIR)/formal/$*.verdict 2> /dev/null)"
+	echo "$* $$(cat $(BUILD_DIR)/formal/$*.verdict 2> /dev/null)" \
+	  "$$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1 s of processor time/p' $(BUILD_DIR)/formal/$*.log)"
 
 # -----------------------------------------------------------------------------
 # Mutants

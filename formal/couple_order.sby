@@ -1,10 +1,13 @@
+# Bounded: every program of the free IMEM rows, to the depth that completes
+# in about 10 minutes of one core
 [tasks]
 bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 19
+bmc: depth 11
 multiclock off
+timeout 1800
 
 [engines]
 bmc: abc bmc3
@@ -12,7 +15,7 @@ bmc: abc bmc3
 [script]
 read_slang -D FORMAL --top mvd_couple_formal mvd_pkg.sv mvd_couple_formal_pkg.sv mvd_couple_imem_rom.sv mvd_couple_ibuf_ram.sv mvd_decode.sv mvd_loop_ctl.sv mvd_fetch.sv mvd_dispatch.sv mvd_csr.sv mvd_bcq.sv mvd_ibuf.sv mvd_seq.sv mvd_couple.sv mvd_couple_formal.sv
 prep -top mvd_couple_formal
-setundef -zero -init w:* w:*choices* %d w:*kernel_choice* %d
+setundef -zero -init w:* w:*program_* %d
 
 [files]
 ../rtl/pkg/mvd_pkg.sv

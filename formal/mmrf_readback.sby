@@ -4,6 +4,7 @@ prove
 [options]
 prove: mode prove
 multiclock off
+timeout 1800
 
 [engines]
 prove: abc pdr

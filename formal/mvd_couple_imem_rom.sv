@@ -1,11 +1,10 @@
 // -----------------------------------------------------------------------------
 // mvd_couple_imem_rom.sv
-// IMEM block stand-in holding the proof program
+// IMEM block stand-in reading the proof program
 // -----------------------------------------------------------------------------
 
-// The choice registers hold their arbitrary initial value for the whole
-// proof, so every program of the shape in the package is covered. Writes are
-// ignored because the proof drives no external port.
+// Every block returns the program of the harness, repeated every ROWS
+// packets. Writes are ignored because the proof drives no external port.
 module mvd_ram_sp
   import mvd_pkg::*;
   import mvd_couple_formal_pkg::*;
@@ -23,28 +22,19 @@ module mvd_ram_sp
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  localparam int ROW_W = $clog2(ROWS);
+  logic [ROW_W-1:0] row_r;
+  logic             unused_write;
 
-  logic [  ROWS-1:0][CHOICE_W-1:0] choices;
-  logic [       5:0]               kernel_choice;
-  logic [ADDR_W-1:0]               addr_r;
-  logic                            unused_write;
-
-  assign unused_write = ^{i_we, i_wdata};
-
-  always_ff @(posedge i_clk) begin
-    choices       <= choices;
-    kernel_choice <= kernel_choice;
-  end
+  assign unused_write = ^{i_we, i_wdata, i_addr[ADDR_W-1:ROW_W]};
 
   // The row is registered and the packet decoded from it, which keeps the
   // proof's state small
   always_ff @(posedge i_clk) begin
-    if (i_en && !i_we) addr_r <= i_addr;
+    if (i_en && !i_we) row_r <= i_addr[ROW_W-1:0];
   end
 
   assign o_rdata = WIDTH'(program_packet(
-      int'(addr_r), choices[addr_r[ROW_W-1:0]], kernel_of(kernel_choice)
+      mvd_couple_formal.program_kind_r[row_r], mvd_couple_formal.program_arg_r[row_r]
   ));
 
 endmodule

@@ -7,6 +7,7 @@ prove
 prove: mode prove
 prove: depth 2
 multiclock off
+timeout 1800
 
 [engines]
 prove: smtbmc yices

@@ -14,16 +14,16 @@ module tb_mmrf_check
     localparam int IDX_W  = $clog2(LANES),
     localparam int VLEN_W = LANES * WORD_W
 ) (
-    input logic              i_clk,
-    input logic              i_rst_n,
-    input logic              i_kill,
-    input vec_issue_t        i_vec,
-    input logic [       1:0] i_mcfg,
-    input logic [VLEN_W-1:0] i_src      [2],
-    input logic              i_res_valid[2],
-    input logic [VLEN_W-1:0] i_res_data [2],
-    input logic [VLEN_W-1:0] i_st_data  [2],
-    input logic [VLEN_W-1:0] i_ld_data  [2]
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_kill,
+    input vec_issue_t              i_vec,
+    input logic       [       1:0] i_mcfg,
+    input logic       [VLEN_W-1:0] i_src      [2],
+    input logic                    i_res_valid[2],
+    input logic       [VLEN_W-1:0] i_res_data [2],
+    input logic       [VLEN_W-1:0] i_st_data  [2],
+    input logic       [VLEN_W-1:0] i_ld_data  [2]
 );
 
   localparam int WRITE_AGE = 6;
@@ -64,9 +64,9 @@ module tb_mmrf_check
   // ===========================================================================
 
   logic    [1:0] code_r;
-  logic          reads     [4];
-  logic          writes    [4];
-  access_t       access    [4];
+  logic          reads  [4];
+  logic          writes [4];
+  access_t       access [4];
 
   always_ff @(posedge i_clk) code_r <= i_mcfg;
 
@@ -79,14 +79,18 @@ module tb_mmrf_check
     for (int slot = 0; slot < 2; slot++) begin
       v_fmt_t v;
       v = v_fmt_t'((slot == 0) ? i_vec.v0 : i_vec.v1);
-      reads[slot]  = i_vec.valid && v.op == 6'(V_MRD);
+      reads[slot] = i_vec.valid && v.op == 6'(V_MRD);
       writes[slot] = i_vec.valid && v.op == 6'(V_MWR);
-      access[slot] = '{col: v.fn[0], code: code_r, matrix: v.b[3:0],
-                       index: (v.op == 6'(V_MRD)) ? v.va[3:0] : v.vd[3:0]};
+      access[slot] = '{
+          col: v.fn[0],
+          code: code_r,
+          matrix: v.b[3:0],
+          index: (v.op == 6'(V_MRD)) ? v.va[3:0] : v.vd[3:0]
+      };
     end
     for (int slot = 2; slot < 4; slot++) begin
       vl_mmrf_fmt_t m;
-      m = vl_mmrf_fmt_t'((slot == 2) ? i_vec.vl0 : i_vec.vl1);
+      m            = vl_mmrf_fmt_t'((slot == 2) ? i_vec.vl0 : i_vec.vl1);
       reads[slot]  = i_vec.valid && m.op == 6'(VL_ST_M);
       writes[slot] = i_vec.valid && m.op == 6'(VL_LD_M);
       access[slot] = '{col: m.col, code: code_r, matrix: m.matrix, index: m.index};
@@ -106,7 +110,8 @@ module tb_mmrf_check
     end
   end
 
-  function automatic logic [VLEN_W-1:0] read_vector(access_t access, output logic [LANES-1:0] known);
+  function automatic logic [VLEN_W-1:0] read_vector(access_t access,
+                                                    output logic [LANES-1:0] known);
     logic [VLEN_W-1:0] data;
     for (int lane = 0; lane < LANES; lane++) begin
       int row;
@@ -122,10 +127,10 @@ module tb_mmrf_check
   // Writes
   // ===========================================================================
 
-  logic                 wr_valid_r[2:WRITE_AGE];
-  logic    [       1:0] wr_slot_r [2:WRITE_AGE];
+  logic                 wr_valid_r [2:WRITE_AGE];
+  logic    [       1:0] wr_slot_r  [2:WRITE_AGE];
   access_t              wr_access_r[2:WRITE_AGE];
-  logic    [VLEN_W-1:0] wr_data_r [3:WRITE_AGE];
+  logic    [VLEN_W-1:0] wr_data_r  [3:WRITE_AGE];
 
   always_ff @(posedge i_clk) begin
     logic       found;
@@ -175,9 +180,9 @@ module tb_mmrf_check
   // Reads
   // ===========================================================================
 
-  logic              rd_valid_r [2][2:READ_AGE];
-  logic [ LANES-1:0] rd_known_r [4][2:READ_AGE];
-  logic [VLEN_W-1:0] rd_expect_r[4][2:READ_AGE];
+  logic              rd_valid_r [2] [2:READ_AGE];
+  logic [ LANES-1:0] rd_known_r [4] [2:READ_AGE];
+  logic [VLEN_W-1:0] rd_expect_r[4] [2:READ_AGE];
   logic              st_valid_r [2];
 
   always_ff @(posedge i_clk) begin

@@ -19,23 +19,23 @@ module tb_template_check
     localparam int TM_W     = $clog2(TEMPLATE_COUNT),
     localparam int TM_BYTES = TEMPLATE_W / 8
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic                  i_kill,
-    input logic                  i_shuf        [2],
-    input logic                  i_tmwr        [2],
-    input logic [      TM_W-1:0] i_index       [2],
-    input logic [           1:0] i_grain       [2],
-    input logic [    VLEN_W-1:0] i_src         [2],
-    input logic                  i_res_valid   [2],
-    input logic [    VLEN_W-1:0] i_res_data    [2],
-    input logic                  i_write       [2],
-    input logic [      TM_W-1:0] i_write_index [2],
-    input logic [TEMPLATE_W-1:0] i_write_data  [2],
-    input tmem_req_t             i_tmem_req,
-    input logic                  i_tmem_grant,
-    input logic                  i_tmem_rvalid,
-    input logic [TEMPLATE_W-1:0] i_tmem_rdata
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic                       i_kill,
+    input logic                       i_shuf       [2],
+    input logic                       i_tmwr       [2],
+    input logic      [      TM_W-1:0] i_index      [2],
+    input logic      [           1:0] i_grain      [2],
+    input logic      [    VLEN_W-1:0] i_src        [2],
+    input logic                       i_res_valid  [2],
+    input logic      [    VLEN_W-1:0] i_res_data   [2],
+    input logic                       i_write      [2],
+    input logic      [      TM_W-1:0] i_write_index[2],
+    input logic      [TEMPLATE_W-1:0] i_write_data [2],
+    input tmem_req_t                  i_tmem_req,
+    input logic                       i_tmem_grant,
+    input logic                       i_tmem_rvalid,
+    input logic      [TEMPLATE_W-1:0] i_tmem_rdata
 );
 
   localparam int AGES = 4;
@@ -44,8 +44,8 @@ module tb_template_check
   // Pattern rule
   // ===========================================================================
 
-  function automatic logic [VLEN_W-1:0] pattern(logic [TEMPLATE_W-1:0] template,
-                                                logic [1:0] grain, logic [VLEN_W-1:0] src);
+  function automatic logic [VLEN_W-1:0] pattern(logic [TEMPLATE_W-1:0] template, logic [1:0] grain,
+                                                logic [VLEN_W-1:0] src);
     logic [VLEN_W-1:0] data;
     int                elem_b;
     int                field_w;
@@ -132,13 +132,13 @@ module tb_template_check
   // Shuffles
   // ===========================================================================
 
-  logic                  tmwr_r     [2][2:AGES];
-  logic [      TM_W-1:0] tmwr_idx_r [2][2:AGES];
-  logic                  sh_valid_r [2][2:AGES];
-  logic                  sh_check_r [2][2:AGES];
+  logic                  tmwr_r     [2] [2:AGES];
+  logic [      TM_W-1:0] tmwr_idx_r [2] [2:AGES];
+  logic                  sh_valid_r [2] [2:AGES];
+  logic                  sh_check_r [2] [2:AGES];
   logic [TEMPLATE_W-1:0] sh_tpl_r   [2];
   logic [           1:0] sh_grain_r [2];
-  logic [    VLEN_W-1:0] sh_expect_r[2][3:AGES];
+  logic [    VLEN_W-1:0] sh_expect_r[2] [3:AGES];
 
   function automatic logic in_flight(logic [TM_W-1:0] index);
     logic found;
@@ -172,12 +172,17 @@ module tb_template_check
       tmwr_idx_r[s][2] <= i_index[s];
       for (int age = 3; age <= AGES; age++) tmwr_idx_r[s][age] <= tmwr_idx_r[s][age-1];
 
-      sh_check_r[s][2]  <= !in_flight(i_index[s]) && ((known & field_bytes(i_grain[s]))
-          == field_bytes(i_grain[s])) && i_grain[s] != 2'd3;
-      sh_tpl_r[s]       <= data;
-      sh_grain_r[s]     <= i_grain[s];
-      sh_check_r[s][3]  <= sh_check_r[s][2];
-      sh_check_r[s][4]  <= sh_check_r[s][3];
+      sh_check_r[s][2] <= !in_flight(
+          i_index[s]
+      ) && ((known & field_bytes(
+          i_grain[s]
+      )) == field_bytes(
+          i_grain[s]
+      )) && i_grain[s] != 2'd3;
+      sh_tpl_r[s] <= data;
+      sh_grain_r[s] <= i_grain[s];
+      sh_check_r[s][3] <= sh_check_r[s][2];
+      sh_check_r[s][4] <= sh_check_r[s][3];
       sh_expect_r[s][3] <= pattern(sh_tpl_r[s], sh_grain_r[s], i_src[s]);
       sh_expect_r[s][4] <= sh_expect_r[s][3];
     end

@@ -19,26 +19,26 @@ module tb_vmem_check
     localparam int COLUMNS = LANES * 4,
     localparam int VLEN_W  = LANES * 32
 ) (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic                   i_kill,
-    input logic                   i_ld2        [2],
-    input logic [VMEM_ADDR_W-1:0] i_ea2        [2],
-    input logic                   i_st3        [2],
-    input logic [VMEM_ADDR_W-1:0] i_ea3        [2],
-    input logic [    COLUMNS-1:0] i_mask3      [2],
-    input logic                   i_st4        [2],
-    input logic [VMEM_ADDR_W-1:0] i_ea4        [2],
-    input logic [    COLUMNS-1:0] i_mask4      [2],
-    input logic                   i_ld6        [2],
-    input logic [VMEM_ADDR_W-1:0] i_ea6        [2],
-    input logic [    COLUMNS-1:0] i_size6      [2],
-    input logic [     VLEN_W-1:0] i_ld_data    [2],
-    input trace_vmem_t            i_trace      [2],
-    input vmem_req_t              i_dma_req,
-    input logic                   i_dma_grant,
-    input vmem_req_t              i_axi_req,
-    input logic                   i_axi_grant
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input logic                          i_kill,
+    input logic                          i_ld2      [2],
+    input logic        [VMEM_ADDR_W-1:0] i_ea2      [2],
+    input logic                          i_st3      [2],
+    input logic        [VMEM_ADDR_W-1:0] i_ea3      [2],
+    input logic        [    COLUMNS-1:0] i_mask3    [2],
+    input logic                          i_st4      [2],
+    input logic        [VMEM_ADDR_W-1:0] i_ea4      [2],
+    input logic        [    COLUMNS-1:0] i_mask4    [2],
+    input logic                          i_ld6      [2],
+    input logic        [VMEM_ADDR_W-1:0] i_ea6      [2],
+    input logic        [    COLUMNS-1:0] i_size6    [2],
+    input logic        [     VLEN_W-1:0] i_ld_data  [2],
+    input trace_vmem_t                   i_trace    [2],
+    input vmem_req_t                     i_dma_req,
+    input logic                          i_dma_grant,
+    input vmem_req_t                     i_axi_req,
+    input logic                          i_axi_grant
 );
 
   localparam int HALF_BYTES = COLUMNS * LINES;
@@ -57,9 +57,9 @@ module tb_vmem_check
   // Byte array
   // ===========================================================================
 
-  logic [7:0] bytes_r    [int];
-  longint     external_r [int];
-  longint     cycle = 0;
+  logic   [7:0] bytes_r   [int];
+  longint       external_r[int];
+  longint       cycle = 0;
 
   task automatic external(vmem_req_t req);
     int base;
@@ -78,9 +78,9 @@ module tb_vmem_check
 
   // Expected bytes and the bytes to compare, taken at age 2 before the
   // stores that commit in the same cycle
-  logic [VLEN_W-1:0]  expect_r[2][3:6];
-  logic [COLUMNS-1:0] check_r [2][3:6];
-  longint             read_r  [2][3:6];
+  logic   [ VLEN_W-1:0] expect_r[2][3:6];
+  logic   [COLUMNS-1:0] check_r [2][3:6];
+  longint               read_r  [2][3:6];
 
   function automatic logic store_covers(int address);
     for (int s = 0; s < 2; s++) begin
@@ -124,7 +124,8 @@ module tb_vmem_check
     for (int s = 0; s < 2; s++) begin
       if (i_trace[s].valid) begin
         for (int k = 0; k < COLUMNS; k++) begin
-          if (i_trace[s].mask[k]) bytes_r[byte_address(i_trace[s].addr, k)] = i_trace[s].data[8*k+:8];
+          if (i_trace[s].mask[k])
+            bytes_r[byte_address(i_trace[s].addr, k)] = i_trace[s].data[8*k+:8];
         end
       end
     end
@@ -145,9 +146,10 @@ module tb_vmem_check
       for (int k = 0; k < COLUMNS; k++) begin
         int address;
         address = byte_address(i_ea6[s], k);
-        if (i_ld6[s] && check_r[s][6][k] && i_size6[s][k] && !(external_r.exists(address)
-            && external_r[address] + SETTLE >= read_r[s][6])
-            && i_ld_data[s][8*k+:8] !== expect_r[s][6][8*k+:8]) begin
+        if (i_ld6[s] && check_r[s][6][k] && i_size6[s][k] && !(external_r.exists(
+                address
+            ) && external_r[address] + SETTLE >= read_r[s][6]) &&
+                i_ld_data[s][8*k+:8] !== expect_r[s][6][8*k+:8]) begin
           mismatch = 1'b1;
         end
       end

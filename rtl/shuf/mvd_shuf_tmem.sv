@@ -248,6 +248,9 @@ module mvd_shuf_tmem
   assign o_tmem_rvalid = rd_pipe_r[2] && i_rst_n;
   assign o_tmem_rdata  = rdata_r;
 
+  // Sequence and implication operators are outside the proof front end
+`ifndef FORMAL
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -275,5 +278,7 @@ module mvd_shuf_tmem
   // Checked in reset too, because no port may answer while it is held
   a_no_rvalid_in_reset :
   assert property (disable iff (1'b0) !i_rst_n |-> !o_tmem_rvalid);
+
+`endif
 
 endmodule
