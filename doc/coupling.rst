@@ -413,11 +413,11 @@ The checks of the coupling control are listed in the following table.
 ===============================  ==================================================================
 Check                            Content
 ===============================  ==================================================================
-``make prove`` (couple_order)    bounded proof of the front end and coupling control: every SU
-                                 packet and every kernel packet issues exactly once and in order
-                                 across ``start_l``, ``wait``, ``vrel``, ``ibpf``, interrupts and
-                                 ``rti``, with ``start_l`` to first kernel packet 2 cycles and
-                                 interrupt entry to handler 3 cycles, bounded at 19 cycles
+``make prove`` (couple_order,    bounded proofs of the front end and coupling control: every SU
+couple_resume)                   packet and every kernel packet issues once and in order across
+                                 ``start_l``, ``wait``, ``vrel``, ``ibpf``, loops, the queue,
+                                 trigger starts, interrupts and ``rti``, with ``start_l`` to first
+                                 kernel packet 2 cycles and interrupt entry to handler 3 cycles
 ``make test``, coupling list     programs of the coupling, interrupt and queue cases against the
                                  reference model
 ``mvd_issue_order_check``        the proof's property as concurrent assertions, bound into
@@ -431,19 +431,11 @@ Check                            Content
 ``test-unit_fe``                 front end with the coupling control in tight mode
 ===============================  ==================================================================
 
-The proof uses a program of a fixed shape whose packets are free constants. A
-first packet at START_PC sets IE, and 15 packets follow, each chosen among NOP,
-``start_l``, ``wait``, ``vrel``, ``ibpf`` and a vector packet, before a spin
-branch. The handler at IVEC is a single ``rti``, and the kernel has 1 to 8
-vector packets in an IMEM block that the program does not use. The interrupt
-line is free in every cycle. Programs whose packets trap are excluded by an
-assumption, and so are the queue, the trigger unit and sequencer loops. The
-lane array and the memories are left out because they take no part in issue.
-The depth of 19 cycles from reset is the least that holds a ``start_l`` of a
-kernel that must first be copied, an interrupt that suspends it and its resume
-after ``rti``, whose packet issues in cycle 18 at the earliest. The proof took
-30 minutes on a shared machine. A copy of the design that resumes one packet
-late fails it at cycle 18, and at depth 18 the same copy passes.
+``couple_order`` covers every program of a 16-packet IMEM whose packet kinds
+the solver chooses, and ``couple_resume`` a program of fixed shape that reaches a
+kernel's suspension and resume. Their assumptions, depths and the two known
+issues that they exclude are given in the Verification document, section
+Proofs.
 
 10 Known Limitations
 ====================

@@ -269,6 +269,12 @@ whole select matrix and the result. The logic is combinational, so the proof
 by induction at depth 2 covers every input and is not bounded. It runs with
 ``make prove``.
 
+``formal/shuf_template.sby`` carries the property through the template memory
+at 4 lanes: a ``vshuf`` of a template returns the pattern last written to it by
+``vtm.wr`` or the AXI port, with the ordering of section 5.2, and an AXI read
+returns that template. Its harness and depth are given in the Verification
+document, section Proofs.
+
 7 Results
 =========
 

@@ -190,7 +190,10 @@ a load, and an AXI subordinate access delayed by a core access.
 4 Proofs
 ========
 
-The proofs of the following table run at 4 lanes.
+The proofs of the following table run at 4 lanes where the unit has a lane
+count. Their depths and what they leave out are given in the Verification
+document, section Proofs, and each property also runs as an assertion in every
+top-level simulation.
 
 ==========================================  ==============================  ===========
 Property                                    Proof                           State
@@ -201,6 +204,11 @@ MMRF row writes read back by column,        ``formal/mmrf_readback.sby``    buil
 and column writes by row, in every order
 Decompressed template equals its pattern    ``formal/shuf_pattern.sby``     built
 at every grain, for any template bits
+A shuffle by template t gives the pattern   ``formal/shuf_template.sby``    built
+last written to t by ``vtm.wr`` or AXI
 No packet lost or duplicated across         ``formal/couple_order.sby``     built
-``start_l``, ``wait`` and interrupts
+``start_l``, ``wait`` and interrupts, for
+every program of a 16-packet IMEM
+The same through a kernel's suspension      ``formal/couple_resume.sby``    built
+and resume, for a program of fixed shape
 ==========================================  ==============================  ===========

@@ -629,3 +629,239 @@ parts of +8231 or -8231 (-12 dBFS if full scale is taken per part) the same
 program gives 60.54 dB on the model for seed 1 without saturating. The program
 fills most of the IMEM because it is unrolled, and it runs in tight mode, not
 as a kernel.
+
+9 Proofs
+========
+
+9.1 Flow
+--------
+
+``make prove`` runs every SymbiYosys script in ``formal/`` as a make job of its
+own, so the proofs run side by side with ``JOBS`` parallel jobs. Each script
+holds one task and names a time limit. The verdict of a proof is the first word
+of the status file that SymbiYosys writes, and only PASS passes. FAIL, UNKNOWN,
+TIMEOUT, ERROR and a missing status file fail the target, which prints the
+verdict of every proof and the log to read.
+
+The proofs of the following table run at 4 lanes where the unit has a lane
+count. The times are processor time, measured with ``make prove`` and
+``JOBS=3`` on a machine shared with other jobs, where the elapsed time was two
+to five times longer.
+
+==================  ====================================  ==============  ========  ==========
+Proof               Property                              Method          Depth     Time (s)
+==================  ====================================  ==============  ========  ==========
+``couple_order``    every SU and kernel packet issues     BMC             11        182
+                    once and in order, any program
+``couple_resume``   the same through suspend and resume,  BMC             17        178
+                    fixed program
+``shuf_template``   a ``vshuf`` of a template gives the   BMC             9         322
+                    pattern last written to it
+``shuf_pattern``    decompression and crossbar give the   induction       all       59
+                    template's pattern
+``mmrf_readback``   MMRF words read back as written, by   PDR             all       note
+                    row and column
+``vmem_unaligned``  unaligned loads and stores match a    BMC             11        468
+                    byte array
+==================  ====================================  ==============  ========  ==========
+
+``mmrf_readback`` passed in 576 s of elapsed time in an earlier run on this
+branch on the same machine. In the run of the table it reached the 30-minute
+limit that the scripts then held, which is now one hour.
+
+A harness reads the design's own files, except that each replaces the RAM
+wrapper by a small formal model of its own (sections 9.2 and 9.3), because the
+proof front end takes no implication or sequence operator and the macro models
+would give the solver every word of every template or packet. The assertions of
+the design modules that use such operators are left out of the proofs by
+``FORMAL`` and run in every simulation.
+
+9.2 Issue order
+---------------
+
+The harness ``formal/mvd_couple_formal.sv`` holds fetch, dispatch, trap control
+and the coupling control with the decoders of both streams. The lane array and
+the memories take no part in issue and are left out. The IMEM holds 16 free
+packets and repeats them through the address space, and the solver chooses the
+kind of each packet and its fields once for the whole proof. The kinds are
+listed in the following table.
+
+==============  =============================================================
+Kind            Packet
+==============  =============================================================
+NOP             every slot NOP
+scalar          ``addi`` in S0
+vector          ``valu.vv`` in V0
+``loop``        SLP or LP 0 or 1, START 1 or 2 and END 3 or 4 packets after
+                it, an immediate count of 0 to 3
+``bpush``       in S1, committed 4 cycles after issue as the scalar unit does
+``bpop``        in CTL
+``start_l``     kernel of 1 to 4 packets in IMEM block 0 or 1
+``wait``        in CTL
+``vrel``        in CTL
+``ibpf``        kernel as for ``start_l``
+``rti``         in CTL
+==============  =============================================================
+
+The same rows serve the SU, the handler of line 0 at IVEC (0) and every kernel,
+so a kernel runs whatever rows its descriptor names. The interrupt line, a due
+trigger entry with a kernel chosen by the solver, its arming prefetch and
+``trig_armed`` are free in every cycle. The core starts at START_PC (8) with IE
+set, as after an earlier run that set IE and halted, so that an interrupt can
+be taken from the first packet on.
+
+The reference streams follow the Meilen-VDSP Programming Model alone: the SU
+steps through its packets with LP0 and LP1, takes the handler at an interrupt
+entry and returns to EPC at ``rti``, and the kernel stream starts at a
+``start_l`` or trigger claim, follows SLP0 and SLP1, ends after its last packet,
+is suspended at an entry and resumes from ESEQ at ``rti``. The properties
+require every SU packet and every kernel packet to issue in the reference order,
+the sequencer state and the mode to agree with the reference, EPC to name the
+SU's next packet at an entry, a trigger claim only with the core loose and the
+sequencer idle, the first kernel packet 2 cycles after its claim, and the
+handler's first packet in DI 3 cycles after the entry. The claim of a trigger
+and its cancellation are taken from the design, because residency depends on the
+copy timing.
+
+The assumptions are the program rules of the Programming Model and the
+Meilen-VDSP Coupling Control datasheet, and two waivers of known issues. They
+are listed in the following table.
+
+========================================  ===================================================
+Assumption                                Reason
+========================================  ===================================================
+no decode trap in either stream           a trap cancels issued packets and the core halts,
+                                          which the property does not describe
+a ``loop`` does not rewrite an active     Programming Model, section 4.5, read both for the
+loop whose END is one of its next two     next two addresses and for the next two packets in
+packets                                   issue order
+a sequencer loop lies inside its kernel   Coupling Control datasheet, section 4.4
+an ``ibpf`` issues with fewer than four   Coupling Control datasheet, section 3.2
+requests queued
+no kernel completes while an overlapping  waiver of a known issue (section 9.7)
+request of a later copy is landing
+``rti`` issues with IE clear              waiver of a known issue (section 9.7)
+========================================  ===================================================
+
+The I-Buff RAM is replaced by one written bit per entry. Because the IMEM
+repeats every 16 packets and 16 divides the I-Buff size, a correct copy into
+entry e holds row e mod 16, so the model returns that row for a written entry
+and NOP for an entry never written. It asserts that every copy writes that row
+and that no read meets a write of the same entry, which the wrapper leaves
+undefined. Registers without reset start at zero, and arrays start free.
+
+``couple_order`` proves these properties for every program to 11 cycles from
+reset. ``couple_resume`` reads the same harness with the rows fixed to a
+``start_l`` of a one-packet kernel, which the trigger unit may also prefetch and
+start, two free rows, a ``wait`` and a handler that is a single ``rti``, with the
+interrupt and trigger inputs free, and proves the properties to 17 cycles.
+
+In ``couple_order`` the first packet issues in cycle 3, a kernel's first packet
+can issue in cycle 7 and an interrupt entry can come at the end of cycle 4, so
+starts, holds, loops, the queue, trigger starts, entries and handlers are
+reached, but the resume of a suspended kernel after ``rti`` is not. In
+``couple_resume`` a resumed kernel packet can issue in cycle 14. Each further
+cycle of ``couple_order`` took about three times as long as the one before, so
+12 cycles would take about 8 minutes of one core. A run to 12 cycles was not
+completed on the shared machine, so the proof stays at 11.
+
+9.3 Template memory
+-------------------
+
+The harness ``formal/mvd_shuf_template_formal.sv`` holds the whole shuffle unit
+with its template memory, the live-value table and the AXI port. One template,
+chosen in reset, is tracked through ``vtm.wr`` in either slot with free
+predicates, AXI writes with free byte strobes, and AXI reads. The bank model
+``formal/mvd_shuf_ram_formal.sv`` stores that template in each of the four
+banks and returns a free word for any other template and for a read of the
+word written on the same edge. A ``vshuf`` takes a source whose byte k holds k,
+so every result byte names the source byte that the template selected. The
+pattern proof shows that the crossbar moves any source by the same selects.
+
+The reference keeps the tracked template as the Meilen-VDSP Shuffle Unit
+datasheet, section 5.2, orders its writes: a ``vtm.wr`` reads at age 1 and
+writes at commit, an AXI write merges at its grant and writes in the next cycle,
+and a read sees every write of its own cycle. Bytes never written are not
+compared. The free inputs are shaped into packets that keep the in-flight rule,
+so a template is not read by a ``vshuf`` or ``vtm.wr`` issued 1 to 3 cycles
+after a ``vtm.wr`` of it, and one packet writes a template once. The properties
+require every ``vshuf`` of the template to return its pattern, every result
+valid bit at age 4 unless killed, every AXI read to return the template, and the
+AXI grant to keep the rules of section 5.3. Kills are free. Reset is taken only
+at the start, so a reset in the middle of traffic is left to the unit testbench.
+
+9.4 MMRF read-back and unaligned access
+---------------------------------------
+
+``formal/mmrf_readback.sby`` and ``formal/vmem_unaligned.sby`` are described in
+the Meilen-VDSP Matrix Register File and the Meilen-VDSP Vector Memory
+datasheets, each in its section Verification. Both track one word or byte chosen in reset against a
+reference of the specification.
+
+9.5 Assertions in the top-level simulation
+------------------------------------------
+
+The property of each proof also runs as concurrent assertions in every
+top-level simulation, bound into the product units at 16 lanes. The checkers
+are listed in the following table.
+
+=============================  ==========================  ========================================
+Checker                        Bound into                  Property
+=============================  ==========================  ========================================
+``mvd_issue_order_check``      ``mvd_top``                 kernel packets in order from the claim,
+                                                           resume at the next packet, ``start_l``
+                                                           to first packet 2 cycles, SU return to
+                                                           EPC
+``tb_template_check``          ``mvd_shuf``                every ``vshuf`` returns the pattern of
+                                                           its template as last written, every AXI
+                                                           read returns the template
+``tb_mmrf_check``              ``mvd_mmrf``                ``mrd`` and ``vst.m`` data equal the
+                                                           words last written, by row or column
+``tb_vmem_check``              ``mvd_vmem``                load bytes equal a byte array of the
+                                                           VMEM at any offset
+=============================  ==========================  ========================================
+
+``tb_template_check``, ``tb_mmrf_check`` and ``tb_vmem_check`` are in
+``dv/tb`` and print at the end of a run how many results they compared. The
+template checker takes a ``vtm.wr`` write from the unit's own commit, whose data
+the commit log compares with the model. The byte array of ``tb_vmem_check``
+takes committed stores from the unit's trace and DMA and AXI writes at their
+grant, and it does not compare a byte that a store of age 3 or 4 or an external
+write within 2 cycles of the load's read may change. Each checker was seen to
+fail on a planted fault in a copy of the RTL: the live-value select of the
+template memory reversed, the row of the MMRF column read shifted by one, and
+the rotation of the VMEM load data off by one byte.
+
+9.6 Left out
+------------
+
+The proofs leave out the behaviour of the following list, which the unit
+testbenches and the top-level programs cover.
+
+* Issue order: traps and kills, debug halts and steps, AXI writes to the IMEM,
+  the queue's words, register counts of ``loop``, LP CSR writes, more than one
+  interrupt line, and every cycle beyond the depths above.
+* Template memory: reset in the middle of traffic and more than one template
+  at once.
+* Unaligned access: post-modify, the external ports and parity injection.
+
+9.7 Known issues found by the proofs
+------------------------------------
+
+The issue-order proof found the two cases of the following table, which the
+design and the model handle alike and the specification does not settle. Each
+is excluded from the proof by the assumption named in section 9.2.
+
+=================================  =====================================================
+Case                               Effect
+=================================  =====================================================
+a kernel's last packet lands       the kernel enters the resident table although a later
+while a later request that         request, already out of the queue, still has a packet
+overlaps it has its last read      on its way into one of its entries, so the kernel can
+granted                            start on an entry that is being overwritten
+an interrupt is accepted between   the entry is taken ahead of the ``rti``'s STATUS
+an ``rti``'s issue and its commit  restore, which then copies the ESTATUS that the entry
+                                   wrote, so the new handler runs with IE set and
+                                   HANDLER clear, and a pending line preempts it before
+                                   its first packet
+=================================  =====================================================

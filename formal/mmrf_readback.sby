@@ -4,7 +4,7 @@ prove
 [options]
 prove: mode prove
 multiclock off
-timeout 1800
+timeout 3600
 
 [engines]
 prove: abc pdr

@@ -7,7 +7,7 @@ prove
 prove: mode prove
 prove: depth 2
 multiclock off
-timeout 1800
+timeout 3600
 
 [engines]
 prove: smtbmc yices

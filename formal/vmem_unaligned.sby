@@ -5,7 +5,7 @@ bmc
 bmc: mode bmc
 bmc: depth 11
 multiclock off
-timeout 1800
+timeout 3600
 
 [engines]
 bmc: abc bmc3
