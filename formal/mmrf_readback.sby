@@ -4,6 +4,7 @@ prove
 [options]
 prove: mode prove
 multiclock off
+timeout 3600
 
 [engines]
 prove: abc pdr
