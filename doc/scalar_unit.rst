@@ -167,9 +167,12 @@ the trap removes the update and every younger packet.
 7.1 Organization
 ----------------
 
-Each DMEM half (address bit 15) holds 1,024 lines of 32 bytes in 32 byte
-columns, each an ``mvd_ram_sp`` of 1,024 x 8. A line is bits [14:5] of the
-address, and a column is written only when its byte is enabled.
+Each DMEM half (address bit 15) holds 1,024 lines of 32 bytes in one
+``mvd_ram_sp_be`` of 1,024 x 256 with byte writes. A line is bits [14:5] of the
+address, and a byte is written only when it is enabled. The RAM is tiled from
+32 ``fakeregfile_128x64`` macros, 8 deep and 4 wide, because these are the only
+macros with a write mask. Each access uses either the read or the write port
+of the macros, never both.
 
 7.2 Port arbitration
 --------------------

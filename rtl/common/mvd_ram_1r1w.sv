@@ -113,6 +113,7 @@ module mvd_ram_1r1w
             .i_we   (row_we[r]),
             .i_waddr(macro_waddr),
             .i_wdata(wdata_pad[c*M_WIDTH+:M_WIDTH]),
+            .i_wmask('1),
             .i_re   (row_re[r]),
             .i_raddr(macro_raddr),
             .o_rdata(rdata_row[r][c*M_WIDTH+:M_WIDTH])

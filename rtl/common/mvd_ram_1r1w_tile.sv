@@ -12,13 +12,11 @@ module mvd_ram_1r1w_tile #(
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_waddr,
     input  logic [ WIDTH-1:0] i_wdata,
+    input  logic [ WIDTH-1:0] i_wmask,
     input  logic              i_re,
     input  logic [ADDR_W-1:0] i_raddr,
     output logic [ WIDTH-1:0] o_rdata
 );
-
-  // Whole words only
-  localparam logic [WIDTH-1:0] FULL_MASK = '1;
 
   if (DEPTH == 128 && WIDTH == 64) begin : g_128x64
     fakeregfile_128x64 u_macro (
@@ -30,7 +28,7 @@ module mvd_ram_1r1w_tile #(
         .wen_in   (i_we),
         .waddr_in (i_waddr),
         .wdata_in (i_wdata),
-        .wmask_in (FULL_MASK)
+        .wmask_in (i_wmask)
     );
   end else if (DEPTH == 64 && WIDTH == 64) begin : g_64x64
     fakeregfile_64x64 u_macro (
@@ -42,7 +40,7 @@ module mvd_ram_1r1w_tile #(
         .wen_in   (i_we),
         .waddr_in (i_waddr),
         .wdata_in (i_wdata),
-        .wmask_in (FULL_MASK)
+        .wmask_in (i_wmask)
     );
   end else if (DEPTH == 32 && WIDTH == 46) begin : g_32x46
     fakeregfile_32x46 u_macro (
@@ -54,7 +52,7 @@ module mvd_ram_1r1w_tile #(
         .wen_in   (i_we),
         .waddr_in (i_waddr),
         .wdata_in (i_wdata),
-        .wmask_in (FULL_MASK)
+        .wmask_in (i_wmask)
     );
   end else begin : g_no_macro
     $error("mvd_ram_1r1w_tile: no fakeregfile macro of %0d x %0d", DEPTH, WIDTH);

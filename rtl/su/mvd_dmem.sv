@@ -71,7 +71,7 @@ module mvd_dmem
   } sb_entry_t;
 
   // Store buffers
-  sb_entry_t                   sb_r         [HALVES] [   SB_DEPTH];
+  sb_entry_t                   sb_r         [HALVES] [SB_DEPTH];
   logic      [    COUNT_W-1:0] sb_count_r   [HALVES];
   logic                        sb_push      [HALVES];
   logic                        sb_pop       [HALVES];
@@ -95,8 +95,9 @@ module mvd_dmem
   logic                        dma_contest;
 
   // RAM ports
-  logic                        ram_en       [HALVES] [DMEM_LINE_B];
+  logic                        ram_en       [HALVES];
   logic                        ram_we       [HALVES];
+  logic      [DMEM_LINE_B-1:0] ram_be       [HALVES];
   logic      [     LINE_W-1:0] ram_addr     [HALVES];
   logic      [DMEM_LINE_W-1:0] ram_wdata    [HALVES];
   logic      [DMEM_LINE_W-1:0] ram_rdata    [HALVES];
@@ -221,55 +222,54 @@ module mvd_dmem
     for (int h = 0; h < HALVES; h++) begin
       sb_entry_t head;
       head         = sb_r[h][0];
+      ram_en[h]    = 1'b0;
       ram_we[h]    = 1'b0;
+      ram_be[h]    = '0;
       ram_addr[h]  = '0;
       ram_wdata[h] = '0;
-      for (int col = 0; col < DMEM_LINE_B; col++) ram_en[h][col] = 1'b0;
 
       if (core_use[h]) begin
+        ram_en[h]   = 1'b1;
         ram_addr[h] = i_ld_addr[HALF_BIT-1:5];
-        for (int col = 0; col < DMEM_LINE_B; col++) begin
-          ram_en[h][col] = (col / WORD_B) == 32'(i_ld_addr[4:2]);
-        end
       end else if (drain_use[h]) begin
+        ram_en[h]    = 1'b1;
         ram_we[h]    = 1'b1;
         ram_addr[h]  = head.word[WORD_IDX_W-1:3];
         ram_wdata[h] = {WORDS_PER_LINE{head.data}};
         for (int col = 0; col < DMEM_LINE_B; col++) begin
-          ram_en[h][col] = ((col / WORD_B) == 32'(head.word[2:0])) && head.be[col%WORD_B];
+          ram_be[h][col] = ((col / WORD_B) == 32'(head.word[2:0])) && head.be[col%WORD_B];
         end
       end else if (dma_use[h]) begin
+        ram_en[h]    = 1'b1;
         ram_we[h]    = !dma_read[h];
+        ram_be[h]    = i_dma_req[DMA_WRITE].wbe;
         ram_addr[h]  = dma_line[h];
         ram_wdata[h] = i_dma_req[DMA_WRITE].wdata;
-        for (int col = 0; col < DMEM_LINE_B; col++) begin
-          ram_en[h][col] = dma_read[h] || i_dma_req[DMA_WRITE].wbe[col];
-        end
       end else if (axi_use[h]) begin
+        ram_en[h]    = 1'b1;
         ram_we[h]    = i_axi_req.write;
+        ram_be[h]    = i_axi_req.wbe;
         ram_addr[h]  = i_axi_req.line[LINE_W-1:0];
         ram_wdata[h] = i_axi_req.wdata;
-        for (int col = 0; col < DMEM_LINE_B; col++) begin
-          ram_en[h][col] = !i_axi_req.write || i_axi_req.wbe[col];
-        end
       end
     end
   end
 
+  // Each half is one RAM of whole lines with byte writes, tiled from the
+  // register file macros because the single-port macros have no write mask
   for (genvar h = 0; h < HALVES; h++) begin : g_half
-    for (genvar col = 0; col < DMEM_LINE_B; col++) begin : g_col
-      mvd_ram_sp #(
-          .DEPTH(LINES),
-          .WIDTH(8)
-      ) u_ram (
-          .i_clk  (i_clk),
-          .i_en   (ram_en[h][col]),
-          .i_we   (ram_we[h]),
-          .i_addr (ram_addr[h]),
-          .i_wdata(ram_wdata[h][8*col+:8]),
-          .o_rdata(ram_rdata[h][8*col+:8])
-      );
-    end
+    mvd_ram_sp_be #(
+        .DEPTH(LINES),
+        .WIDTH(DMEM_LINE_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (ram_en[h]),
+        .i_we   (ram_we[h]),
+        .i_be   (ram_be[h]),
+        .i_addr (ram_addr[h]),
+        .i_wdata(ram_wdata[h]),
+        .o_rdata(ram_rdata[h])
+    );
   end
 
   // ---------------------------------------------------------------------------

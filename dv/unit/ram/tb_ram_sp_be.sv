@@ -1,0 +1,125 @@
+// -----------------------------------------------------------------------------
+// tb_ram_sp_be.sv
+// Unit test of mvd_ram_sp_be over flop and macro builds
+// -----------------------------------------------------------------------------
+
+module tb_ram_sp_be;
+
+  localparam int NUM_CHECKS = 4;
+  localparam int MAX_CYCLES = 100_000;
+
+  logic clk;
+  logic done  [NUM_CHECKS];
+  int   errors[NUM_CHECKS];
+  int   checks[NUM_CHECKS];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Configurations
+  // ---------------------------------------------------------------------------
+
+  // Data memory half
+  ram_sp_be_check #(
+      .DEPTH      (1024),
+      .WIDTH      (256),
+      .EXP_FLOPS  (1'b0),
+      .EXP_M_DEPTH(128),
+      .EXP_M_WIDTH(64),
+      .EXP_ROWS   (8),
+      .EXP_COLS   (4),
+      .OPS        (6000)
+  ) u_dmem (
+      .i_clk   (clk),
+      .o_done  (done[0]),
+      .o_errors(errors[0]),
+      .o_checks(checks[0])
+  );
+
+  // Two rows by two columns, padded in both directions
+  ram_sp_be_check #(
+      .DEPTH      (200),
+      .WIDTH      (72),
+      .EXP_FLOPS  (1'b0),
+      .EXP_M_DEPTH(128),
+      .EXP_M_WIDTH(64),
+      .EXP_ROWS   (2),
+      .EXP_COLS   (2)
+  ) u_grid (
+      .i_clk   (clk),
+      .o_done  (done[1]),
+      .o_errors(errors[1]),
+      .o_checks(checks[1])
+  );
+
+  // Small array in flops
+  ram_sp_be_check #(
+      .DEPTH    (64),
+      .WIDTH    (32),
+      .EXP_FLOPS(1'b1)
+  ) u_flops (
+      .i_clk   (clk),
+      .o_done  (done[2]),
+      .o_errors(errors[2]),
+      .o_checks(checks[2])
+  );
+
+  // Reduced-size layout build
+  ram_sp_be_check #(
+      .DEPTH      (1024),
+      .WIDTH      (256),
+      .FORCE_FLOPS(1'b1),
+      .EXP_FLOPS  (1'b1)
+  ) u_forced (
+      .i_clk   (clk),
+      .o_done  (done[3]),
+      .o_errors(errors[3]),
+      .o_checks(checks[3])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Verdict
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int total_errors;
+    int total_checks;
+    int cycles;
+
+    total_errors = 0;
+    total_checks = 0;
+    cycles       = 0;
+    while (cycles < MAX_CYCLES) begin
+      bit all_done;
+      all_done = 1'b1;
+      @(posedge clk);
+      cycles++;
+      foreach (done[index]) all_done &= (done[index] === 1'b1);
+      if (all_done) break;
+    end
+
+    foreach (done[index]) begin
+      if (done[index] !== 1'b1) begin
+        $error("configuration %0d did not finish within %0d cycles", index, MAX_CYCLES);
+        total_errors++;
+      end
+      total_errors += errors[index];
+      total_checks += checks[index];
+      if (checks[index] < 100) begin
+        $error("configuration %0d made only %0d checks", index, checks[index]);
+        total_errors++;
+      end
+    end
+
+    if (total_errors == 0) begin
+      $display("TEST PASSED: tb_ram_sp_be, %0d checks", total_checks);
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: tb_ram_sp_be, %0d errors in %0d checks", total_errors, total_checks);
+    end
+  end
+
+endmodule
