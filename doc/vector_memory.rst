@@ -99,6 +99,12 @@ bit-reverse    ADDR[16:0] plus STEP[16:0] with the carry running from bit 16
                towards bit 0
 =============  ===============================================================
 
+The post-modify of every register is computed one cycle ahead for each of the
+four access sizes, from the value that the register takes, and held in a table
+of registers. An issuing access only selects its entry, which keeps the sums
+and the circular compare off the path from the issue word to the CSR read
+data. A ``vaadd`` still adds its immediate in the issue cycle.
+
 Two writes of one VAGU register in one cycle break the in-flight rule. The
 hardware then keeps VL0 over VL1, and either over a CSR write.
 

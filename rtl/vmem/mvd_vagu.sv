@@ -30,6 +30,7 @@ module mvd_vagu
   localparam int MODE_W = 2;
   localparam int COLUMNS = LANES * 4;
   localparam int WIDE_W = ADDR_W + 2;
+  localparam int SIZES = 4;
 
   localparam int FIELD_ADDR = 0;
   localparam int FIELD_STEP = 1;
@@ -55,10 +56,15 @@ module mvd_vagu
   // Register copies
   // ===========================================================================
 
-  va_reg_t spec_r  [VA_COUNT];
-  va_reg_t spec_nxt[VA_COUNT];
-  va_reg_t comm_r  [VA_COUNT];
-  va_reg_t comm_nxt[VA_COUNT];
+  va_reg_t              spec_r   [VA_COUNT];
+  va_reg_t              spec_nxt [VA_COUNT];
+  va_reg_t              spec_kept[VA_COUNT];
+  va_reg_t              comm_r   [VA_COUNT];
+  va_reg_t              comm_nxt [VA_COUNT];
+
+  // Post-modified address of each register for each access size, a cycle
+  // ahead of the access, so that an issuing access only selects it
+  logic    [ADDR_W-1:0] post_r   [VA_COUNT] [SIZES];
 
   // ===========================================================================
   // Slot decode and address arithmetic
@@ -122,26 +128,26 @@ module mvd_vagu
     logic                      pm;
     logic       [         1:0] size;
     logic       [   LOW_W-1:0] offset;
-    va_reg_t                   reg_now;
+    logic       [  ADDR_W-1:0] reg_addr;
 
-    assign word    = (s == 0) ? i_vec.vl0 : i_vec.vl1;
-    assign op      = vl_op_e'(word[31:26]);
-    assign access  = op inside {VL_LD, VL_ST, VL_LD_M, VL_ST_M};
-    assign mmrf    = op inside {VL_LD_M, VL_ST_M};
-    assign va      = mmrf ? word[16:14] : word[17:15];
-    assign pm      = mmrf ? word[13] : word[14];
-    assign size    = mmrf ? VSIZE_64 : word[13:12];
+    assign word     = (s == 0) ? i_vec.vl0 : i_vec.vl1;
+    assign op       = vl_op_e'(word[31:26]);
+    assign access   = op inside {VL_LD, VL_ST, VL_LD_M, VL_ST_M};
+    assign mmrf     = op inside {VL_LD_M, VL_ST_M};
+    assign va       = mmrf ? word[16:14] : word[17:15];
+    assign pm       = mmrf ? word[13] : word[14];
+    assign size     = mmrf ? VSIZE_64 : word[13:12];
 
     // The immediate of vaadd is 15 bits, that of an access 10 bits
-    assign offset  = (op == VL_VAADD) ? LOW_W'($signed(word[14:0])) : LOW_W'($signed(word[9:0]));
-    assign reg_now = spec_r[va];
+    assign offset   = (op == VL_VAADD) ? LOW_W'($signed(word[14:0])) : LOW_W'($signed(word[9:0]));
+    assign reg_addr = spec_r[va].addr;
 
-    assign o_ea[s] = {reg_now.addr[VMEM_HALF_BIT], reg_now.addr[LOW_W-1:0] + offset};
+    assign o_ea[s]  = {reg_addr[VMEM_HALF_BIT], reg_addr[LOW_W-1:0] + offset};
 
     always_comb begin
       update_age1[s].valid = i_vec.valid && ((access && pm) || op == VL_VAADD);
       update_age1[s].va    = va;
-      update_age1[s].addr  = (op == VL_VAADD) ? o_ea[s] : post_modify(reg_now, size);
+      update_age1[s].addr  = (op == VL_VAADD) ? o_ea[s] : post_r[va][size];
     end
   end
 
@@ -194,21 +200,27 @@ module mvd_vagu
 
   // Two writes of one register in one cycle break the in-flight rule. VL0
   // is then kept over VL1, and both over a CSR write.
+  // The address updates of the issuing packet are applied last, so that the
+  // CSR read below can take them through a short mux.
   always_comb begin
     for (int index = 0; index < VA_COUNT; index++) begin
-      spec_nxt[index] = csr_write(spec_r[index], i_csr_wr_spec, VA_IDX_W'(index));
-      comm_nxt[index] = csr_write(comm_r[index], i_csr_wr, VA_IDX_W'(index));
+      spec_kept[index] = csr_write(spec_r[index], i_csr_wr_spec, VA_IDX_W'(index));
+      comm_nxt[index]  = csr_write(comm_r[index], i_csr_wr, VA_IDX_W'(index));
       for (int s = 1; s >= 0; s--) begin
-        if (update_age1[s].valid && update_age1[s].va == VA_IDX_W'(index)) begin
-          spec_nxt[index].addr = update_age1[s].addr;
-        end
         if (update_r[s][2].valid && update_r[s][2].va == VA_IDX_W'(index)) begin
           comm_nxt[index].addr = update_r[s][2].addr;
         end
       end
       if (i_kill) begin
-        spec_nxt[index] = comm_r[index];
-        comm_nxt[index] = comm_r[index];
+        spec_kept[index] = comm_r[index];
+        comm_nxt[index]  = comm_r[index];
+      end
+
+      spec_nxt[index] = spec_kept[index];
+      for (int s = 1; s >= 0; s--) begin
+        if (!i_kill && update_age1[s].valid && update_age1[s].va == VA_IDX_W'(index)) begin
+          spec_nxt[index].addr = update_age1[s].addr;
+        end
       end
     end
   end
@@ -225,6 +237,16 @@ module mvd_vagu
     end
   end
 
+  // Post-modify table, loaded with the value that each register takes
+  always_ff @(posedge i_clk) begin
+    for (int index = 0; index < VA_COUNT; index++) begin
+      for (int size = 0; size < SIZES; size++) begin
+        if (!i_rst_n) post_r[index][size] <= post_modify('0, 2'(size));
+        else post_r[index][size] <= post_modify(spec_nxt[index], 2'(size));
+      end
+    end
+  end
+
   // ===========================================================================
   // Half bits, CSR read and trace
   // ===========================================================================
@@ -234,9 +256,16 @@ module mvd_vagu
     assign o_va_half[index] = spec_nxt[index].addr[VMEM_HALF_BIT];
   end
 
+  // Reads see the updates of the issuing packet, taken from the update words
+  // rather than from spec_nxt to keep the path short
   always_comb begin
     va_reg_t value;
-    value         = spec_nxt[i_csr_rd_addr[2:0]];
+    value = spec_kept[i_csr_rd_addr[2:0]];
+    for (int s = 1; s >= 0; s--) begin
+      if (!i_kill && update_age1[s].valid && update_age1[s].va == i_csr_rd_addr[2:0]) begin
+        value.addr = update_age1[s].addr;
+      end
+    end
     o_csr_rd_data = '0;
     if (i_csr_rd_addr[CSR_ADDR_W-1:6] == CSR_VA_ADDR[CSR_ADDR_W-1:6]) begin
       case (int'(i_csr_rd_addr[5:3]))
@@ -277,6 +306,15 @@ module mvd_vagu
   end
 
 `ifndef FORMAL
+  for (genvar index = 0; index < VA_COUNT; index++) begin : g_post_check
+    for (genvar size = 0; size < SIZES; size++) begin : g_size
+      a_post_table :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) post_r[index][size] == post_modify(
+          spec_r[index], 2'(size)
+      ));
+    end
+  end
+
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_vec.valid, i_kill, i_csr_wr_spec.valid, i_csr_wr.valid}
