@@ -7,15 +7,19 @@
 # Arguments
 # -----------------------------------------------------------------------------
 
-# Every word is key=value. The keys lib, dont_use, param (NAME=VALUE) and
-# blackbox may repeat.
-set options [dict create lib {} dont_use {} param {} blackbox {}]
+# Every word is key=value. The keys lib, dont_use, param (NAME=VALUE),
+# blackbox and keep_net may repeat. The keys stages (folder) and ref (file) are
+# optional and serve the equivalence check: registers then keep the polarity
+# of the source, the inner stages are written, and the reference is written
+# beside them. keep_net names nets that must stay in the netlist by their
+# names, for a simulation that reads them.
+set options [dict create lib {} dont_use {} param {} blackbox {} keep_net {}]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     puts stderr "synth.tcl: word without a key: $word"
     exit 2
   }
-  if {$key in {lib dont_use param blackbox}} {
+  if {$key in {lib dont_use param blackbox keep_net}} {
     dict lappend options $key $value
   } else {
     dict set options $key $value
@@ -87,15 +91,37 @@ foreach module [dict get $options blackbox] {
 read_rtl {*}$rtl_options {*}$sources
 set_reset_inputs i_rst_n
 
+if {[llength [dict get $options keep_net]] > 0} {
+  link_design
+  foreach pattern [dict get $options keep_net] {
+    set nets [get_nets $pattern]
+    if {[llength $nets] == 0} {
+      puts stderr "synth.tcl: no net named $pattern"
+      exit 2
+    }
+    set_dont_touch $nets
+  }
+}
+
+set synth_options {}
+if {[dict exists $options stages]} {
+  set_design_rules -same_polarity
+  lappend synth_options -stages [dict get $options stages]
+}
+
 read_sdc [dict get $options sdc]
 
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
 
-synthesize
+synthesize {*}$synth_options
 
 write_netlist [file join $out_dir $top.v]
+
+if {[dict exists $options ref]} {
+  write_reference -findings [dict get $options ref].found [dict get $options ref]
+}
 
 # -----------------------------------------------------------------------------
 # Reports
