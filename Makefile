@@ -47,6 +47,8 @@ FORMAT_FLAGS := --column_limit=100 \
 include tools/tools.mk
 include tools/sim.mk
 include tools/synth.mk
+include tools/pnr.mk
+include syn/pnr/units.mk
 include dv/dv.mk
 include $(sort $(wildcard dv/unit/*/unit.mk))
 
@@ -68,6 +70,9 @@ help:
 	@echo "make format        format the SystemVerilog sources in place"
 	@echo "make synth         synthesize and time mvd_top at 425 MHz"
 	@echo "make synth-unit UNIT=module [UNIT_PARAMS='NAME=VALUE ..']  the same for one unit"
+	@echo "make pnr           lay out every unit of syn/pnr/units.mk and check equivalence"
+	@echo "make pnr-unit UNIT=module  the same for one unit, with its parameters from that list"
+	@echo "make netlist-sim   one program and the reset check on the synthesized core"
 
 # -----------------------------------------------------------------------------
 # Tools
@@ -234,6 +239,77 @@ synth:
 synth-unit:
 	@[ -n "$(UNIT)" ] || { echo "usage: make synth-unit UNIT=module [UNIT_PARAMS='NAME=VALUE ..']"; exit 2; }
 	$(call SYNTH_RUN,$(UNIT),$(UNIT_PARAMS))
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+
+# Units run one after another. A unit that fails does not stop the others,
+# and the table fails on any report that is missing.
+PNR_TABLE = python3 syn/pnr/layout_table.py --dir $(PNR_DIR) \
+  $(foreach unit,$(PNR_UNITS),--run $(call SYNTH_RUN_NAME,$(unit),$(PNR_PARAMS_$(unit))))
+
+.PHONY: pnr pnr-unit pnr-table
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	done; \
+	$(PNR_TABLE) || status=1; \
+	exit $$status
+
+pnr-unit:
+	@[ -n "$(UNIT)" ] || { echo "usage: make pnr-unit UNIT=module"; exit 2; }
+	$(call PNR_RUN,$(UNIT),$(PNR_PARAMS_$(UNIT)))
+
+pnr-table:
+	@$(PNR_TABLE)
+
+# -----------------------------------------------------------------------------
+# Netlist simulation
+# -----------------------------------------------------------------------------
+
+# The synthesized core runs one program of the system testbench against the
+# model, and a bench that starts it from unknown values and checks its
+# control outputs after reset.
+NETSIM_DIR   ?= $(BUILD_DIR)/netsim
+NETSIM_TEST  ?= scalar_ldst
+NETSIM_CELLS  = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v))
+NETSIM_FILES  = $(NETSIM_OPTIONS) -F $(NETSIM_DIR)/netlist.f
+
+.PHONY: netlist-sim netlist-build netlist-reset-x netlist-test
+netlist-sim: netlist-build
+	@status=0; \
+	$(MAKE) --no-print-directory netlist-reset-x || status=1; \
+	$(MAKE) --no-print-directory netlist-test || status=1; \
+	exit $$status
+
+netlist-build:
+	@[ -n "$(NETSIM_CELLS)" ] || { echo "no cell models in $(FLOW_HOME)"; exit 2; }
+	@rm -rf $(NETSIM_DIR); mkdir -p $(NETSIM_DIR)/syn
+	@echo "synthesis of mvd_top with its trace nets in $(NETSIM_DIR)/syn"
+	@$(call NETSIM_SYNTH,$(NETSIM_DIR)/syn)
+	python3 syn/sim/netlist_top.py $(NETSIM_DIR)/syn/mvd_top.v -o $(NETSIM_DIR)/mvd_top_netlist.v
+	@{ echo $(abspath $(RTL_DIR))/pkg/mvd_pkg.sv; \
+	  for model in $(MACRO_MODELS); do echo $(abspath $$model); done; \
+	  for model in $(NETSIM_CELLS); do echo $$model; done; \
+	  echo $(abspath $(NETSIM_DIR))/mvd_top_netlist.v; } > $(NETSIM_DIR)/netlist.f
+
+netlist-reset-x:
+	@mkdir -p $(NETSIM_DIR)/reset_x; log=$(NETSIM_DIR)/reset_x/run.log; \
+	$(call UNIT_SIM_CMD,tb_reset_x,$(NETSIM_FILES) syn/sim/tb_reset_x.sv,$(SEED),) > $$log 2>&1; \
+	tail -3 $$log; grep -q '^TEST PASSED' $$log
+
+netlist-test: model-build
+	@mkdir -p $(NETSIM_DIR)/tb $(NETSIM_DIR)/results
+	@$(call TB_MAIN_ELAB,$(NETSIM_FILES) +incdir+dv/tb $(TB_SOURCES),$(NETSIM_DIR)/tb) \
+	  > $(NETSIM_DIR)/tb/elab.log 2>&1 || { echo "see $(NETSIM_DIR)/tb/elab.log"; exit 1; }
+	@python3 dv/run_test.py $(NETSIM_TEST) --sim main --seed $(SEED) --max-cycles $(DV_MAX_CYCLES) \
+	  --model $(MODEL_BIN) --results $(NETSIM_DIR)/results --result-name $(NETSIM_TEST)_netlist \
+	  --work $(abspath $(NETSIM_DIR))/work \
+	  --run-cmd '$(call TB_MAIN_RUN,$(NETSIM_FILES) +incdir+dv/tb $(TB_SOURCES),$(NETSIM_DIR)/tb)' \
+	  > $(NETSIM_DIR)/test.log 2>&1; \
+	tail -3 $(NETSIM_DIR)/test.log; grep -q '^TEST PASSED' $(NETSIM_DIR)/test.log
 
 # -----------------------------------------------------------------------------
 # Housekeeping

@@ -1,0 +1,300 @@
+// -----------------------------------------------------------------------------
+// tb_reset_x.sv
+// Control outputs of the core after reset from unknown state
+// -----------------------------------------------------------------------------
+
+// Every register and macro word starts unknown. The inputs are idle and known,
+// reset is held for RESET_CYCLES, and each control output must then be known
+// in every one of CHECK_CYCLES cycles. The last flags of the AXI read and
+// write data belong to the payload, so they are checked only while their
+// valid is asserted.
+module tb_reset_x;
+  import mvd_pkg::*;
+
+  localparam int RESET_CYCLES = 16;
+  localparam int CHECK_CYCLES = 500;
+  localparam int CONTROLS = 14;
+
+  localparam string CONTROL_NAMES[CONTROLS] = '{
+      "o_halted",
+      "o_irq",
+      "o_pready",
+      "o_pslverr",
+      "o_s_awready",
+      "o_s_wready",
+      "o_s_bvalid",
+      "o_s_arready",
+      "o_s_rvalid",
+      "o_m_awvalid",
+      "o_m_wvalid",
+      "o_m_bready",
+      "o_m_arvalid",
+      "o_m_rready"
+  };
+
+  logic                      i_clk;
+  logic                      i_rst_n;
+  logic [              63:0] i_sys_time;
+  logic [              31:0] i_irq;
+  logic                      o_halted;
+  logic                      o_irq;
+  logic                      i_psel;
+  logic                      i_penable;
+  logic                      i_pwrite;
+  logic [    APB_ADDR_W-1:0] i_paddr;
+  logic [              31:0] i_pwdata;
+  logic [               3:0] i_pstrb;
+  logic [               2:0] i_pprot;
+  logic [              31:0] o_prdata;
+  logic                      o_pready;
+  logic                      o_pslverr;
+  logic [    AXI_S_ID_W-1:0] i_s_awid;
+  logic [    AXI_ADDR_W-1:0] i_s_awaddr;
+  logic [               7:0] i_s_awlen;
+  logic [               2:0] i_s_awsize;
+  logic [               1:0] i_s_awburst;
+  logic                      i_s_awvalid;
+  logic                      o_s_awready;
+  logic [  AXI_S_DATA_W-1:0] i_s_wdata;
+  logic [               7:0] i_s_wstrb;
+  logic                      i_s_wlast;
+  logic                      i_s_wvalid;
+  logic                      o_s_wready;
+  logic [    AXI_S_ID_W-1:0] o_s_bid;
+  logic [               1:0] o_s_bresp;
+  logic                      o_s_bvalid;
+  logic                      i_s_bready;
+  logic [    AXI_S_ID_W-1:0] i_s_arid;
+  logic [    AXI_ADDR_W-1:0] i_s_araddr;
+  logic [               7:0] i_s_arlen;
+  logic [               2:0] i_s_arsize;
+  logic [               1:0] i_s_arburst;
+  logic                      i_s_arvalid;
+  logic                      o_s_arready;
+  logic [    AXI_S_ID_W-1:0] o_s_rid;
+  logic [  AXI_S_DATA_W-1:0] o_s_rdata;
+  logic [               1:0] o_s_rresp;
+  logic                      o_s_rlast;
+  logic                      o_s_rvalid;
+  logic                      i_s_rready;
+  logic [    AXI_M_ID_W-1:0] o_m_awid;
+  logic [    AXI_ADDR_W-1:0] o_m_awaddr;
+  logic [               7:0] o_m_awlen;
+  logic [               2:0] o_m_awsize;
+  logic [               1:0] o_m_awburst;
+  logic                      o_m_awvalid;
+  logic                      i_m_awready;
+  logic [  AXI_M_DATA_W-1:0] o_m_wdata;
+  logic [AXI_M_DATA_W/8-1:0] o_m_wstrb;
+  logic                      o_m_wlast;
+  logic                      o_m_wvalid;
+  logic                      i_m_wready;
+  logic [    AXI_M_ID_W-1:0] i_m_bid;
+  logic [               1:0] i_m_bresp;
+  logic                      i_m_bvalid;
+  logic                      o_m_bready;
+  logic [    AXI_M_ID_W-1:0] o_m_arid;
+  logic [    AXI_ADDR_W-1:0] o_m_araddr;
+  logic [               7:0] o_m_arlen;
+  logic [               2:0] o_m_arsize;
+  logic [               1:0] o_m_arburst;
+  logic                      o_m_arvalid;
+  logic                      i_m_arready;
+  logic [    AXI_M_ID_W-1:0] i_m_rid;
+  logic [  AXI_M_DATA_W-1:0] i_m_rdata;
+  logic [               1:0] i_m_rresp;
+  logic                      i_m_rlast;
+  logic                      i_m_rvalid;
+  logic                      o_m_rready;
+
+  logic [      CONTROLS-1:0] control;
+  int                        unknown_at_start;
+  int                        errors;
+
+  mvd_top dut (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_sys_time (i_sys_time),
+      .i_irq      (i_irq),
+      .o_halted   (o_halted),
+      .o_irq      (o_irq),
+      .i_psel     (i_psel),
+      .i_penable  (i_penable),
+      .i_pwrite   (i_pwrite),
+      .i_paddr    (i_paddr),
+      .i_pwdata   (i_pwdata),
+      .i_pstrb    (i_pstrb),
+      .i_pprot    (i_pprot),
+      .o_prdata   (o_prdata),
+      .o_pready   (o_pready),
+      .o_pslverr  (o_pslverr),
+      .i_s_awid   (i_s_awid),
+      .i_s_awaddr (i_s_awaddr),
+      .i_s_awlen  (i_s_awlen),
+      .i_s_awsize (i_s_awsize),
+      .i_s_awburst(i_s_awburst),
+      .i_s_awvalid(i_s_awvalid),
+      .o_s_awready(o_s_awready),
+      .i_s_wdata  (i_s_wdata),
+      .i_s_wstrb  (i_s_wstrb),
+      .i_s_wlast  (i_s_wlast),
+      .i_s_wvalid (i_s_wvalid),
+      .o_s_wready (o_s_wready),
+      .o_s_bid    (o_s_bid),
+      .o_s_bresp  (o_s_bresp),
+      .o_s_bvalid (o_s_bvalid),
+      .i_s_bready (i_s_bready),
+      .i_s_arid   (i_s_arid),
+      .i_s_araddr (i_s_araddr),
+      .i_s_arlen  (i_s_arlen),
+      .i_s_arsize (i_s_arsize),
+      .i_s_arburst(i_s_arburst),
+      .i_s_arvalid(i_s_arvalid),
+      .o_s_arready(o_s_arready),
+      .o_s_rid    (o_s_rid),
+      .o_s_rdata  (o_s_rdata),
+      .o_s_rresp  (o_s_rresp),
+      .o_s_rlast  (o_s_rlast),
+      .o_s_rvalid (o_s_rvalid),
+      .i_s_rready (i_s_rready),
+      .o_m_awid   (o_m_awid),
+      .o_m_awaddr (o_m_awaddr),
+      .o_m_awlen  (o_m_awlen),
+      .o_m_awsize (o_m_awsize),
+      .o_m_awburst(o_m_awburst),
+      .o_m_awvalid(o_m_awvalid),
+      .i_m_awready(i_m_awready),
+      .o_m_wdata  (o_m_wdata),
+      .o_m_wstrb  (o_m_wstrb),
+      .o_m_wlast  (o_m_wlast),
+      .o_m_wvalid (o_m_wvalid),
+      .i_m_wready (i_m_wready),
+      .i_m_bid    (i_m_bid),
+      .i_m_bresp  (i_m_bresp),
+      .i_m_bvalid (i_m_bvalid),
+      .o_m_bready (o_m_bready),
+      .o_m_arid   (o_m_arid),
+      .o_m_araddr (o_m_araddr),
+      .o_m_arlen  (o_m_arlen),
+      .o_m_arsize (o_m_arsize),
+      .o_m_arburst(o_m_arburst),
+      .o_m_arvalid(o_m_arvalid),
+      .i_m_arready(i_m_arready),
+      .i_m_rid    (i_m_rid),
+      .i_m_rdata  (i_m_rdata),
+      .i_m_rresp  (i_m_rresp),
+      .i_m_rlast  (i_m_rlast),
+      .i_m_rvalid (i_m_rvalid),
+      .o_m_rready (o_m_rready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Clock and idle inputs
+  // ---------------------------------------------------------------------------
+
+  initial i_clk = 1'b0;
+  always #1 i_clk = !i_clk;
+
+  always @(posedge i_clk) i_sys_time <= i_rst_n ? i_sys_time + 64'd1 : '0;
+
+  initial begin
+    i_rst_n     = 1'b0;
+    i_sys_time  = '0;
+    i_irq       = '0;
+    i_psel      = '0;
+    i_penable   = '0;
+    i_pwrite    = '0;
+    i_paddr     = '0;
+    i_pwdata    = '0;
+    i_pstrb     = '0;
+    i_pprot     = '0;
+    i_s_awid    = '0;
+    i_s_awaddr  = '0;
+    i_s_awlen   = '0;
+    i_s_awsize  = '0;
+    i_s_awburst = '0;
+    i_s_awvalid = '0;
+    i_s_wdata   = '0;
+    i_s_wstrb   = '0;
+    i_s_wlast   = '0;
+    i_s_wvalid  = '0;
+    i_s_bready  = '0;
+    i_s_arid    = '0;
+    i_s_araddr  = '0;
+    i_s_arlen   = '0;
+    i_s_arsize  = '0;
+    i_s_arburst = '0;
+    i_s_arvalid = '0;
+    i_s_rready  = '0;
+    i_m_awready = '0;
+    i_m_wready  = '0;
+    i_m_bid     = '0;
+    i_m_bresp   = '0;
+    i_m_bvalid  = '0;
+    i_m_arready = '0;
+    i_m_rid     = '0;
+    i_m_rdata   = '0;
+    i_m_rresp   = '0;
+    i_m_rlast   = '0;
+    i_m_rvalid  = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control outputs
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    control[0]  = o_halted;
+    control[1]  = o_irq;
+    control[2]  = o_pready;
+    control[3]  = o_pslverr;
+    control[4]  = o_s_awready;
+    control[5]  = o_s_wready;
+    control[6]  = o_s_bvalid;
+    control[7]  = o_s_arready;
+    control[8]  = o_s_rvalid;
+    control[9]  = o_m_awvalid;
+    control[10] = o_m_wvalid;
+    control[11] = o_m_bready;
+    control[12] = o_m_arvalid;
+    control[13] = o_m_rready;
+  end
+
+  initial begin
+    errors = 0;
+
+    // The count before the first edge shows that the run starts unknown
+    #0.5;
+    unknown_at_start = 0;
+    for (int k = 0; k < CONTROLS; k++) if ($isunknown(control[k])) unknown_at_start++;
+    $display("control outputs unknown before reset: %0d of %0d", unknown_at_start, CONTROLS);
+
+    repeat (RESET_CYCLES) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+
+    for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
+      @(negedge i_clk);
+      for (int k = 0; k < CONTROLS; k++) begin
+        if ($isunknown(control[k])) begin
+          if (errors < 20)
+            $display("cycle %0d after reset: %s is unknown", cycle, CONTROL_NAMES[k]);
+          errors++;
+        end
+      end
+      if (o_s_rvalid === 1'b1 && $isunknown(o_s_rlast)) begin
+        $display("cycle %0d after reset: o_s_rlast is unknown with o_s_rvalid", cycle);
+        errors++;
+      end
+      if (o_m_wvalid === 1'b1 && $isunknown(o_m_wlast)) begin
+        $display("cycle %0d after reset: o_m_wlast is unknown with o_m_wvalid", cycle);
+        errors++;
+      end
+    end
+
+    if (errors == 0)
+      $display("TEST PASSED reset_x (%0d control outputs, %0d cycles)", CONTROLS, CHECK_CYCLES);
+    else $display("TEST FAILED reset_x (%0d unknown control outputs)", errors);
+    $finish;
+  end
+
+endmodule
