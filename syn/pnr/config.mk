@@ -6,11 +6,10 @@
 # The unit, its nickname (module and parameters) and its netlist are given on
 # the command line. Every other setting is common to all units.
 
-export PLATFORM        = asap7
-export DESIGN_NAME    ?= mvd_csr
-export DESIGN_NICKNAME ?= $(DESIGN_NAME)
-
-export SDC_FILE             = $(dir $(DESIGN_CONFIG))constraints.sdc
+export PLATFORM              = asap7
+export DESIGN_NAME          ?= mvd_csr
+export DESIGN_NICKNAME      ?= $(DESIGN_NAME)
+export SDC_FILE              = $(dir $(DESIGN_CONFIG))constraints.sdc
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl
 
 # -----------------------------------------------------------------------------
@@ -38,10 +37,10 @@ export MACRO_PLACE_HALO = 2 2
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
-export CORE_UTILIZATION ?= 40
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN       = 2
-export PLACE_DENSITY    ?= 0.60
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
 
 # Units with wide buses have more pins than cells can surround, so the pins
 # take every track of their layers rather than every second one
