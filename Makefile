@@ -270,34 +270,44 @@ pnr-table:
 # -----------------------------------------------------------------------------
 
 # The synthesized core runs one program of the system testbench against the
-# model, and a bench that starts it from unknown values and checks its
-# control outputs after reset.
-NETSIM_DIR   ?= $(BUILD_DIR)/netsim
-NETSIM_TEST  ?= scalar_ldst
-NETSIM_CELLS  = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v))
-NETSIM_FILES  = $(NETSIM_OPTIONS) -F $(NETSIM_DIR)/netlist.f
+# model, and a bench that starts the netlist of make synth from unknown values
+# and checks its control outputs after reset.
+NETSIM_DIR     ?= $(BUILD_DIR)/netsim
+NETSIM_TEST    ?= scalar_ldst
+NETSIM_NETLIST ?= $(SYNTH_DIR)/mvd_top/mvd_top.v
+NETSIM_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v))
+NETSIM_FILES    = $(NETSIM_OPTIONS) -F $(NETSIM_DIR)/netlist.f
+
+# $(1) netlist, $(2) file list to write
+define NETSIM_LIST
+[ -n "$(NETSIM_CELLS)" ] || { echo "no cell models in $(FLOW_HOME)"; exit 2; }; \
+[ -f $(1) ] || { echo "missing netlist $(1)"; exit 2; }; \
+mkdir -p $(dir $(2)); \
+{ echo $(abspath $(RTL_DIR))/pkg/mvd_pkg.sv; \
+  for model in $(MACRO_MODELS); do echo $(abspath $$model); done; \
+  for model in $(NETSIM_CELLS); do echo $$model; done; \
+  echo $(abspath $(1)); } > $(2)
+endef
 
 .PHONY: netlist-sim netlist-build netlist-reset-x netlist-test
-netlist-sim: netlist-build
+netlist-sim:
 	@status=0; \
 	$(MAKE) --no-print-directory netlist-reset-x || status=1; \
-	$(MAKE) --no-print-directory netlist-test || status=1; \
+	$(MAKE) --no-print-directory netlist-build netlist-test || status=1; \
 	exit $$status
 
 netlist-build:
-	@[ -n "$(NETSIM_CELLS)" ] || { echo "no cell models in $(FLOW_HOME)"; exit 2; }
-	@rm -rf $(NETSIM_DIR); mkdir -p $(NETSIM_DIR)/syn
+	@rm -rf $(NETSIM_DIR)/syn; mkdir -p $(NETSIM_DIR)/syn
 	@echo "synthesis of mvd_top with its trace nets in $(NETSIM_DIR)/syn"
 	@$(call NETSIM_SYNTH,$(NETSIM_DIR)/syn)
 	python3 syn/sim/netlist_top.py $(NETSIM_DIR)/syn/mvd_top.v -o $(NETSIM_DIR)/mvd_top_netlist.v
-	@{ echo $(abspath $(RTL_DIR))/pkg/mvd_pkg.sv; \
-	  for model in $(MACRO_MODELS); do echo $(abspath $$model); done; \
-	  for model in $(NETSIM_CELLS); do echo $$model; done; \
-	  echo $(abspath $(NETSIM_DIR))/mvd_top_netlist.v; } > $(NETSIM_DIR)/netlist.f
+	@$(call NETSIM_LIST,$(NETSIM_DIR)/mvd_top_netlist.v,$(NETSIM_DIR)/netlist.f)
 
 netlist-reset-x:
-	@mkdir -p $(NETSIM_DIR)/reset_x; log=$(NETSIM_DIR)/reset_x/run.log; \
-	$(call UNIT_SIM_CMD,tb_reset_x,$(NETSIM_FILES) syn/sim/tb_reset_x.sv,$(SEED),) > $$log 2>&1; \
+	@$(call NETSIM_LIST,$(NETSIM_NETLIST),$(NETSIM_DIR)/reset_x/netlist.f)
+	@log=$(NETSIM_DIR)/reset_x/run.log; \
+	$(call UNIT_SIM_CMD,tb_reset_x,$(NETSIM_OPTIONS) -F $(NETSIM_DIR)/reset_x/netlist.f \
+	  syn/sim/tb_reset_x.sv,$(SEED),) > $$log 2>&1; \
 	tail -3 $$log; grep -q '^TEST PASSED' $$log
 
 netlist-test: model-build
