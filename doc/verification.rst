@@ -953,7 +953,7 @@ Step   SIMD side                        SU
 1      idle                             DMA of the next symbol into VMEM half 1, the
                                         early ``wait`` of section 11.6
 2      ``kb_fft`` of antennas 0 to 3    16 QPSK and 14 16-QAM blocks beside each FFT,
-                                        the next FFT's 12 pointer words, ``wait``,
+                                        the next FFT's 15 pointer words, ``wait``,
                                         BEXP kept in the DMEM
 3      ``kb_chest``, started by its     arms the trigger during the last FFT, ``vrel``,
        trigger                          8 16-QAM blocks, ``wait``
@@ -965,11 +965,12 @@ Step   SIMD side                        SU
 
 ``kb_fft`` needs its data in VMEM half 0 and its scratch in half 1, and works
 in place, so the four antennas fill 0x00000 to 0x0FFFF, and their transforms
-lie there in bit-reversed vector order. ``kb_chest`` and ``kb_eq`` read them in
-natural order through address registers in bit-reverse mode (STEP 0x2000). The
-trigger time lies 100 cycles after the ``vrel`` in the model's run, so that the
-trigger's prefetch of ``kb_chest``, which waits for the last FFT to end, is
-complete. The generator runs the model once to place it.
+lie there in natural order. ``kb_chest`` and ``kb_eq`` read them through linear
+address registers. The kernel writes VA_ADDR0 to VA_ADDR7 and keeps the modes,
+so the program sets the modes of section 8.1 once and the table pointers before
+every call. The trigger time lies 100 cycles after the ``vrel`` in the model's
+run, so that the trigger's prefetch of ``kb_chest``, which waits for the last
+FFT to end, is complete. The generator runs the model once to place it.
 
 The check computes the FFT of every antenna against NumPy at 55 dB or better,
 the estimates and the combined words from the design's FFT output as in
@@ -1005,11 +1006,13 @@ Demap of 960 QPSK and 960 16-QAM REs               every byte equal, no bit     
                                                    error against the bits sent
 Chained demap: FFT alone, demap alone, the pair    2,240, 2,005 and 2,240        ``make rx-chain``
                                                    cycles, ratio 1.000 (target
-                                                   at most 1.05)
-Cycles per symbol, four antennas                   14,218 (budget about 15,000)  ``make sim TEST=rx_symbol``
+                                                   at most 1.05), shorter over
+                                                   longer alone 0.895
+Cycles per symbol, four antennas                   14,219 (budget about 15,000)  ``make sim TEST=rx_symbol``
 Four ``kb_fft``, first to last packet              8,970 cycles                  ``make sim TEST=rx_symbol``
 ``kb_chest`` and ``kb_eq`` in the symbol           1,188 and 3,622 cycles        ``make sim TEST=rx_symbol``
-FFT of the four antennas against NumPy             59.71 to 62.69 dB             ``make sim TEST=rx_symbol``
+FFT of antennas 0 to 3 against NumPy               62.69, 61.04, 61.48 and       ``make sim TEST=rx_symbol``
+                                                   59.71 dB
 Combining from the design's FFT, and end to end    56.7 and 55.2 dB (*z*)        ``make sim TEST=rx_symbol``
 ``start_l kb_fft, 96`` on the benchmark's seed 1   66.13 dB                      ``make sim TEST=rx_req_lines``
 =================================================  ============================  ==============================

@@ -15,7 +15,8 @@ BITREV_MODE  = 3
 BITREV_STEP  = 0x2000
 FIRST_SCALE  = 1
 FIRST_BEXP   = 7
-POINTER_MASK = [0, 0x37FF, 0, 0x37FF, 0, 0x37FF, 0, 0x37FF, 0, 0x0FFF, 0, 0x37FF]
+BUFFER_ALIGN = 0x4000
+HALF         = 0x20000
 
 # SU registers that hold the table addresses between calls
 TABLE_B_REG = "r41"
@@ -27,20 +28,33 @@ WORD_REG    = "r45"
 
 class Fft:
     """kb_fft with its tables. The transform of D is written back into D in
-    bit-reversed vector order, scaled by 2^-BEXP, with S as scratch."""
+    natural order, scaled by 2^-BEXP, with S as scratch."""
 
     def __init__(self, table_a, table_b):
         self.flow = fft4096.build_flow()
         self.packets, self.labels = fft4096.kernel_packets()
         self.table_a = table_a
         self.table_b = table_b
-        if self.pointer_words(fft4096.DATA, fft4096.SCRATCH) != self.flow.pointers:
-            raise RuntimeError("kb_fft pointer words differ from the generator's")
 
-    @staticmethod
-    def pointer_words(data, scratch):
-        bases = [data, scratch, scratch, data] * 3
-        return [base | mask for base, mask in zip(bases, POINTER_MASK)]
+        # BCQ words of the benchmark's buffers, in the order the kernel pops them
+        flow = self.flow
+        self.words = [flow.loads[0], flow.stores[0]] + flow.natural
+        for stage in range(1, 5):
+            self.words += [flow.loads[stage], flow.stores[stage]]
+        self.words.append(flow.loads[5])
+        if self.words != benchmark_words():
+            raise RuntimeError("kb_fft pointer words differ from the benchmark's")
+
+    def pointer_words(self, data, scratch):
+        """The benchmark's words moved to other buffers. A word stays at its
+        offset from its own buffer, modulo the half."""
+        if data % BUFFER_ALIGN or scratch % BUFFER_ALIGN or data & HALF or not scratch & HALF:
+            raise RuntimeError("kb_fft buffers 0x%05x and 0x%05x are misplaced" % (data, scratch))
+        words = []
+        for word in self.words:
+            base, origin = (scratch, fft4096.SCRATCH) if word & HALF else (data, fft4096.DATA)
+            words.append((base & HALF) | ((base + word - origin) & (HALF - 1)))
+        return words
 
     def kernel(self, name="kb_fft"):
         lines = [".kernel %s" % name]
@@ -70,8 +84,8 @@ class Fft:
                 (self.table_a, 64 * len(self.flow.tables_a))]
 
     def constants(self):
-        """SU set-up once per program: modes and steps of va0 and va1, which
-        the kernel keeps, and registers for the per-call writes."""
+        """SU set-up once per program: modes and steps, which the kernel
+        keeps, and registers for the per-call writes."""
         lines = []
         for register, value in ((TABLE_B_REG, self.table_b), (TABLE_A_REG, self.table_a),
                                  (ONE_REG, FIRST_SCALE), (BEXP_REG, FIRST_BEXP),
@@ -80,12 +94,13 @@ class Fft:
             lines.append("movhi %s, 0x%x" % (register, value >> 16))
         lines += ["csrw VA_MODE0, %s" % WORD_REG, "csrw VA_MODE1, %s" % WORD_REG,
                   "movi %s, 0x%x" % (WORD_REG, BITREV_STEP), "nop",
-                  "csrw VA_STEP0, %s" % WORD_REG, "csrw VA_STEP1, %s" % WORD_REG,
-                  "csrw VA_MODE2, r0", "csrw VA_MODE3, r0", "csrw SC1, %s" % ONE_REG]
+                  "csrw VA_STEP0, %s" % WORD_REG, "csrw VA_STEP1, %s" % WORD_REG]
+        lines += ["csrw VA_MODE%d, r0" % index for index in range(2, 8)]
+        lines += ["csrw SC1, %s" % ONE_REG]
         return lines
 
     def pushes(self, data, scratch):
-        """The 12 pointer words of one call, pushed in order."""
+        """The 15 pointer words of one call, pushed in order."""
         lines = []
         for word in self.pointer_words(data, scratch):
             lines.append("movi %s, 0x%x" % (WORD_REG, word & 0xFFFF))
@@ -99,3 +114,19 @@ class Fft:
         return [
             "csrw VA_ADDR2, %s" % TABLE_B_REG, "csrw VA_ADDR3, %s" % TABLE_A_REG,
             "csrw SC0, %s" % ONE_REG, "csrw BEXP, %s" % BEXP_REG]
+
+
+def benchmark_words():
+    """The words that the benchmark program pushes, read from its text."""
+    text, _ = fft4096.program_text(1)
+    words = []
+    value = 0
+    for line in text.splitlines():
+        fields = line.replace(",", " ").split()
+        if fields[:2] == ["movi", "r7"]:
+            value = int(fields[2], 16)
+        elif fields[:2] == ["movhi", "r7"]:
+            value |= int(fields[2], 16) << 16
+        elif fields == ["bpush", "r7"]:
+            words.append(value)
+    return words

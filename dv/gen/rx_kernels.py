@@ -15,7 +15,6 @@ BROADCAST_FIRST = 16
 LINEAR  = 0
 STRIDE  = 1
 BITREV  = 3
-BITREV_STEP = 0x2000
 
 
 def half(address):
@@ -119,15 +118,10 @@ def chest_kernel(layout, name="kb_chest"):
 
 
 def symbol_pointers(layout):
-    """va0 to va3 walk the four antennas in natural order. Where the symbol
-    is the output of kb_fft, its vectors lie in bit-reversed order."""
+    """va0 to va3 walk the four antennas in natural order."""
     pairs = []
     for antenna in range(rx.ANTENNAS):
-        address = layout["symbol"] + antenna * rx.POINTS * 4
-        if layout.get("bitrev"):
-            pairs += vagu(antenna, address, BITREV, BITREV_STEP)
-        else:
-            pairs += vagu(antenna, address)
+        pairs += vagu(antenna, layout["symbol"] + antenna * rx.POINTS * 4)
     return pairs
 
 

@@ -27,7 +27,7 @@ PRODUCT_SHIFT = 16
 
 # kb_fft buffers and tables, clear of the estimation layout. The FFT data
 # follows the symbol, so kb_chest's loads that run past the symbol find it,
-# and the FFT's own drain accesses past its data find the rows.
+# and the predicated-off stores below the FFT data fall on the symbol.
 FFT_DATA      = 0x10000
 FFT_SCRATCH   = 0x24000
 FFT_TABLE_B   = 0x19000

@@ -36,7 +36,6 @@ LAYOUT = {
     "combined":  0x34000,
     "table_a":   0x39000,
     "pilots":    0x3EA00,
-    "bitrev":    True,
 }
 PILOT_PAD      = 0x100
 ESTIMATE_ROWS  = rx.PILOTS + 2

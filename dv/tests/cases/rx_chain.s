@@ -20,6 +20,10 @@
     csrw VA_STEP1, r45
     csrw VA_MODE2, r0
     csrw VA_MODE3, r0
+    csrw VA_MODE4, r0
+    csrw VA_MODE5, r0
+    csrw VA_MODE6, r0
+    csrw VA_MODE7, r0
     csrw SC1, r43
 ; demap constants
     movi r29, 0x0 || movi r30, 0x8000
@@ -51,6 +55,18 @@ early_wait: wait
     movi r45, 0x37ff
     movhi r45, 0x3
     bpush r45
+    movi r45, 0xff00
+    movhi r45, 0x1
+    bpush r45
+    movi r45, 0xf00
+    movhi r45, 0x0
+    bpush r45
+    movi r45, 0x1f00
+    movhi r45, 0x0
+    bpush r45
+    movi r45, 0x2ec0
+    movhi r45, 0x0
+    bpush r45
     movi r45, 0x0
     movhi r45, 0x3
     bpush r45
@@ -77,9 +93,6 @@ early_wait: wait
     bpush r45
     movi r45, 0x0
     movhi r45, 0x3
-    bpush r45
-    movi r45, 0x37ff
-    movhi r45, 0x0
     bpush r45
     csrw VA_ADDR2, r41
     csrw VA_ADDR3, r42
@@ -359,10 +372,10 @@ demap_qam_end: stb.pm r7, [r21], 1
     bpop va0 || vld.w v25, [va3]+ || vbfp.clr || mcfg 16x16
     bpop va1
     loop lp0, 4, fft_stage, fft_stage_end
-    nop
-    nop
-    nop
-    vcmp.ne.w vp3, v25, r0 || vcmp.ne.w vp4, v25, r0
+    bpop va4
+    bpop va5
+    bpop va6
+    vcmp.ne.w vp3, v25, r0 || vcmp.ne.w vp4, v25, r0 || bpop va7
     vcmp.ne.w vp1, v25, r0 || vcmp.ne.w vp2, v25, r0
     vcmp.ne.w vp5, v25, r0
 fft_stage:
@@ -428,32 +441,32 @@ fft_turn:
 fft_turn_end:
     mcol.rd v14, m0.c7 || mcol.rd v15, m0.c15
     vbfp.red0 || bpop va0
-    bpop va1
+    nop
     nop
     loop lp1, 17, fft_last, fft_last_end
 fft_last:
     vld.w v24, [va3]+ || vld.w v26, [va2]+ || (vp3) vcbfly.sc0 v8, v8, v24 || (vp3) vcbfly.sc0 v10, v10, v24
-    vld.w v0, [va0]+ || (vp4) vst.w [va1+192]+, v23 || vcmp.ne.w vp4, v25, r0
-    vld.w v1, [va0]+ || (vp1) vst.w [va1+0], v16
-    vld.w v2, [va0]+ || (vp1) vst.w [va1+64], v17 || (vp2) vcbfly.sc1 v20, v4, v27 || (vp2) vcbfly.sc1.j v22, v6, v27
-    vld.w v3, [va0]+ || (vp1) vst.w [va1+128], v18 || (vp3) vmov.w v9, v10 || (vp3) vmov.w v10, v9
+    vld.w v0, [va0]+ || (vp4) vst.w [va7]+, v23 || vcmp.ne.w vp4, v25, r0
+    vld.w v1, [va0]+ || (vp1) vst.w [va4]+, v16
+    vld.w v2, [va0]+ || (vp1) vst.w [va6]+, v17 || (vp2) vcbfly.sc1 v20, v4, v27 || (vp2) vcbfly.sc1.j v22, v6, v27
+    vld.w v3, [va0]+ || (vp1) vst.w [va5]+, v18 || (vp3) vmov.w v9, v10 || (vp3) vmov.w v10, v9
     vld.w v25, [va3]+ || vld.w v27, [va2]+ || (vp4) vcbfly.sc0 v12, v12, v25 || (vp4) vcbfly.sc0 v14, v14, v25
-    vld.w v4, [va0]+ || (vp1) vst.w [va1+192]+, v19 || vcmp.ne.w vp1, v24, r0
-    vld.w v5, [va0]+ || (vp2) vst.w [va1+0], v20
-    vld.w v6, [va0]+ || (vp2) vst.w [va1+64], v21 || (vp3) vcbfly.sc1 v16, v8, v26 || (vp3) vcbfly.sc1.j v18, v10, v26
-    vld.w v7, [va0]+ || (vp2) vst.w [va1+128], v22 || (vp4) vmov.w v13, v14 || (vp4) vmov.w v14, v13
+    vld.w v4, [va0]+ || (vp1) vst.w [va7]+, v19 || vcmp.ne.w vp1, v24, r0
+    vld.w v5, [va0]+ || (vp2) vst.w [va4]+, v20
+    vld.w v6, [va0]+ || (vp2) vst.w [va6]+, v21 || (vp3) vcbfly.sc1 v16, v8, v26 || (vp3) vcbfly.sc1.j v18, v10, v26
+    vld.w v7, [va0]+ || (vp2) vst.w [va5]+, v22 || (vp4) vmov.w v13, v14 || (vp4) vmov.w v14, v13
     vld.w v24, [va3]+ || vld.w v26, [va2]+ || (vp1) vcbfly.sc0 v0, v0, v24 || (vp1) vcbfly.sc0 v2, v2, v24
-    vld.w v8, [va0]+ || (vp2) vst.w [va1+192]+, v23 || vcmp.ne.w vp2, v25, r0
-    vld.w v9, [va0]+ || (vp3) vst.w [va1+0], v16
-    vld.w v10, [va0]+ || (vp3) vst.w [va1+64], v17 || (vp4) vcbfly.sc1 v20, v12, v27 || (vp4) vcbfly.sc1.j v22, v14, v27
-    vld.w v11, [va0]+ || (vp3) vst.w [va1+128], v18 || (vp1) vmov.w v1, v2 || (vp1) vmov.w v2, v1
+    vld.w v8, [va0]+ || (vp2) vst.w [va7]+, v23 || vcmp.ne.w vp2, v25, r0
+    vld.w v9, [va0]+ || (vp3) vst.w [va4]+, v16
+    vld.w v10, [va0]+ || (vp3) vst.w [va6]+, v17 || (vp4) vcbfly.sc1 v20, v12, v27 || (vp4) vcbfly.sc1.j v22, v14, v27
+    vld.w v11, [va0]+ || (vp3) vst.w [va5]+, v18 || (vp1) vmov.w v1, v2 || (vp1) vmov.w v2, v1
     vld.w v25, [va3]+ || vld.w v27, [va2]+ || (vp2) vcbfly.sc0 v4, v4, v25 || (vp2) vcbfly.sc0 v6, v6, v25
-    vld.w v12, [va0]+ || (vp3) vst.w [va1+192]+, v19 || vcmp.ne.w vp3, v24, r0
-    vld.w v13, [va0]+ || (vp4) vst.w [va1+0], v20
-    vld.w v14, [va0]+ || (vp4) vst.w [va1+64], v21 || (vp1) vcbfly.sc1 v16, v0, v26 || (vp1) vcbfly.sc1.j v18, v2, v26
+    vld.w v12, [va0]+ || (vp3) vst.w [va7]+, v19 || vcmp.ne.w vp3, v24, r0
+    vld.w v13, [va0]+ || (vp4) vst.w [va4]+, v20
+    vld.w v14, [va0]+ || (vp4) vst.w [va6]+, v21 || (vp1) vcbfly.sc1 v16, v0, v26 || (vp1) vcbfly.sc1.j v18, v2, v26
 fft_last_end:
-    vld.w v15, [va0]+ || (vp4) vst.w [va1+128], v22 || (vp2) vmov.w v5, v6 || (vp2) vmov.w v6, v5
-    (vp4) vst.w [va1+192]+, v23
+    vld.w v15, [va0]+ || (vp4) vst.w [va5]+, v22 || (vp2) vmov.w v5, v6 || (vp2) vmov.w v6, v5
+    (vp4) vst.w [va7]+, v23
 .endkernel
 
 ; time samples of antenna 0

@@ -105,19 +105,9 @@ def check_demap(z_words, g_words, carriers, out_bytes, name, sent=None):
 FFT_SQNR = 55.0
 
 
-def bitrev8(value):
-    return int("{:08b}".format(value)[::-1], 2)
-
-
 def fft_output(memory, address):
-    """The kb_fft output of one antenna in natural order: natural vector V
-    lies at vector bitrev8(V) of the buffer."""
-    words = rx.image_words(memory, address, rx.POINTS)
-    order = []
-    for vector in range(rx.POINTS // rx.LANES):
-        place = bitrev8(vector)
-        order += words[16 * place:16 * place + 16]
-    return rx.from_words(order)
+    """The kb_fft output of one antenna, in natural order in place."""
+    return rx.from_words(rx.image_words(memory, address, rx.POINTS))
 
 
 def check_fft(samples, memory, address, exponent, name):
