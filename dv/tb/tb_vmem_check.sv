@@ -42,7 +42,6 @@ module tb_vmem_check
 );
 
   localparam int HALF_BYTES = COLUMNS * LINES;
-  localparam int LINE_BYTES = 64;
   localparam longint SETTLE = 2;
 
   function automatic int byte_address(logic [VMEM_ADDR_W-1:0] ea, int k);
@@ -61,10 +60,13 @@ module tb_vmem_check
   longint       external_r[int];
   longint       cycle = 0;
 
+  // The line index holds the half in its top bit, and a line holds COLUMNS
+  // bytes at reduced lane counts
   task automatic external(vmem_req_t req);
     int base;
-    base = int'(req.line) * LINE_BYTES;
-    for (int k = 0; k < LINE_BYTES; k++) begin
+    base = int'(req.line[VMEM_ADDR_W-7]) * (1 << VMEM_HALF_BIT) +
+        int'(req.line[VMEM_ADDR_W-8:0]) * COLUMNS;
+    for (int k = 0; k < COLUMNS; k++) begin
       if (req.wbe[k]) begin
         bytes_r[base+k]    = req.wdata[8*k+:8];
         external_r[base+k] = cycle;
