@@ -48,6 +48,7 @@ include tools/tools.mk
 include tools/sim.mk
 include tools/synth.mk
 include dv/dv.mk
+include dv/coverage/coverage.mk
 include $(sort $(wildcard dv/unit/*/unit.mk))
 
 # -----------------------------------------------------------------------------

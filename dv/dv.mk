@@ -20,6 +20,9 @@ TB_DEPENDS = $(TB_SOURCES) dv/tb/tb_bus_tests.svh $(wildcard $(RTL_DIR)/*/*.sv) 
   $(wildcard $(RTL_DIR)/*.f)
 TB_FILES   = -F $(RTL_DIR)/mvd_top_sim.f +incdir+dv/tb $(TB_SOURCES)
 
+# Cover points, bound into mvd_top in the Verilator build only
+TB_COVER   = dv/tb/tb_cover.sv
+
 # The model reads no RTL, so the mutant runs point this at the product build
 MODEL_BUILD_DIR ?= $(BUILD_DIR)
 MODEL_BIN        = $(MODEL_BUILD_DIR)/model/mvd_model
@@ -39,13 +42,13 @@ $(TB_BUILD)/main/elab.stamp: $(TB_DEPENDS) tools/sim.mk
 
 # Unknown values start random, so that a missing reset shows up as a mismatch.
 # Warnings stay non-fatal here because the lint target already holds the RTL.
-$(TB_BUILD)/verilator/Vtb_top: $(TB_DEPENDS) dv/dv.mk
+$(TB_BUILD)/verilator/Vtb_top: $(TB_DEPENDS) $(TB_COVER) dv/dv.mk
 	@mkdir -p $(@D)
 	verilator --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
-	  --x-assign unique --x-initial unique -Wno-fatal \
+	  --x-assign unique --x-initial unique -Wno-fatal $(VL_COVERAGE) \
 	  -MAKEFLAGS OPT_FAST=$(DV_VERILATOR_OPT) -MAKEFLAGS OPT_GLOBAL=$(DV_VERILATOR_OPT) \
 	  --Mdir $(TB_BUILD)/verilator --top-module tb_top \
-	  -F $(RTL_DIR)/mvd_top_sim.f -Idv/tb $(TB_SOURCES)
+	  -F $(RTL_DIR)/mvd_top_sim.f -Idv/tb $(TB_SOURCES) $(TB_COVER)
 
 .PHONY: tb-build model-build
 tb-build: $(TB_BUILD)/main/elab.stamp $(TB_BUILD)/verilator/Vtb_top
@@ -127,7 +130,7 @@ test-%_vl:
 	if [ $$built -eq 0 ]; then \
 	  python3 dv/run_test.py $* --sim verilator --seed $(SEED) --max-cycles $(DV_MAX_CYCLES) \
 	    --model $(MODEL_BIN) --results $(RESULTS_DIR) --result-name $*_vl --work $(abspath $(BUILD_DIR))/tests/$*_vl/work \
-	    --run-cmd '$(TB_BUILD)/verilator/Vtb_top +verilator+rand+reset+2 +verilator+seed+$(SEED)' \
+	    --run-cmd '$(TB_BUILD)/verilator/Vtb_top +verilator+rand+reset+2 +verilator+seed+$(SEED) $(call COVERAGE_FILE,$*_vl)' \
 	    > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,$*_vl,$$log)

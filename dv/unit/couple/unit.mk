@@ -17,7 +17,7 @@ TESTS += unit_couple unit_couple_vl
 # The bench keeps Verilator's warnings, as the front-end bench does, because
 # its reference uses dynamic queues
 COUPLE_VERILATOR := verilator --binary --timing -Wall -Wno-fatal --assert --x-assign unique \
-  --x-initial unique --timescale 1ns/1ps -j $(JOBS) lint/verilator.vlt
+  --x-initial unique --timescale 1ns/1ps -j $(JOBS) $(VL_COVERAGE) lint/verilator.vlt
 
 # ------------------------------------------------------------------------------
 # Simulator, one run per seed
@@ -50,7 +50,7 @@ test-unit_couple_vl:
 	if [ $$built -eq 0 ]; then \
 	  for seed in $(COUPLE_SEEDS); do \
 	    $(COUPLE_BUILD_DIR)/vl/obj/Vtb_couple +verilator+rand+reset+2 +verilator+seed+$$seed \
-	      +seed=$$seed > $$log.$$seed 2>&1 || status=$$?; \
+	      +seed=$$seed $(call COVERAGE_FILE,unit_couple_vl.$$seed) > $$log.$$seed 2>&1 || status=$$?; \
 	    grep -q '^TEST PASSED' $$log.$$seed || status=1; \
 	    cat $$log.$$seed >> $$log; \
 	  done; \

@@ -35,7 +35,7 @@ $(addprefix test-,$(DBG_SIM_TESTS)): test-unit_dbg_s%:
 # The testbench uses blocking reference updates in clocked blocks, which -Wall
 # flags, so the warnings are reported and not fatal here
 DBG_VERILATOR := verilator --binary --timing --assert --x-assign unique --x-initial unique \
-  --timescale 1ns/1ps -j $(JOBS) -Wno-fatal lint/verilator.vlt
+  --timescale 1ns/1ps -j $(JOBS) -Wno-fatal $(VL_COVERAGE) lint/verilator.vlt
 
 test-unit_dbg_vl:
 	@dir=$(DBG_BUILD_DIR)/vl; mkdir -p $$dir; log=$$dir/run.log; \
@@ -44,6 +44,6 @@ test-unit_dbg_vl:
 	  > $$dir/build.log 2>&1 || built=$$?; \
 	if [ $$built -eq 0 ]; then \
 	  $$dir/obj/Vtb_dbg +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    +cycles=$(DBG_CYCLES) > $$log 2>&1 || status=$$?; \
+	    +cycles=$(DBG_CYCLES) $(call COVERAGE_FILE,unit_dbg_vl) > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,unit_dbg_vl,$$log)

@@ -38,7 +38,7 @@ $(addprefix test-,$(DMA_SIM_TESTS)): test-unit_dma_s%:
 # The testbench's queues and wide literals trip -Wall, so warnings are not
 # fatal here. The RTL itself is held by the lint target.
 DMA_VERILATOR := verilator --binary --timing --assert --timescale 1ns/1ps -j $(JOBS) \
-  --x-assign unique --x-initial unique -Wno-fatal lint/verilator.vlt
+  --x-assign unique --x-initial unique -Wno-fatal $(VL_COVERAGE) lint/verilator.vlt
 
 test-unit_dma_vl:
 	@dir=$(DMA_BUILD_DIR)/vl; mkdir -p $$dir; log=$$dir/run.log; \
@@ -46,6 +46,7 @@ test-unit_dma_vl:
 	$(DMA_VERILATOR) --Mdir $$dir/obj --top-module tb_dma $(DMA_RTL) -y $(RTL_DIR)/macros \
 	  $(DMA_TB) > $$dir/build.log 2>&1 || built=$$?; \
 	if [ $$built -eq 0 ]; then \
-	  $$dir/obj/Vtb_dma +verilator+rand+reset+2 +verilator+seed+$(SEED) > $$log 2>&1 || status=$$?; \
+	  $$dir/obj/Vtb_dma +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	    $(call COVERAGE_FILE,unit_dma_vl) > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,unit_dma_vl,$$log)

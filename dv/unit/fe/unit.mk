@@ -46,7 +46,7 @@ $(addprefix test-,$(FE_TESTS)): test-%:
 # -----------------------------------------------------------------------------
 
 FE_VERILATOR := verilator --binary --timing -Wall -Wno-fatal --assert --x-assign unique \
-  --x-initial unique --timescale 1ns/1ps -j $(JOBS) lint/verilator.vlt
+  --x-initial unique --timescale 1ns/1ps -j $(JOBS) $(VL_COVERAGE) lint/verilator.vlt
 
 $(addsuffix _vl,$(addprefix test-,$(FE_TESTS))): test-%_vl:
 	@mkdir -p $(FE_UNIT_DIR)/$*_vl
@@ -56,8 +56,11 @@ $(addsuffix _vl,$(addprefix test-,$(FE_TESTS))): test-%_vl:
 	  $(FE_TB_DIR)/$(FE_BENCH_$*).sv >> $$dir/build.log 2>&1 || built=$$?; \
 	: > $$log; \
 	if [ $$built -eq 0 ]; then \
+	  run=0; \
 	  while read -r args; do \
+	    run=$$((run + 1)); \
 	    $$dir/obj/V$(FE_BENCH_$*) +verilator+rand+reset+2 +verilator+seed+$(SEED) $$args \
+	      $(call COVERAGE_FILE,$*_vl.$$run) \
 	      >> $$log 2>&1 || status=$$?; \
 	  done < $$dir/runs.txt; \
 	  python3 $(FE_SCRIPT_$*) check $$dir >> $$log 2>&1 || status=$$?; \

@@ -47,7 +47,7 @@ test-unit_lane4_vl:
 	  $(LANE_RTL) $(call lane_tb,4) > $$dir/build.log 2>&1 || built=$$?; \
 	if [ $$built -eq 0 ]; then \
 	  $$dir/obj/Vtb_lane4 +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    +cycles=$(LANE_CYCLES) > $$log 2>&1 || status=$$?; \
+	    +cycles=$(LANE_CYCLES) $(call COVERAGE_FILE,unit_lane4_vl) > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,unit_lane4_vl,$$log)
 

@@ -52,7 +52,7 @@ $(addprefix test-,$(MMRF_VL_TESTS)): test-unit_mmrf%_vl:
 	  $(MMRF_RTL) $(call mmrf_tb,$*) > $$dir/build.log 2>&1 || built=$$?; \
 	if [ $$built -eq 0 ]; then \
 	  $$dir/obj/Vtb_mmrf$* +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    +cycles=$(MMRF_CYCLES) > $$log 2>&1 || status=$$?; \
+	    +cycles=$(MMRF_CYCLES) $(call COVERAGE_FILE,unit_mmrf$*_vl) > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,unit_mmrf$*_vl,$$log)
 
@@ -74,7 +74,7 @@ test-unit_mmrf_formal_vl:
 	  $(MMRF_RTL) $(MMRF_FORMAL_TB) > $$dir/build.log 2>&1 || built=$$?; \
 	if [ $$built -eq 0 ]; then \
 	  $$dir/obj/Vtb_mmrf_formal +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    > $$log 2>&1 || status=$$?; \
+	    $(call COVERAGE_FILE,unit_mmrf_formal_vl) > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,unit_mmrf_formal_vl,$$log)
 

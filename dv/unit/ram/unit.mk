@@ -40,7 +40,7 @@ $(addprefix test-,$(UNIT_SIM_TESTS)): test-unit_%:
 # Unknown values become random, so the macro models' X on unwritten or
 # clobbered words shows up as changing data.
 UNIT_VERILATOR := verilator --binary --timing -Wall --assert --x-assign unique --x-initial unique \
-  --timescale 1ns/1ps -j $(JOBS) lint/verilator.vlt
+  --timescale 1ns/1ps -j $(JOBS) $(VL_COVERAGE) lint/verilator.vlt
 
 $(addprefix test-,$(UNIT_VL_TESTS)): test-unit_%_vl:
 	@mkdir -p $(UNIT_BUILD_DIR)/$*_vl
@@ -51,6 +51,6 @@ $(addprefix test-,$(UNIT_VL_TESTS)): test-unit_%_vl:
 	  > $(UNIT_BUILD_DIR)/$*_vl/build.log 2>&1 || built=$$?; \
 	if [ $$built -eq 0 ]; then \
 	  $(UNIT_BUILD_DIR)/$*_vl/obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    > $$log 2>&1 || status=$$?; \
+	    $(call COVERAGE_FILE,unit_$*_vl) > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,unit_$*_vl,$$log)

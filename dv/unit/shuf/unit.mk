@@ -56,7 +56,7 @@ $(foreach bench,$(SHUF_VL_BENCHES),test-unit_$(bench)_vl): test-unit_%_vl:
 	  > $(SHUF_BUILD_DIR)/$*_vl/build.log 2>&1 || built=$$?; \
 	if [ $$built -eq 0 ]; then \
 	  $(SHUF_BUILD_DIR)/$*_vl/obj/V$(shuf_top_$*) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    +cycles=$(SHUF_CYCLES) > $$log 2>&1 || status=$$?; \
+	    +cycles=$(SHUF_CYCLES) $(call COVERAGE_FILE,unit_$*_vl) > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,unit_$*_vl,$$log)
 

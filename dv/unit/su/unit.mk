@@ -40,7 +40,7 @@ test-unit_su_vl:
 	  $(SU_RTL) -y $(RTL_DIR)/macros $(SU_TB_DIR)/tb_scalar.sv > $$dir/build.log 2>&1 || built=$$?; \
 	if [ $$built -eq 0 ]; then \
 	  $$dir/obj/Vtb_scalar +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
-	    +packets=$(SU_PACKETS) > $$log 2>&1 || status=$$?; \
+	    +packets=$(SU_PACKETS) $(call COVERAGE_FILE,unit_su_vl) > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,unit_su_vl,$$log)
 

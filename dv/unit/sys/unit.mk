@@ -46,7 +46,7 @@ test-unit_sys_top:
 # Test benches use queues and wide literals that -Wall flags, so the
 # warnings are reported and not fatal here.
 SYS_VERILATOR := verilator --binary --timing --assert --timescale 1ns/1ps -j $(JOBS) \
-  -Wno-fatal lint/verilator.vlt
+  -Wno-fatal $(VL_COVERAGE) lint/verilator.vlt
 
 # sys_vl_test: name, top, files
 define sys_vl_test
@@ -54,7 +54,7 @@ define sys_vl_test
 built=0; status=0; \
 $(SYS_VERILATOR) --Mdir $$dir/obj --top-module $(2) $(3) > $$dir/build.log 2>&1 || built=$$?; \
 if [ $$built -eq 0 ]; then \
-  $$dir/obj/V$(2) +verilator+seed+$(SEED) > $$log 2>&1 || status=$$?; \
+  $$dir/obj/V$(2) +verilator+seed+$(SEED) $(call COVERAGE_FILE,unit_sys_$(1)) > $$log 2>&1 || status=$$?; \
 fi; \
 $(call RECORD_RESULT,unit_sys_$(1),$$log)
 endef

@@ -46,7 +46,7 @@ test-unit_tiu_vl:
 	  $(TIU_FILES) > $$dir/build.log 2>&1 || built=$$?; \
 	if [ $$built -eq 0 ]; then \
 	  $$dir/obj/Vtb_tiu +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    +cycles=$(TIU_CYCLES) > $$log 2>&1 || status=$$?; \
+	    +cycles=$(TIU_CYCLES) $(call COVERAGE_FILE,unit_tiu_vl) > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,unit_tiu_vl,$$log)
 
@@ -70,6 +70,6 @@ test-unit_counters_vl:
 	  $(COUNTER_FILES) > $$dir/build.log 2>&1 || built=$$?; \
 	if [ $$built -eq 0 ]; then \
 	  $$dir/obj/Vtb_counters +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    > $$log 2>&1 || status=$$?; \
+	    $(call COVERAGE_FILE,unit_counters_vl) > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,unit_counters_vl,$$log)

@@ -47,6 +47,6 @@ test-vmem_%_vlt:
 	  > $(VMEM_BUILD_DIR)/$*_vlt/build.log 2>&1 || built=$$?; \
 	if [ $$built -eq 0 ]; then \
 	  $(VMEM_BUILD_DIR)/$*_vlt/obj/V$(vmem_top_$*) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    > $$log 2>&1 || status=$$?; \
+	    $(call COVERAGE_FILE,vmem_$*_vlt) > $$log 2>&1 || status=$$?; \
 	fi; \
 	$(call RECORD_RESULT,vmem_$*_vlt,$$log)

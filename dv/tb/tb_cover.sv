@@ -1,0 +1,508 @@
+// -----------------------------------------------------------------------------
+// tb_cover.sv
+// Functional cover points of the core
+// -----------------------------------------------------------------------------
+
+module tb_cover
+  import mvd_pkg::*;
+(
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input logic                              i_su_issue,
+    input logic        [       PACKET_W-1:0] i_su_packet,
+    input vec_issue_t                        i_vec,
+    input trace_trap_t                       i_trap,
+    input logic        [    HOLD_CAUSES-1:0] i_hold,
+    input logic                              i_loose,
+    input logic                              i_seq_running,
+    input logic                              i_seq_suspended,
+    input mcfg_e                             i_mcfg,
+    input va_mode_e                          i_va_mode0,
+    input va_mode_e                          i_va_mode1,
+    input logic                              i_trig_started,
+    input logic                              i_trig_refused,
+    input logic        [   TRIG_ENTRIES-1:0] i_trig_past,
+    input logic        [   TRIG_ENTRIES-1:0] i_trig_due,
+    input logic                              i_trig_cancelled,
+    input trig_cmd_t                         i_trig_cmd,
+    input logic                              i_dbg_halt,
+    input logic                              i_dbg_step,
+    input logic        [DBG_BREAKPOINTS-1:0] i_bp_match,
+    input logic        [DBG_BREAKPOINTS-1:0] i_bp_kernel,
+    input logic        [DBG_WATCHPOINTS-1:0] i_wp_req,
+    input logic        [DBG_WATCHPOINTS-1:0] i_wp_vmem,
+    input logic        [   DMA_CHANNELS-1:0] i_dma_finish,
+    input logic        [   DMA_CHANNELS-1:0] i_dma_error,
+    input logic        [                2:0] i_dma_cause      [DMA_CHANNELS],
+    input logic                              i_dma_done_event,
+    input logic                              i_dma_error_event,
+    input logic        [                1:0] i_loop_active,
+    input pc_t                               i_loop_end0,
+    input pc_t                               i_loop_end1,
+    input logic        [    VMEM_ADDR_W-1:0] i_vmem_ea0,
+    input logic        [    VMEM_ADDR_W-1:0] i_vmem_ea1,
+    input logic        [                1:0] i_vmem_merge,
+    input logic        [                3:0] i_axi_waiting
+);
+
+  // ===========================================================================
+  // Issued slots
+  // ===========================================================================
+
+  slot_word_t su_slot      [SLOTS];
+  logic       time_literal;
+  v_fmt_t     v_word       [    2];
+  slot_word_t vl_word      [    2];
+
+  for (genvar n = 0; n < SLOTS; n++) begin : g_slot
+    assign su_slot[n] = i_su_packet[n*SLOT_W+:SLOT_W];
+  end
+
+  // The S0 and S1 words of a literal trig.arm hold the time
+  assign time_literal = ctl_op_e'(su_slot[SLOT_CTL][31:26]) == CTL_TRIG_ARM_LIT;
+  assign v_word[0]    = v_fmt_t'(i_vec.v0);
+  assign v_word[1]    = v_fmt_t'(i_vec.v1);
+  assign vl_word[0]   = i_vec.vl0;
+  assign vl_word[1]   = i_vec.vl1;
+
+  covergroup cg_issue @(posedge i_clk);
+    cp_s0: coverpoint su_slot[SLOT_S0][31:26] iff (i_rst_n && i_su_issue && !time_literal) {
+      bins nop = {S_NOP};
+      bins alu = {S_ALU};
+      bins addi = {S_ADDI};
+      bins andi = {S_ANDI};
+      bins ori = {S_ORI};
+      bins xori = {S_XORI};
+      bins slli = {S_SLLI};
+      bins srli = {S_SRLI};
+      bins srai = {S_SRAI};
+      bins movi = {S_MOVI};
+      bins movhi = {S_MOVHI};
+      bins cmp = {S_CMP};
+      bins cmpi = {S_CMPI};
+      bins plog = {S_PLOG};
+      bins mul = {S_MUL};
+    }
+    cp_s1: coverpoint su_slot[SLOT_S1][31:26] iff (i_rst_n && i_su_issue && !time_literal) {
+      bins nop = {S_NOP};
+      bins alu = {S_ALU};
+      bins addi = {S_ADDI};
+      bins andi = {S_ANDI};
+      bins ori = {S_ORI};
+      bins xori = {S_XORI};
+      bins slli = {S_SLLI};
+      bins srli = {S_SRLI};
+      bins srai = {S_SRAI};
+      bins movi = {S_MOVI};
+      bins movhi = {S_MOVHI};
+      bins cmp = {S_CMP};
+      bins cmpi = {S_CMPI};
+      bins plog = {S_PLOG};
+      bins bpush = {S_BPUSH};
+    }
+    cp_sls: coverpoint su_slot[SLOT_SLS][31:26] iff (i_rst_n && i_su_issue) {
+      bins nop = {SLS_NOP};
+      bins ldb = {SLS_LDB};
+      bins ldbu = {SLS_LDBU};
+      bins ldh = {SLS_LDH};
+      bins ldhu = {SLS_LDHU};
+      bins ldw = {SLS_LDW};
+      bins stb = {SLS_STB};
+      bins sth = {SLS_STH};
+      bins stw = {SLS_STW};
+      bins ldb_pm = {SLS_LDB_PM};
+      bins ldbu_pm = {SLS_LDBU_PM};
+      bins ldh_pm = {SLS_LDH_PM};
+      bins ldhu_pm = {SLS_LDHU_PM};
+      bins ldw_pm = {SLS_LDW_PM};
+      bins stb_pm = {SLS_STB_PM};
+      bins sth_pm = {SLS_STH_PM};
+      bins stw_pm = {SLS_STW_PM};
+      bins ld_x = {SLS_LD_X};
+      bins st_x = {SLS_ST_X};
+    }
+    cp_ctl: coverpoint su_slot[SLOT_CTL][31:26] iff (i_rst_n && i_su_issue) {
+      bins nop = {CTL_NOP};
+      bins br = {CTL_BR};
+      bins jal = {CTL_JAL};
+      bins jr = {CTL_JR};
+      bins loop = {CTL_LOOP};
+      bins csrr = {CTL_CSRR};
+      bins csrw = {CTL_CSRW};
+      bins halt = {CTL_HALT};
+      bins rti = {CTL_RTI};
+      bins wait_op = {CTL_WAIT};
+      bins start_l = {CTL_START_L};
+      bins vrel = {CTL_VREL};
+      bins ibpf = {CTL_IBPF};
+      bins trig_arm = {CTL_TRIG_ARM};
+      bins trig_dis = {CTL_TRIG_DIS};
+      bins bpop = {CTL_BPOP};
+      bins trig_arm_lit = {CTL_TRIG_ARM_LIT};
+    }
+    cp_v0: coverpoint v_word[0].op iff (i_rst_n && i_vec.valid) {
+      bins nop = {V_NOP};
+      bins alu_vv = {V_ALU_VV};
+      bins alu_vs = {V_ALU_VS};
+      bins alu_vq = {V_ALU_VQ};
+      bins cmp_vv = {V_CMP_VV};
+      bins cmp_vs = {V_CMP_VS};
+      bins cmp_vq = {V_CMP_VQ};
+      bins sel = {V_SEL};
+      bins acs = {V_ACS};
+      bins bfly = {V_BFLY};
+      bins cmac_vv = {V_CMAC_VV};
+      bins cmac_vs = {V_CMAC_VS};
+      bins cmac_vq = {V_CMAC_VQ};
+      bins cmul_vv = {V_CMUL_VV};
+      bins cmul_vs = {V_CMUL_VS};
+      bins cmul_vq = {V_CMUL_VQ};
+      bins cbfly = {V_CBFLY};
+      bins acc_rd = {V_ACC_RD};
+      bins bfp = {V_BFP};
+      bins mov_s = {V_MOV_S};
+      bins red = {V_RED};
+      bins shuf = {V_SHUF};
+      bins tm_wr = {V_TM_WR};
+      bins mcfg = {V_MCFG};
+      bins mrd = {V_MRD};
+      bins mwr = {V_MWR};
+      bins mulq_vv = {V_MULQ_VV};
+      bins mulq_vs = {V_MULQ_VS};
+    }
+    cp_v1: coverpoint v_word[1].op iff (i_rst_n && i_vec.valid) {
+      bins nop = {V_NOP};
+      bins alu_vv = {V_ALU_VV};
+      bins alu_vs = {V_ALU_VS};
+      bins alu_vq = {V_ALU_VQ};
+      bins cmp_vv = {V_CMP_VV};
+      bins cmp_vs = {V_CMP_VS};
+      bins cmp_vq = {V_CMP_VQ};
+      bins sel = {V_SEL};
+      bins acs = {V_ACS};
+      bins bfly = {V_BFLY};
+      bins cmac_vv = {V_CMAC_VV};
+      bins cmac_vs = {V_CMAC_VS};
+      bins cmac_vq = {V_CMAC_VQ};
+      bins cmul_vv = {V_CMUL_VV};
+      bins cmul_vs = {V_CMUL_VS};
+      bins cmul_vq = {V_CMUL_VQ};
+      bins cbfly = {V_CBFLY};
+      bins acc_rd = {V_ACC_RD};
+      bins bfp = {V_BFP};
+      bins mov_s = {V_MOV_S};
+      bins red = {V_RED};
+      bins shuf = {V_SHUF};
+      bins tm_wr = {V_TM_WR};
+      bins mcfg = {V_MCFG};
+      bins mrd = {V_MRD};
+      bins mwr = {V_MWR};
+      bins mulq_vv = {V_MULQ_VV};
+      bins mulq_vs = {V_MULQ_VS};
+    }
+    cp_vl0: coverpoint vl_word[0][31:26] iff (i_rst_n && i_vec.valid) {
+      bins nop = {VL_NOP};
+      bins ld = {VL_LD};
+      bins st = {VL_ST};
+      bins ld_m = {VL_LD_M};
+      bins st_m = {VL_ST_M};
+      bins vaadd = {VL_VAADD};
+    }
+    cp_vl1: coverpoint vl_word[1][31:26] iff (i_rst_n && i_vec.valid) {
+      bins nop = {VL_NOP};
+      bins ld = {VL_LD};
+      bins st = {VL_ST};
+      bins ld_m = {VL_LD_M};
+      bins st_m = {VL_ST_M};
+      bins vaadd = {VL_VAADD};
+    }
+    cp_shuf_v0: coverpoint v_word[0].grain iff (i_rst_n && i_vec.valid && v_word[0].op == V_SHUF) {
+      bins byte_grain = {GRAIN_B}; bins half_grain = {GRAIN_H}; bins word_grain = {GRAIN_W};
+    }
+    cp_shuf_v1: coverpoint v_word[1].grain iff (i_rst_n && i_vec.valid && v_word[1].op == V_SHUF) {
+      bins byte_grain = {GRAIN_B}; bins half_grain = {GRAIN_H}; bins word_grain = {GRAIN_W};
+    }
+  endgroup
+
+  // ===========================================================================
+  // Traps, interrupts and coupling
+  // ===========================================================================
+
+  // Mode, sequencer running and suspended. A kernel runs only in loose mode,
+  // and vrel, start_l and a resume are refused while one is suspended, so
+  // four of the eight codes occur.
+  typedef enum logic [2:0] {
+    TIGHT_IDLE      = 3'b000,
+    TIGHT_SUSPENDED = 3'b001,
+    LOOSE_IDLE      = 3'b100,
+    LOOSE_RUNNING   = 3'b110
+  } couple_state_e;
+
+  logic [2:0] couple_state;
+
+  assign couple_state = {i_loose, i_seq_running, i_seq_suspended};
+
+  covergroup cg_trap @(posedge i_clk);
+    cp_cause: coverpoint i_trap.cause iff (i_rst_n && i_trap.valid && !i_trap.irq) {
+      bins illegal = {TRAP_ILLEGAL};
+      bins half_conflict = {TRAP_HALF_CONFLICT};
+      bins mmrf_double = {TRAP_MMRF_DOUBLE};
+      bins acc_double = {TRAP_ACC_DOUBLE};
+      bins loose_vector = {TRAP_LOOSE_VECTOR};
+      bins bcq_empty = {TRAP_BCQ_EMPTY};
+      bins coupling = {TRAP_COUPLING};
+      bins kernel_overwrite = {TRAP_KERNEL_OVERWRITE};
+      bins handler_coupling = {TRAP_HANDLER_COUPLING};
+      bins dmem_align = {TRAP_DMEM_ALIGN};
+      bins dmem_range = {TRAP_DMEM_RANGE};
+      bins vmem_parity = {TRAP_VMEM_PARITY};
+    }
+    cp_irq_state: coverpoint couple_state iff (i_rst_n && i_trap.valid && i_trap.irq) {
+      bins tight_idle = {TIGHT_IDLE};
+      bins tight_suspended = {TIGHT_SUSPENDED};
+      bins loose_idle = {LOOSE_IDLE};
+      bins loose_running = {LOOSE_RUNNING};
+    }
+  endgroup
+
+  covergroup cg_couple @(posedge i_clk);
+    cp_state: coverpoint couple_state iff (i_rst_n) {
+      bins tight_idle = {TIGHT_IDLE};
+      bins tight_suspended = {TIGHT_SUSPENDED};
+      bins loose_idle = {LOOSE_IDLE};
+      bins loose_running = {LOOSE_RUNNING};
+    }
+    // Transition bins take the codes, because enum items in them stop Verilator
+    cp_change: coverpoint couple_state iff (i_rst_n) {
+      bins vrel_or_rti = (3'b000 => 3'b100);
+      bins start_l_tight = (3'b000 => 3'b110);
+      bins wait_or_entry = (3'b100 => 3'b000);
+      bins start_loose = (3'b100 => 3'b110);
+      bins kernel_end = (3'b110 => 3'b100);
+      bins kernel_trap = (3'b110 => 3'b000);
+      bins suspend = (3'b110 => 3'b001);
+      bins resume = (3'b001 => 3'b110);
+      bins drop = (3'b001 => 3'b100);
+    }
+    cp_hold_wait: coverpoint i_hold[HOLD_WAIT] iff (i_rst_n) {bins held = {1'b1};}
+    cp_hold_start_l: coverpoint i_hold[HOLD_START_L] iff (i_rst_n) {bins held = {1'b1};}
+    cp_hold_push: coverpoint i_hold[HOLD_PUSH] iff (i_rst_n) {bins held = {1'b1};}
+    cp_hold_debug: coverpoint i_hold[HOLD_DEBUG] iff (i_rst_n) {bins held = {1'b1};}
+    cp_hold_pop: coverpoint i_hold[HOLD_POP] iff (i_rst_n) {bins held = {1'b1};}
+    cp_hold_refill: coverpoint i_hold[HOLD_REFILL] iff (i_rst_n) {bins held = {1'b1};}
+  endgroup
+
+  // ===========================================================================
+  // MMRF and VAGU accesses
+  // ===========================================================================
+
+  covergroup cg_mmrf with function sample (mcfg_e order, logic write, logic column);
+    cp_order: coverpoint order {
+      bins order_16x16 = {MCFG_16X16}; bins order_8x8 = {MCFG_8X8}; bins order_4x4 = {MCFG_4X4};
+    }
+    cp_write: coverpoint write {bins read = {1'b0}; bins write = {1'b1};}
+    cp_column: coverpoint column {bins row = {1'b0}; bins column = {1'b1};}
+    x_access: cross cp_order, cp_write, cp_column;
+  endgroup
+
+  covergroup cg_vagu with function sample (va_mode_e mode, logic store);
+    cp_mode: coverpoint mode {
+      bins linear = {VA_LINEAR};
+      bins stride = {VA_STRIDE};
+      bins circular = {VA_CIRCULAR};
+      bins bit_reversed = {VA_BITREV};
+    }
+    cp_store: coverpoint store {bins load = {1'b0}; bins store = {1'b1};}
+    x_mode: cross cp_mode, cp_store;
+  endgroup
+
+  cg_issue  issue_cover = new;
+  cg_trap   trap_cover = new;
+  cg_couple couple_cover = new;
+  cg_mmrf   mmrf_cover = new;
+  cg_vagu   vagu_cover = new;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_vec.valid) begin
+      for (int s = 0; s < 2; s++) begin
+        vl_mmrf_fmt_t mmrf_word;
+        vl_fmt_t      access_word;
+
+        if (v_word[s].op == V_MRD) mmrf_cover.sample(i_mcfg, 1'b0, v_word[s].fn[0]);
+        if (v_word[s].op == V_MWR) mmrf_cover.sample(i_mcfg, 1'b1, v_word[s].fn[0]);
+
+        mmrf_word = vl_mmrf_fmt_t'(vl_word[s]);
+        if (vl_op_e'(mmrf_word.op) == VL_LD_M) mmrf_cover.sample(i_mcfg, 1'b1, mmrf_word.col);
+        if (vl_op_e'(mmrf_word.op) == VL_ST_M) mmrf_cover.sample(i_mcfg, 1'b0, mmrf_word.col);
+
+        access_word = vl_fmt_t'(vl_word[s]);
+        if (vl_op_e'(access_word.op) inside {VL_LD, VL_ST} && access_word.pm) begin
+          vagu_cover.sample(s == 0 ? i_va_mode0 : i_va_mode1, vl_op_e'(access_word.op) == VL_ST);
+        end
+        if (vl_op_e'(mmrf_word.op) inside {VL_LD_M, VL_ST_M} && mmrf_word.pm) begin
+          vagu_cover.sample(s == 0 ? i_va_mode0 : i_va_mode1, vl_op_e'(mmrf_word.op) == VL_ST_M);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Triggers, debug requests and DMA ends
+  // ===========================================================================
+
+  logic several_due;
+  logic bp_su;
+  logic bp_kernel;
+  logic wp_dmem;
+  logic wp_vmem;
+
+  assign several_due = $countones(i_trig_due) > 1;
+  assign bp_su       = |(i_bp_match & ~i_bp_kernel);
+  assign bp_kernel   = |(i_bp_match & i_bp_kernel);
+  assign wp_dmem     = |(i_wp_req & ~i_wp_vmem);
+  assign wp_vmem     = |(i_wp_req & i_wp_vmem);
+
+  covergroup cg_events @(posedge i_clk);
+    cp_trig_started: coverpoint i_trig_started iff (i_rst_n) {bins hit = {1'b1};}
+    cp_trig_refused: coverpoint i_trig_refused iff (i_rst_n) {bins hit = {1'b1};}
+    cp_trig_past: coverpoint (|i_trig_past) iff (i_rst_n) {bins hit = {1'b1};}
+    cp_trig_several_due: coverpoint several_due iff (i_rst_n) {bins hit = {1'b1};}
+    cp_trig_cancelled: coverpoint i_trig_cancelled iff (i_rst_n) {bins hit = {1'b1};}
+    cp_trig_disarmed: coverpoint (i_trig_cmd.valid && !i_trig_cmd.arm) iff (i_rst_n) {
+      bins hit = {1'b1};
+    }
+    cp_dbg_halt: coverpoint i_dbg_halt iff (i_rst_n) {bins hit = {1'b1};}
+    cp_dbg_step: coverpoint i_dbg_step iff (i_rst_n) {bins hit = {1'b1};}
+    cp_dbg_bp_su: coverpoint bp_su iff (i_rst_n) {bins hit = {1'b1};}
+    cp_dbg_bp_kernel: coverpoint bp_kernel iff (i_rst_n) {bins hit = {1'b1};}
+    cp_dbg_wp_dmem: coverpoint wp_dmem iff (i_rst_n) {bins hit = {1'b1};}
+    cp_dbg_wp_vmem: coverpoint wp_vmem iff (i_rst_n) {bins hit = {1'b1};}
+    cp_dma_done_event: coverpoint i_dma_done_event iff (i_rst_n) {bins hit = {1'b1};}
+    cp_dma_error_event: coverpoint i_dma_error_event iff (i_rst_n) {bins hit = {1'b1};}
+  endgroup
+
+  covergroup cg_dma_end with function sample (logic [2:0] cause);
+    cp_end: coverpoint cause {
+      bins done = {DMA_CAUSE_NONE};
+      bins slverr = {DMA_CAUSE_SLVERR};
+      bins decerr = {DMA_CAUSE_DECERR};
+      bins parity = {DMA_CAUSE_PARITY};
+      bins invalid = {DMA_CAUSE_INVALID};
+      bins stopped = {DMA_CAUSE_STOPPED};
+    }
+  endgroup
+
+  // ===========================================================================
+  // Loops, VMEM offsets and merges, AXI subordinate waits
+  // ===========================================================================
+
+  logic shared_end;
+
+  assign shared_end = &i_loop_active && i_loop_end0 == i_loop_end1;
+
+  covergroup cg_plan @(posedge i_clk);
+    cp_loops_nested: coverpoint (&i_loop_active) iff (i_rst_n) {bins hit = {1'b1};}
+    cp_loops_shared_end: coverpoint shared_end iff (i_rst_n) {bins hit = {1'b1};}
+    cp_merge_half0: coverpoint i_vmem_merge[0] iff (i_rst_n) {bins hit = {1'b1};}
+    cp_merge_half1: coverpoint i_vmem_merge[1] iff (i_rst_n) {bins hit = {1'b1};}
+    cp_axi_waiting: coverpoint (|i_axi_waiting) iff (i_rst_n) {bins hit = {1'b1};}
+  endgroup
+
+  covergroup cg_vmem_offset with function sample (logic [5:0] offset, logic store);
+    cp_offset: coverpoint offset {bins offset[] = {[0 : 63]};}
+    cp_store: coverpoint store {bins load = {1'b0}; bins store = {1'b1};}
+    x_offset: cross cp_offset, cp_store;
+  endgroup
+
+  covergroup cg_vmem_wrap with function sample (logic half);
+    cp_half: coverpoint half {bins half0 = {1'b0}; bins half1 = {1'b1};}
+  endgroup
+
+  cg_plan        plan_cover = new;
+  cg_vmem_offset offset_cover = new;
+  cg_vmem_wrap   wrap_cover = new;
+
+  // An access wraps when its bytes pass the end of its half
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_vec.valid) begin
+      for (int s = 0; s < 2; s++) begin
+        vl_op_e                   op;
+        vl_fmt_t                  word;
+        logic   [VMEM_ADDR_W-1:0] ea;
+        int                       bytes;
+
+        op   = vl_op_e'(vl_word[s][31:26]);
+        word = vl_fmt_t'(vl_word[s]);
+        ea   = (s == 0) ? i_vmem_ea0 : i_vmem_ea1;
+        case (vsize_e'(word.size))
+          VSIZE_32: bytes = 32;
+          VSIZE_16: bytes = 16;
+          VSIZE_4:  bytes = 4;
+          default:  bytes = 64;
+        endcase
+        if (op inside {VL_LD_M, VL_ST_M}) bytes = 64;
+        if (op inside {VL_LD, VL_ST, VL_LD_M, VL_ST_M}) begin
+          offset_cover.sample(ea[5:0], op inside {VL_ST, VL_ST_M});
+          if (int'(ea[VMEM_HALF_BIT-1:0]) + bytes > (1 << VMEM_HALF_BIT)) begin
+            wrap_cover.sample(ea[VMEM_HALF_BIT]);
+          end
+        end
+      end
+    end
+  end
+
+  cg_events  event_cover = new;
+  cg_dma_end dma_cover = new;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int ch = 0; ch < DMA_CHANNELS; ch++) begin
+        if (i_dma_finish[ch]) dma_cover.sample(i_dma_error[ch] ? i_dma_cause[ch] : DMA_CAUSE_NONE);
+      end
+    end
+  end
+
+endmodule
+
+bind mvd_top tb_cover u_cover (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_su_issue       (issue),
+    .i_su_packet      (di_packet),
+    .i_vec            (vec),
+    .i_trap           (trace_trap),
+    .i_hold           (hold_cause),
+    .i_loose          (core_mode),
+    .i_seq_running    (u_couple.u_seq.o_running),
+    .i_seq_suspended  (u_couple.u_seq.o_suspended),
+    .i_mcfg           (mcfg),
+    .i_va_mode0       (va_mode_e'(u_vmem.u_vagu.g_slot[0].reg_now.mode)),
+    .i_va_mode1       (va_mode_e'(u_vmem.u_vagu.g_slot[1].reg_now.mode)),
+    .i_trig_started   (u_tiu.u_trig.i_rsp.started),
+    .i_trig_refused   (u_tiu.u_trig.o_req.valid && !u_tiu.u_trig.i_rsp.start_ok),
+    .i_trig_past      (u_tiu.u_trig.past),
+    .i_trig_due       (u_tiu.u_trig.due),
+    .i_trig_cancelled (u_tiu.u_trig.cancel_late),
+    .i_trig_cmd       (trig_cmd),
+    .i_dbg_halt       (u_dbg.i_active && u_dbg.i_halt_req),
+    .i_dbg_step       (u_dbg.i_active && u_dbg.step_req_r),
+    .i_bp_match       (u_dbg.bp_match),
+    .i_bp_kernel      (u_dbg.bp_kernel_r),
+    .i_wp_req         (u_dbg.wp_req),
+    .i_wp_vmem        ({u_dbg.wp_cfg_r[1][WP_VMEM], u_dbg.wp_cfg_r[0][WP_VMEM]}),
+    .i_dma_finish     (u_dma.u_regs.i_finish),
+    .i_dma_error      (u_dma.u_regs.i_finish_error),
+    .i_dma_cause      (u_dma.u_regs.i_finish_cause),
+    .i_dma_done_event (u_dma.u_regs.o_done_event),
+    .i_dma_error_event(u_dma.u_regs.o_error_event),
+    .i_loop_active    ({u_fetch.u_loop_ctl.issue_r[1].active, u_fetch.u_loop_ctl.issue_r[0].active}),
+    .i_loop_end0      (u_fetch.u_loop_ctl.issue_r[0].stop),
+    .i_loop_end1      (u_fetch.u_loop_ctl.issue_r[1].stop),
+    .i_vmem_ea0       (u_vmem.u_vagu.o_ea[0]),
+    .i_vmem_ea1       (u_vmem.u_vagu.o_ea[1]),
+    .i_vmem_merge     ({
+      u_vmem.g_half[1].u_half.load_r && |u_vmem.g_half[1].u_half.look_hit,
+      u_vmem.g_half[0].u_half.load_r && |u_vmem.g_half[0].u_half.look_hit
+    }),
+    .i_axi_waiting    (u_axi_sub.waiting_nxt)
+);
