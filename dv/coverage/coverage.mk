@@ -6,7 +6,7 @@
 # Every Verilator run of a test writes its own coverage file, named after the
 # test. A test that runs its bench several times adds a suffix, as
 # <test>.<suffix>.dat.
-VL_COVERAGE   := --coverage-line --coverage-user
+VL_COVERAGE   := --coverage-line --coverage-user dv/coverage/coverage.vlt
 COVERAGE_DIR   = $(BUILD_DIR)/coverage
 COVERAGE_RUNS  = $(abspath $(BUILD_DIR))/coverage/runs
 COVERAGE_FILE  = +verilator+coverage+file+$(COVERAGE_RUNS)/$(1).dat
