@@ -175,17 +175,61 @@ Debug                     CTRL.HALT and RUN in tight mode, in loose mode with a 
                           (``dbg_*``, ``bus_dbg_reset``, ``rand_dbg``)
 FFT benchmark             ``fft4096`` cycles from the simulator's log and SQNR against NumPy  built
                           over 30 seeds (seed 1 on the simulator, 2 to 30 on the model)
+Coverage holes            queue and scalar forms of the vector operations in both V slots,    built
+                          ``bpop`` from the SU, circular and bit-reversed stores, a parity
+                          trap of the VL1 load, decode traps of kernel packets taken by a
+                          handler, an rti cancelled by a trap, LP registers written by
+                          ``csrw`` (``cov_*``)
 Chained demap             demap beside the FFT within 5% of the longer kernel                 planned
 ========================  ==================================================================  ========
 
 3 Cover Points
 ==============
 
-The cover points that the coverage target will count are: every opcode of every
-slot issued, every trap cause taken, both loops active at once, a loop END shared
-by LP0 and LP1, every VMEM offset on load and store, a VMEM access wrapping past
-the end of each half, every VAGU mode with post-modify, a store-buffer merge on
-a load, and an AXI subordinate access delayed by a core access.
+The cover points are covergroups of the system testbench, bound into
+``mvd_top`` in the Verilator build and counted by ``make coverage`` over every
+program run in Verilator (Verification document, section 9). A cover point is
+met when every one of its bins has at least one hit. An opcode bin counts a
+packet that issues with that opcode in the slot, from the SU stream for S0,
+S1, SLS and CTL and from either stream for the vector slots. The cover points
+and their state are listed in the following table.
+
+======================  =======================================================  ====  =======
+Cover point             Values                                                   Bins  State
+======================  =======================================================  ====  =======
+S0 opcodes              every S0 operation and NOP (``bpush`` is S1 only)        15    met
+S1 opcodes              every S1 operation and NOP (``mul`` is S0 only)          15    met
+SLS opcodes             every SLS operation and NOP                              19    met
+CTL opcodes             every CTL operation and NOP                              17    met
+V0 and V1 opcodes       every V operation and NOP, in each slot                  56    met
+VL0 and VL1 opcodes     every VL operation and NOP, in each slot                 12    met
+Shuffle grains          byte, halfword and word ``vshuf`` in V0 and in V1        6     met
+Trap causes             the 12 causes of the trap table                          12    met
+Interrupt entry         tight idle, tight with a suspended kernel, loose idle,   4     met
+                        loose with a kernel running
+Coupling states         the same four states                                     4     met
+Coupling transitions    ``vrel`` or ``rti`` to loose, ``start_l`` from tight,    9     met
+                        ``wait`` or entry to tight, start in loose, kernel end,
+                        trap in a kernel, suspend, resume, drop
+Hold causes             ``wait``, ``start_l``, full push, debug, empty pop,      6     met
+                        refill
+MMRF accesses           each order by read and write and by row and column       19    met
+                        (12 crosses and their 7 values)
+VAGU post-modify        linear, stride, circular and bit-reversed, by load and   14    met
+                        store (8 crosses and their 6 values)
+Trigger outcomes        start, refused request, armed in the past, several due   6     met
+                        in one cycle, start cancelled, disarm
+Debug requests          HALT, STEP, SU breakpoint, kernel breakpoint, DMEM       6     met
+                        watchpoint, VMEM watchpoint
+DMA ends                done, SLVERR, DECERR, PARITY, INVALID, STOPPED, the      8     met
+                        done event and the error event
+Loops                   LP0 and LP1 active at once, one END shared by both       2     met
+VMEM offsets            offsets 0 to 63 by load and store (128 crosses and       194   met
+                        their 66 values)
+VMEM wrap               an access past the end of half 0 and of half 1           2     met
+Store-buffer merge      a load merged from the buffer in half 0 and in half 1    2     met
+AXI subordinate wait    an AXI subordinate access delayed by a core access       1     met
+======================  =======================================================  ====  =======
 
 4 Proofs
 ========

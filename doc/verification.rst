@@ -629,3 +629,79 @@ parts of +8231 or -8231 (-12 dBFS if full scale is taken per part) the same
 program gives 60.54 dB on the model for seed 1 without saturating. The program
 fills most of the IMEM because it is unrolled, and it runs in tight mode, not
 as a kernel.
+
+9 Coverage
+==========
+
+9.1 Collection
+--------------
+
+Every Verilator build of the system testbench and of the unit benches is
+compiled with line and branch coverage and with the cover points
+(``--coverage-line --coverage-user``). Each run writes a coverage file of its
+own to ``build/coverage/runs``, named after its test, with a suffix when a
+test runs its bench several times. ``make test`` therefore leaves a coverage
+file for every Verilator test, and ``make coverage`` runs again only the tests
+whose file is missing or older than a source of the RTL, the benches, the
+programs, the assembler, the generators or the model. Run after ``make test``,
+as in CI, it only merges and reports. The line counters split the stage
+vectors of the VMEM rotator, which Verilator then reports as circular, so the
+coverage builds waive that warning for this one file
+(``dv/coverage/coverage.vlt``). The lint target checks the RTL without
+coverage.
+
+The programs run in Verilator are those of the ``*_verilator.txt`` lists.
+``cov_verilator.txt`` adds the directed ``cov_*`` programs, written for holes
+of the report, and existing programs chosen because they reach cover points
+and lines that the other subsets miss.
+
+9.2 Merge and report
+--------------------
+
+``verilator_coverage --write`` merges the files into
+``build/coverage/merged.dat``, and ``verilator_coverage --annotate`` writes the
+annotated sources to ``build/coverage/annotated``. ``dv/coverage/report.py``
+then counts the points of the files under ``rtl/``. A line or branch point
+counts as hit when any instance in any run hit it, because the instances of a
+module share its source position. A line is covered when a line or branch
+point that spans it was hit. The report gives lines and branches for each
+unit folder and over the core, lists every missed cover point, and writes
+every unhit line, branch and cover point to ``build/coverage/holes.txt``.
+
+``make coverage`` fails when any of the following holds:
+
+* lines or branches over the core below 90%,
+* a cover point bin with no hit, or fewer bins than the 429 of the Test Plan,
+* a Verilator test without a coverage file, unless it is listed in
+  ``dv/tests/known_failures.txt``,
+* a coverage file that is missing, empty or holds a line that does not parse,
+* a missing exclusions file or an exclusion without a reason.
+
+9.3 Exclusions
+--------------
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt``, as a file
+pattern, an optional line range and the reason. A range excludes every point
+that lies wholly inside it. The exclusions are listed in the following table.
+
+=========================================  =================================================
+Exclusion                                  Reason
+=========================================  =================================================
+``rtl/macros/*``                           simulation models of the SRAM and register file
+                                           macros
+``rtl/couple/mvd_issue_order_check.sv``    checker of the simulation file list, not shipped
+``rtl/dma/mvd_dma_chan.sv:199``            default of the channel state case, whose four
+                                           states are all listed
+``rtl/fe/mvd_csr.sv:435``                  default of the run state case, whose fourth code
+                                           is never assigned
+``rtl/sys/mvd_axi_sub.sv:773``             default of the flush state case, whose four
+                                           states are all listed
+=========================================  =================================================
+
+9.4 Cover points
+----------------
+
+``dv/tb/tb_cover.sv`` is bound into ``mvd_top`` in the Verilator build only and
+samples the nets of the design. Verilator returns 0 from ``get_coverage()``,
+so the report reads the count of every bin from the coverage files. The cover
+points and their state are listed in the Test Plan, section 3.
