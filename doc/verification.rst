@@ -705,3 +705,41 @@ Exclusion                                  Reason
 samples the nets of the design. Verilator returns 0 from ``get_coverage()``,
 so the report reads the count of every bin from the coverage files. The cover
 points and their state are listed in the Test Plan, section 3.
+
+9.5 Results
+-----------
+
+The figures of the following table were measured with ``make coverage`` over
+the 80 programs and the 22 unit bench tests that run in Verilator. The
+targets are 90% of lines and 90% of branches over the core.
+
+========  ========================  ========================
+Unit      Lines                     Branches
+========  ========================  ========================
+common    48 of 48, 100%            30 of 30, 100%
+couple    306 of 306, 100%          108 of 108, 100%
+dma       625 of 625, 100%          204 of 204, 100%
+fe        512 of 580, 88.3%         206 of 208, 99.0%
+lane      665 of 665, 100%          184 of 184, 100%
+mmrf      110 of 110, 100%          36 of 36, 100%
+shuf      110 of 110, 100%          46 of 46, 100%
+su        616 of 616, 100%          68 of 68, 100%
+sys       606 of 606, 100%          189 of 192, 98.4%
+tiu       188 of 208, 90.4%         54 of 54, 100%
+top       5 of 5, 100%              4 of 4, 100%
+vmem      322 of 323, 99.7%         100 of 100, 100%
+core      4,113 of 4,202, 97.9%     1,229 of 1,234, 99.6%
+========  ========================  ========================
+
+All 429 cover point bins are hit. Most of the points left unhit are points
+that Verilator 5.052 never counts, which a small probe of the tool confirmed.
+A case item or an ``if`` whose body is a ``return`` of a function reads 0
+however often it runs, which accounts for 67 lines of the legality functions
+of ``mvd_decode`` and the ``return`` branches of ``mvd_loop_ctl`` (2) and
+``mvd_axi_sub`` (2). The word map of ``mvd_tiu`` (20 lines) is a constant
+function evaluated at elaboration. The MODE item of the VAGU register write
+(``mvd_vagu.sv`` line 189) reads 0, although VA_MODE writes take effect in
+``vmem_vagu`` and ``cov_vector_forms``, whose results match the model. These
+points are reported as unhit and not excluded. The remaining holes are a
+``csrr`` of CYCLE_HI, which the model cannot check, and an APB write of CTRL
+with byte strobe 0 clear.
