@@ -61,6 +61,7 @@ help:
 	@echo "make elab          elaboration check of every shipped build"
 	@echo "make test          run every test and print the pass and fail counts"
 	@echo "make sim TEST=name run one test (RTL_DIR=folder for a copy of rtl/)"
+	@echo "make coverage      line, branch and cover point coverage of the Verilator runs"
 	@echo "make prove         run every proof in formal/"
 	@echo "make latency       Start_L, interrupt and trigger latency trials on the simulator's logs"
 	@echo "make mutants       run every row of mutants/table.csv"
