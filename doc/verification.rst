@@ -642,8 +642,8 @@ compiled with line and branch coverage and with the cover points
 own to ``build/coverage/runs``, named after its test, with a suffix when a
 test runs its bench several times. ``make test`` therefore leaves a coverage
 file for every Verilator test, and ``make coverage`` runs again only the tests
-whose file is missing or older than a source of the RTL, the benches, the
-programs, the assembler, the generators or the model. Run after ``make test``,
+whose file is missing or older than a file of the RTL or the benches, or than
+the test's own program. Run after ``make test``,
 as in CI, it only merges and reports. The line counters split the stage
 vectors of the VMEM rotator, which Verilator then reports as circular, so the
 coverage builds waive that warning for this one file
@@ -709,9 +709,11 @@ points and their state are listed in the Test Plan, section 3.
 9.5 Results
 -----------
 
-The figures of the following table were measured with ``make coverage`` over
-the 80 programs and the 22 unit bench tests that run in Verilator. The
-targets are 90% of lines and 90% of branches over the core.
+The figures of the following table were measured by the report of
+``make coverage`` over the 80 programs and 21 of the 22 unit bench tests that
+run in Verilator. The coverage run of ``unit_sys_top_vl`` had not finished
+when they were taken. The targets are 90% of lines and 90% of branches over
+the core.
 
 ========  ========================  ========================
 Unit      Lines                     Branches

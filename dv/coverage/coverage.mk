@@ -22,8 +22,10 @@ COVERAGE_MIN_POINTS    := 429
 # Every Verilator test of the test list, programs and unit benches
 COVERAGE_TESTS = $(filter %_vl %_vlt,$(TESTS))
 
-# Sources whose change makes an earlier coverage file stale
-COVERAGE_SOURCES := rtl dv/tb dv/unit dv/tests/cases dv/asm dv/gen dv/model lint
+# Sources whose change makes the earlier coverage files of the program tests
+# or of the unit tests stale. A program makes only its own file stale.
+COVERAGE_PROGRAM_SOURCES := rtl dv/tb
+COVERAGE_UNIT_SOURCES    := rtl dv/unit
 
 # -----------------------------------------------------------------------------
 # Runs
@@ -34,11 +36,14 @@ COVERAGE_SOURCES := rtl dv/tb dv/unit dv/tests/cases dv/asm dv/gen dv/model lint
 # runs again here.
 coverage-run-%:
 	@files=$$(ls $(COVERAGE_RUNS)/$*.dat $(COVERAGE_RUNS)/$*.*.dat 2> /dev/null); \
+	program=dv/tests/cases/$(patsubst %_vl,%,$*).s; \
 	fresh=0; \
 	if [ -n "$$files" ] && [ -f $(RESULTS_DIR)/$*.result ]; then \
 	  fresh=1; \
 	  for file in $$files; do \
-	    [ -z "$$(find $(COVERAGE_SOURCES) -newer $$file -type f -print -quit)" ] || fresh=0; \
+	    [ -z "$$(find $(if $(filter $*,$(DV_VL_RUNS)),$(COVERAGE_PROGRAM_SOURCES),$(COVERAGE_UNIT_SOURCES)) \
+	      -newer $$file -type f -print -quit)" ] || fresh=0; \
+	    [ ! $$program -nt $$file ] || fresh=0; \
 	  done; \
 	fi; \
 	if [ $$fresh -eq 0 ]; then \
