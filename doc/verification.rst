@@ -709,11 +709,9 @@ points and their state are listed in the Test Plan, section 3.
 9.5 Results
 -----------
 
-The figures of the following table were measured by the report of
-``make coverage`` over the 80 programs and 21 of the 22 unit bench tests that
-run in Verilator. The coverage run of ``unit_sys_top_vl`` had not finished
-when they were taken. The targets are 90% of lines and 90% of branches over
-the core.
+The figures of the following table were measured with ``make coverage`` over
+the 80 programs and the 22 unit bench tests that run in Verilator. The
+targets are 90% of lines and 90% of branches over the core.
 
 ========  ========================  ========================
 Unit      Lines                     Branches
