@@ -9,8 +9,7 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults below, each with its failing case. A second reading of the plan added
 the cases of section 3. Each row gives the fix now in the specification and the
-test or run that covers it. A row whose unit is not built yet names the test
-that the test plan holds for it, marked "planned".
+test or run that covers it.
 
 2 First Review
 ==============
@@ -32,8 +31,8 @@ The findings of the first review are listed in the following table.
      after ``rti``.                                            after the line is sampled, so every result lands    ``rand_irqlat``
                                                                before the handler.
 4    The scalar demap reads vector memory that the   high      The SU reaches only DMEM, in two halves. The DMA    ``unit_dma_s1`` (VMEM and DMEM
-     FFT keeps busy, so the chained pair takes                 moves blocks between VMEM and DMEM in idle cycles   pairs, random grants); planned:
-     about 1.7 times the longer kernel.                        (built).                                            ``bench_fft_demap``
+     FFT keeps busy, so the chained pair takes                 moves blocks between VMEM and DMEM in idle cycles   pairs, random grants); ``rx_chain``
+     about 1.7 times the longer kernel.                        (built).                                            and ``make rx-chain``
 5    Producers of different latency meet on one SRF  medium    One SRF write port per producer. Every MMRF write   ``vec_mixed_latency``,
      or MMRF write port.                                       lands at issue + 6, and two MMRF writes in one      ``unit_su_s1``,
                                                                packet trap.                                        ``mmrf_trap_double_vv``,

@@ -1252,3 +1252,117 @@ an ``rti``'s issue and its commit  restore, which then copies the ESTATUS that t
                                    HANDLER clear, and a pending line preempts it before
                                    its first packet
 =================================  =====================================================
+
+13 Coverage
+===========
+
+13.1 Collection
+---------------
+
+Every Verilator build of the system testbench and of the unit benches is
+compiled with line and branch coverage and with the cover points
+(``--coverage-line --coverage-user``). Each run writes a coverage file of its
+own to ``build/coverage/runs``, named after its test, with a suffix when a
+test runs its bench several times. ``make test`` therefore leaves a coverage
+file for every Verilator test, and ``make coverage`` runs again only the tests
+whose file is missing or older than a file of the RTL or the benches, or than
+the test's own program. Run after ``make test``,
+as in CI, it only merges and reports. The line counters split the stage
+vectors of the VMEM rotator, which Verilator then reports as circular, so the
+coverage builds waive that warning for this one file
+(``dv/coverage/coverage.vlt``). The lint target checks the RTL without
+coverage.
+
+The programs run in Verilator are those of the ``*_verilator.txt`` lists.
+``cov_verilator.txt`` adds the directed ``cov_*`` programs, written for holes
+of the report, and existing programs chosen because they reach cover points
+and lines that the other subsets miss.
+
+13.2 Merge and report
+---------------------
+
+``verilator_coverage --write`` merges the files into
+``build/coverage/merged.dat``, and ``verilator_coverage --annotate`` writes the
+annotated sources to ``build/coverage/annotated``. ``dv/coverage/report.py``
+then counts the points of the files under ``rtl/``. A line or branch point
+counts as hit when any instance in any run hit it, because the instances of a
+module share its source position. A line is covered when a line or branch
+point that spans it was hit. The report gives lines and branches for each
+unit folder and over the core, lists every missed cover point, and writes
+every unhit line, branch and cover point to ``build/coverage/holes.txt``.
+
+``make coverage`` fails when any of the following holds:
+
+* lines or branches over the core below 90%,
+* a cover point bin with no hit, or fewer bins than the 429 of the Test Plan,
+* a Verilator test without a coverage file, unless it is listed in
+  ``dv/tests/known_failures.txt``,
+* a coverage file that is missing, empty or holds a line that does not parse,
+* a missing exclusions file or an exclusion without a reason.
+
+13.3 Exclusions
+---------------
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt``, as a file
+pattern, an optional line range and the reason. A range excludes every point
+that lies wholly inside it. The exclusions are listed in the following table.
+
+=========================================  =================================================
+Exclusion                                  Reason
+=========================================  =================================================
+``rtl/macros/*``                           simulation models of the SRAM and register file
+                                           macros
+``rtl/couple/mvd_issue_order_check.sv``    checker of the simulation file list, not shipped
+``rtl/dma/mvd_dma_chan.sv:199``            default of the channel state case, whose four
+                                           states are all listed
+``rtl/fe/mvd_csr.sv:435``                  default of the run state case, whose fourth code
+                                           is never assigned
+``rtl/sys/mvd_axi_sub.sv:773``             default of the flush state case, whose four
+                                           states are all listed
+=========================================  =================================================
+
+13.4 Cover points
+-----------------
+
+``dv/tb/tb_cover.sv`` is bound into ``mvd_top`` in the Verilator build only and
+samples the nets of the design. Verilator returns 0 from ``get_coverage()``,
+so the report reads the count of every bin from the coverage files. The cover
+points and their state are listed in the Test Plan, section 3.
+
+13.5 Results
+------------
+
+The figures of the following table were measured with ``make coverage`` over
+the 80 programs and the 22 unit bench tests that run in Verilator. The
+targets are 90% of lines and 90% of branches over the core.
+
+========  ========================  ========================
+Unit      Lines                     Branches
+========  ========================  ========================
+common    48 of 48, 100%            30 of 30, 100%
+couple    306 of 306, 100%          108 of 108, 100%
+dma       625 of 625, 100%          204 of 204, 100%
+fe        512 of 580, 88.3%         206 of 208, 99.0%
+lane      665 of 665, 100%          184 of 184, 100%
+mmrf      110 of 110, 100%          36 of 36, 100%
+shuf      110 of 110, 100%          46 of 46, 100%
+su        616 of 616, 100%          68 of 68, 100%
+sys       606 of 606, 100%          189 of 192, 98.4%
+tiu       188 of 208, 90.4%         54 of 54, 100%
+top       5 of 5, 100%              4 of 4, 100%
+vmem      322 of 323, 99.7%         100 of 100, 100%
+core      4,113 of 4,202, 97.9%     1,229 of 1,234, 99.6%
+========  ========================  ========================
+
+All 429 cover point bins are hit. Most of the points left unhit are points
+that Verilator 5.052 never counts, which a small probe of the tool confirmed.
+A case item or an ``if`` whose body is a ``return`` of a function reads 0
+however often it runs, which accounts for 67 lines of the legality functions
+of ``mvd_decode`` and the ``return`` branches of ``mvd_loop_ctl`` (2) and
+``mvd_axi_sub`` (2). The word map of ``mvd_tiu`` (20 lines) is a constant
+function evaluated at elaboration. The MODE item of the VAGU register write
+(``mvd_vagu.sv`` line 189) reads 0, although VA_MODE writes take effect in
+``vmem_vagu`` and ``cov_vector_forms``, whose results match the model. These
+points are reported as unhit and not excluded. The remaining holes are a
+``csrr`` of CYCLE_HI, which the model cannot check, and an APB write of CTRL
+with byte strobe 0 clear.
