@@ -130,10 +130,12 @@ a program error, since four requests must not be outstanding when it issues.
 The ``start_l``, the sequencer and the trigger unit present their requests
 again in later cycles, except that a trigger prefetch is a single pulse.
 
-A ``start_l`` or resumed kernel counts as queued from acceptance until its
-descriptor enters the resident table or is refused (section 3.4). An ``ibpf``
-always copies its kernel, even when it is resident, so that a kernel can be
-refreshed after an AXI write to the IMEM.
+A request takes a place in the queue from its acceptance to the IMEM read of its
+last packet. It counts as queued for longer, from its acceptance to the end of
+cycle *g* + 2 of its last packet, when its descriptor enters the resident table
+or is refused (section 3.4). This holds for every source. An ``ibpf`` always
+copies its kernel, even when it is resident, so that a kernel can be refreshed
+after an AXI write to the IMEM.
 
 3.3 Copy timing
 ---------------
@@ -161,10 +163,20 @@ unless the kernel has been made resident again.
 
 The table holds up to four descriptors, oldest first. A descriptor enters the
 table at the end of cycle *g* + 2 of its last packet, so it is resident from
-*g* + 3, unless a request that is queued or accepted in that cycle overlaps it.
-With four descriptors held, the oldest leaves. When a request is accepted,
-every table entry that it overlaps leaves at the end of that cycle. Two kernels
-overlap when they share an I-Buff entry, counted modulo 128.
+*g* + 3. It is refused instead when another request that overlaps it counts as
+queued in cycle *g* + 2 (section 3.2) or is accepted in that cycle. Such a
+request can be waiting, being copied, or have all of its packets read with one
+still on its way into the I-Buff. A refused kernel becomes resident only through
+a later copy of its own. With four descriptors held, the oldest leaves. When a
+request is accepted, every table entry that it overlaps leaves at the end of
+that cycle. Two kernels overlap when they share an I-Buff entry, counted modulo
+128.
+
+As an example, a kernel K (start 0x106, 3 packets) is read in cycles 2 to 4,
+and an ``ibpf`` of (0x106, 1 packet) is accepted in cycle 4 and read in cycle 5.
+In cycle 6 the last packet of K lands while the ``ibpf`` still counts as
+queued, so K is refused and is not resident in cycle 7 or later. The descriptor
+(0x106, 1) enters the table at the end of cycle 7.
 
 A kernel is resident when a table entry holds exactly its descriptor, start
 and count. A held ``start_l`` whose last packet is read in cycle *g* therefore

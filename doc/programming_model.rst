@@ -338,6 +338,12 @@ a higher-priority line can preempt it. ``rti`` restores PC, STATUS and the
 suspended kernel, which resumes at its saved packet. If the kernel is no longer
 resident, the sequencer prefetches it again and holds until it arrives.
 
+An ``rti`` must issue with STATUS.IE clear, so a handler that has set IE clears
+it again before its ``rti``. This is because a line taken between the issue and
+the commit of the ``rti`` writes ESTATUS before the ``rti`` copies it into
+STATUS, and the new handler would then run with IE set and HANDLER clear. The
+reference model reports an ``rti`` issued with IE set as a program error.
+
 The kernel resumes when ESTATUS.MODE is loose and the valid bit of ESEQ is set.
 Its resume packet then issues 3 cycles after ``rti``, together with the SU's
 target, or 2 cycles after it becomes resident again. SLP0 and SLP1 keep their
