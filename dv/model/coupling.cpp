@@ -111,9 +111,14 @@ void Model::prefetch_step() {
       still.push_back(job);
       continue;
     }
+
+    // A later request whose packets are all read still counts as queued
+    // until its own last packet lands, so it refuses the kernel too
     bool refused = false;
     for (const PrefetchJob &other : prefetch_)
       refused |= overlaps(other.kernel, job.kernel);
+    for (const PrefetchJob &other : writing_)
+      refused |= other.enter > cycle_ && overlaps(other.kernel, job.kernel);
     if (refused) continue;
     auto same = std::find(resident_.begin(), resident_.end(), job.kernel);
     if (same != resident_.end()) resident_.erase(same);
@@ -463,6 +468,10 @@ void Model::exec_rti() {
   check_read(K_CSR + 0x001);
   check_read(K_CSR + 0x002);
   check_read(K_CSR + 0x003);
+
+  // A line taken before the rti commits would leave its handler with IE set
+  if (vis_.status & 1u) error("rti issued with STATUS.IE set");
+
   uint32_t restored = vis_.estatus;
   uint32_t eseq = vis_.eseq;
   Write write;
