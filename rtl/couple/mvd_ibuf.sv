@@ -222,7 +222,7 @@ module mvd_ibuf
 
   // Entries are kept oldest first and packed. An accepted request removes
   // every entry that it will overwrite, and a completed copy enters the table
-  // unless a queued or newly accepted request will overwrite it again.
+  // unless a queued, in-flight or newly accepted request will overwrite it.
   logic   table_valid_r   [RESIDENT_SLOTS];
   kdesc_t table_kernel_r  [RESIDENT_SLOTS];
   logic   table_valid_nxt [RESIDENT_SLOTS];
@@ -238,6 +238,11 @@ module mvd_ibuf
     end
     for (int k = 0; k < PF_SOURCES; k++) begin
       if (o_req_accept[k] && kernel_overlap(i_req_kernel[k], landing.kernel)) completes = 1'b0;
+    end
+
+    // A later request already out of the queue still has packets to land
+    for (int s = 0; s < GRANT_STAGES - 1; s++) begin
+      if (grant_r[s].valid && kernel_overlap(grant_r[s].kernel, landing.kernel)) completes = 1'b0;
     end
   end
 
@@ -318,6 +323,31 @@ module mvd_ibuf
     end
   end
 
+  // Resident kernel against packets being read or landing
+  logic   flight_valid       [GRANT_STAGES+1];
+  kdesc_t flight_packet      [GRANT_STAGES+1];
+  logic   resident_in_flight;
+
+  always_comb begin
+    flight_valid[0]  = i_imem_grant;
+    flight_packet[0] = '{start: head_pc, count: 7'd1};
+    for (int s = 0; s < GRANT_STAGES; s++) begin
+      flight_valid[s+1]  = grant_r[s].valid;
+      flight_packet[s+1] = '{start: grant_r[s].pc, count: 7'd1};
+    end
+
+    resident_in_flight = 1'b0;
+    for (int e = 0; e < RESIDENT_SLOTS; e++) begin
+      for (int s = 0; s <= GRANT_STAGES; s++) begin
+        if (table_valid_r[e] && flight_valid[s] && kernel_overlap(
+                table_kernel_r[e], flight_packet[s]
+            )) begin
+          resident_in_flight = 1'b1;
+        end
+      end
+    end
+  end
+
   // Sequence and implication operators are outside the proof front end
 `ifndef FORMAL
 
@@ -345,6 +375,9 @@ module mvd_ibuf
 
   a_head_left_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> head_left != '0);
+
+  a_resident_not_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !resident_in_flight);
 
   a_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -11,7 +11,7 @@ module tb_couple;
   // ===========================================================================
 
   localparam int CYCLES = 20000;
-  localparam int KERNELS = 4;
+  localparam int KERNELS = 5;
   localparam int FETCH_BUSY_PERCENT = 60;
 
   logic clk = 1'b0;
@@ -23,10 +23,16 @@ module tb_couple;
   always #5 clk = !clk;
 
   // Four kernels on separate I-Buff entries, two of them in IMEM block 0
+  // The last kernel is a single packet inside kernel 0, so that its copy can
+  // still be in flight when kernel 0 lands
   function automatic kdesc_t kernel(int index);
     kdesc_t k;
     k.start = PC_W'(index * 300 + 64);
     k.count = 7'(3 + index * 5);
+    if (index == KERNELS - 1) begin
+      k.start = PC_W'(66);
+      k.count = 7'd1;
+    end
     return k;
   endfunction
 
@@ -247,11 +253,14 @@ module tb_couple;
       errors++;
     end
 
-    // Completion of the landing copy, refused if a queued request overlaps
+    // Completion of the landing copy, refused if a request that counts as
+    // queued overlaps, including one being read or still in flight
     enter  = ref_land[1].valid && ref_land[1].last;
     landed = ref_land[1].kernel;
     if (enter) begin
       foreach (ref_queue[i]) if (kernel_overlap(ref_queue[i], landed)) enter = 1'b0;
+      if (new_land.valid && kernel_overlap(new_land.kernel, landed)) enter = 1'b0;
+      if (ref_land[0].valid && kernel_overlap(ref_land[0].kernel, landed)) enter = 1'b0;
       if (accepted && kernel_overlap(k, landed)) enter = 1'b0;
     end
 
