@@ -445,9 +445,8 @@ couple_resume)                   packet and every kernel packet issues once and 
 
 ``couple_order`` covers every program of a 16-packet IMEM whose packet kinds
 the solver chooses, and ``couple_resume`` a program of fixed shape that reaches a
-kernel's suspension and resume. Their assumptions, depths and the two known
-issues that they exclude are given in the Verification document, section
-Proofs.
+kernel's suspension and resume. Their assumptions, depths and the two issues
+that they found are given in the Verification document, section Proofs.
 
 10 Known Limitations
 ====================

@@ -1108,8 +1108,7 @@ and its cancellation are taken from the design, because residency depends on the
 copy timing.
 
 The assumptions are the program rules of the Programming Model and the
-Meilen-VDSP Coupling Control datasheet, and two waivers of known issues. They
-are listed in the following table.
+Meilen-VDSP Coupling Control datasheet. They are listed in the following table.
 
 ========================================  ===================================================
 Assumption                                Reason
@@ -1122,9 +1121,7 @@ packets                                   issue order
 a sequencer loop lies inside its kernel   Coupling Control datasheet, section 4.4
 an ``ibpf`` issues with fewer than four   Coupling Control datasheet, section 3.2
 requests queued
-no kernel completes while an overlapping  waiver of a known issue (section 12.7)
-request of a later copy is landing
-``rti`` issues with IE clear              waiver of a known issue (section 12.7)
+``rti`` issues with IE clear              Programming Model, section 6.2 (section 12.7)
 ========================================  ===================================================
 
 The I-Buff RAM is replaced by one written bit per entry. Because the IMEM
@@ -1229,23 +1226,27 @@ testbenches and the top-level programs cover.
   at once.
 * Unaligned access: post-modify, the external ports and parity injection.
 
-12.7 Known issues found by the proofs
--------------------------------------
+12.7 Issues found by the proofs
+-------------------------------
 
-The issue-order proof found the two cases of the following table, which the
-design and the model handle alike and the specification does not settle. Each
-is excluded from the proof by the assumption named in section 12.2.
+The issue-order proof found the two cases of the following table, in which the
+design and the model agreed and the specification did not settle the outcome.
+Both are now settled by the specification.
 
 =================================  =====================================================
-Case                               Effect
+Case                               Resolution
 =================================  =====================================================
-a kernel's last packet lands       the kernel enters the resident table although a later
-while a later request that         request, already out of the queue, still has a packet
-overlaps it has its last read      on its way into one of its entries, so the kernel can
-granted                            start on an entry that is being overwritten
+a kernel's last packet lands       the kernel is refused from the resident table, as
+while a later request that         the Coupling Control datasheet, section 3.4, now
+overlaps it has its last packet    states, and the design follows. The proof runs
+still in flight                    without an assumption for this case, and the
+                                   assertion ``a_resident_not_in_flight`` of
+                                   ``mvd_ibuf`` checks that no resident kernel overlaps
+                                   a packet being read or landing.
 an interrupt is accepted between   the entry is taken ahead of the ``rti``'s STATUS
 an ``rti``'s issue and its commit  restore, which then copies the ESTATUS that the entry
-                                   wrote, so the new handler runs with IE set and
-                                   HANDLER clear, and a pending line preempts it before
-                                   its first packet
+                                   wrote, so the new handler would run with IE set and
+                                   HANDLER clear. The Programming Model, section 6.2,
+                                   now requires an ``rti`` to issue with IE clear, and
+                                   the proof assumes this program rule.
 =================================  =====================================================

@@ -608,28 +608,8 @@ module mvd_couple_formal
     end
   end
 
-  // Known issue, waived here: a kernel whose last packet lands enters the
-  // resident table even while a later overlapping request, already out of
-  // the queue, still has a packet on its way, so the kernel can start on an
-  // entry that is being overwritten. The design and the model agree on this,
-  // so it is excluded until the specification settles it.
-  logic landing_overlap;
-
-  assign landing_overlap = u_couple.u_ibuf.landing.valid && u_couple.u_ibuf.landing.last
-      && u_couple.u_ibuf.grant_r[0].valid
-      && kernel_overlap(
-      u_couple.u_ibuf.grant_r[0].kernel, u_couple.u_ibuf.landing.kernel
-  );
-
-  always_comb begin
-    if (i_rst_n) assume (!landing_overlap);
-  end
-
-  // Known issue, waived here: an interrupt accepted between an rti's issue
-  // and its commit is entered ahead of the rti's STATUS restore, which then
-  // takes the ESTATUS that the entry wrote and sets IE and clears HANDLER in
-  // the new handler. An rti therefore issues only with IE clear, as in a
-  // handler that has not set IE.
+  // Programming model, section 6.2: an rti must issue with IE clear. A line
+  // taken before its commit would write the ESTATUS that it restores.
   always_comb begin
     if (i_rst_n && issue && su_kind == KIND_RTI) assume (!u_csr.status_ie_r);
   end
