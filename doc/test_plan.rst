@@ -71,15 +71,18 @@ Coupling                  ``start_l`` to first packet with the kernel resident, 
                           ``bpop`` and CSRs in both modes, an empty pop in each mode, every
                           coupling trap (deadlock on ``start_l`` and ``wait``, full push in
                           tight and loose mode, KERNEL_OVERWRITE, HANDLER_COUPLING,
-                          LOOSE_VECTOR), the software pipeline, random programs
-                          (``rand_couple``)
+                          LOOSE_VECTOR), the software pipeline, a kernel refused while an
+                          overlapping ``ibpf`` of the same or an aliased address lands
+                          (``couple_resident_landing``, ``couple_resident_alias``), random
+                          programs (``rand_couple``)
 Interrupts                entry state, priority, nesting, a line rising from 3 cycles before  built
                           to 3 after ``start_l``, a kernel suspended and resumed,
                           re-prefetch after ``rti``, a handler that saves and refills the
                           queue, parity
                           traps in the interrupt window in both modes, SC0, SC1 and BEXP
                           writes cancelled by a trap, 6-cycle latency over 1,000 trials in
-                          five states (``rand_irqlat``)
+                          five states (``rand_irqlat``), ``rti`` with IE set (a program
+                          error, ``irq_rti_ie_set``)
 Coupling unit             the issue-order proof ``couple_order`` and ``unit_couple``, which    built
                           runs kernels, queue pops and prefetches through the coupling
                           control alone

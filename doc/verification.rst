@@ -1250,3 +1250,11 @@ an ``rti``'s issue and its commit  restore, which then copies the ESTATUS that t
                                    now requires an ``rti`` to issue with IE clear, and
                                    the proof assumes this program rule.
 =================================  =====================================================
+
+The reference model follows both resolutions. ``couple_resident_landing``
+reaches the first case with a trigger start and an ``ibpf`` of the same start
+packet. ``couple_resident_alias`` reaches it with ``start_l`` and an ``ibpf``
+of a kernel at another IMEM address that maps to the same I-Buff entry, so
+that a packet read from that entry too early would show in the commit log. The
+model reports an ``rti`` issued with IE set as a program error, which
+``irq_rti_ie_set`` expects.
