@@ -76,7 +76,11 @@ package mvd_ram_pkg;
     int best = 0;
     int count = regfile ? RF_MACROS : SP_MACROS;
     for (int index = 1; index < count; index++) begin
-      if (tiling_cost(regfile, index, depth, width) < tiling_cost(regfile, best, depth, width)) begin
+      if (tiling_cost(
+              regfile, index, depth, width
+          ) < tiling_cost(
+              regfile, best, depth, width
+          )) begin
         best = index;
       end
     end

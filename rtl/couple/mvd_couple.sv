@@ -316,26 +316,26 @@ module mvd_couple
   end
 
   mvd_ibuf u_ibuf (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req_valid  (req_valid),
-      .i_req_kernel (req_kernel),
-      .o_req_accept (req_accept),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_req_valid     (req_valid),
+      .i_req_kernel    (req_kernel),
+      .o_req_accept    (req_accept),
       .i_busy_valid    (busy_valid),
       .i_busy_suspended(suspended),
       .i_busy_kernel   (seq_kernel),
-      .i_lookup     (lookup),
-      .o_resident   (resident),
-      .o_queued     (queued),
-      .o_imem_valid (o_imem_valid),
-      .o_imem_pc    (o_imem_pc),
-      .i_imem_grant (i_imem_grant),
-      .i_imem_rvalid(i_imem_rvalid),
-      .i_imem_rdata (i_imem_rdata),
-      .i_rd_en      (ibuf_rd_en),
-      .i_rd_pc      (ibuf_rd_pc),
-      .o_rd_packet  (ibuf_rd_packet),
-      .o_rd_hit     (ibuf_rd_hit)
+      .i_lookup        (lookup),
+      .o_resident      (resident),
+      .o_queued        (queued),
+      .o_imem_valid    (o_imem_valid),
+      .o_imem_pc       (o_imem_pc),
+      .i_imem_grant    (i_imem_grant),
+      .i_imem_rvalid   (i_imem_rvalid),
+      .i_imem_rdata    (i_imem_rdata),
+      .i_rd_en         (ibuf_rd_en),
+      .i_rd_pc         (ibuf_rd_pc),
+      .o_rd_packet     (ibuf_rd_packet),
+      .o_rd_hit        (ibuf_rd_hit)
   );
 
   // ===========================================================================

@@ -183,20 +183,20 @@ module mvd_decode
   // The literal trig.arm carries its time in S0 and S1 as data
   logic time_literal;
 
-  assign time_literal        = ctl_op_e'(slot[SLOT_CTL][31:26]) == CTL_TRIG_ARM_LIT;
-  assign legal[SLOT_S0]      = time_literal || s_legal(slot[SLOT_S0], 1'b1);
-  assign legal[SLOT_S1]      = time_literal || s_legal(slot[SLOT_S1], 1'b0);
-  assign legal[SLOT_SLS]     = sls_legal(slot[SLOT_SLS]);
-  assign legal[SLOT_CTL]     = ctl_legal(slot[SLOT_CTL]);
-  assign legal[SLOT_V0]      = v_legal(slot[SLOT_V0], i_mcfg);
-  assign legal[SLOT_V1]      = v_legal(slot[SLOT_V1], i_mcfg);
-  assign legal[SLOT_VL0]     = vl_legal(slot[SLOT_VL0], i_mcfg);
-  assign legal[SLOT_VL1]     = vl_legal(slot[SLOT_VL1], i_mcfg);
+  assign time_literal    = ctl_op_e'(slot[SLOT_CTL][31:26]) == CTL_TRIG_ARM_LIT;
+  assign legal[SLOT_S0]  = time_literal || s_legal(slot[SLOT_S0], 1'b1);
+  assign legal[SLOT_S1]  = time_literal || s_legal(slot[SLOT_S1], 1'b0);
+  assign legal[SLOT_SLS] = sls_legal(slot[SLOT_SLS]);
+  assign legal[SLOT_CTL] = ctl_legal(slot[SLOT_CTL]);
+  assign legal[SLOT_V0]  = v_legal(slot[SLOT_V0], i_mcfg);
+  assign legal[SLOT_V1]  = v_legal(slot[SLOT_V1], i_mcfg);
+  assign legal[SLOT_VL0] = vl_legal(slot[SLOT_VL0], i_mcfg);
+  assign legal[SLOT_VL1] = vl_legal(slot[SLOT_VL1], i_mcfg);
 
 
   // A packet reaches the two MMRF read ports at most
-  assign o_illegal           = !(&legal) || mmrf_reads > 2;
-  assign o_vector            = |{slot[SLOT_V0], slot[SLOT_V1], slot[SLOT_VL0], slot[SLOT_VL1]};
+  assign o_illegal       = !(&legal) || mmrf_reads > 2;
+  assign o_vector        = |{slot[SLOT_V0], slot[SLOT_V1], slot[SLOT_VL0], slot[SLOT_VL1]};
 
   // V0 and V1
   for (genvar k = 0; k < 2; k++) begin : g_vslot

@@ -8,49 +8,49 @@ package mvd_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int LANES_MAX      = 16;
-  localparam int WORD_W         = 32;
-  localparam int SLOT_W         = 32;
-  localparam int SLOTS          = 8;
-  localparam int PACKET_W       = SLOT_W * SLOTS;
-  localparam int PC_W           = 11;
-  localparam int IMEM_PACKETS   = 2048;
-  localparam int IMEM_BLOCKS    = 8;
-  localparam int SREG_COUNT     = 64;
-  localparam int SREG_IDX_W     = 6;
-  localparam int PRED_COUNT     = 8;
-  localparam int PRED_IDX_W     = 3;
-  localparam int VREG_COUNT     = 32;
-  localparam int VREG_IDX_W     = 5;
-  localparam int ACC_COUNT      = 4;
-  localparam int ACC_PART_W     = 40;
-  localparam int VA_COUNT       = 8;
-  localparam int VA_IDX_W       = 3;
-  localparam int CSR_ADDR_W     = 12;
+  localparam int LANES_MAX = 16;
+  localparam int WORD_W = 32;
+  localparam int SLOT_W = 32;
+  localparam int SLOTS = 8;
+  localparam int PACKET_W = SLOT_W * SLOTS;
+  localparam int PC_W = 11;
+  localparam int IMEM_PACKETS = 2048;
+  localparam int IMEM_BLOCKS = 8;
+  localparam int SREG_COUNT = 64;
+  localparam int SREG_IDX_W = 6;
+  localparam int PRED_COUNT = 8;
+  localparam int PRED_IDX_W = 3;
+  localparam int VREG_COUNT = 32;
+  localparam int VREG_IDX_W = 5;
+  localparam int ACC_COUNT = 4;
+  localparam int ACC_PART_W = 40;
+  localparam int VA_COUNT = 8;
+  localparam int VA_IDX_W = 3;
+  localparam int CSR_ADDR_W = 12;
   localparam int TEMPLATE_COUNT = 64;
-  localparam int TEMPLATE_W     = 384;
-  localparam int BCQ_DEPTH      = 16;
-  localparam int BCQ_COUNT_W    = 5;
+  localparam int TEMPLATE_W = 384;
+  localparam int BCQ_DEPTH = 16;
+  localparam int BCQ_COUNT_W = 5;
   localparam int BCQ_HEAD_WORDS = 4;
-  localparam int LOOP_COUNT_W   = 16;
-  localparam int KDESC_W        = 18;
+  localparam int LOOP_COUNT_W = 16;
+  localparam int KDESC_W = 18;
 
-  localparam int DMEM_ADDR_W    = 16;
-  localparam int DMEM_LINE_B    = 32;
-  localparam int DMEM_LINE_W    = DMEM_LINE_B * 8;
+  localparam int DMEM_ADDR_W = 16;
+  localparam int DMEM_LINE_B = 32;
+  localparam int DMEM_LINE_W = DMEM_LINE_B * 8;
   localparam int DMEM_LINE_IDX_W = DMEM_ADDR_W - 5;
 
-  localparam int VMEM_ADDR_W    = 18;
-  localparam int VMEM_HALF_BIT  = 17;
-  localparam int VMEM_LINE_B    = 64;
-  localparam int VMEM_LINES     = 2048;
-  localparam int VLEN_MAX_B     = LANES_MAX * 4;
-  localparam int VLEN_MAX_W     = LANES_MAX * WORD_W;
+  localparam int VMEM_ADDR_W = 18;
+  localparam int VMEM_HALF_BIT = 17;
+  localparam int VMEM_LINE_B = 64;
+  localparam int VMEM_LINES = 2048;
+  localparam int VLEN_MAX_B = LANES_MAX * 4;
+  localparam int VLEN_MAX_W = LANES_MAX * WORD_W;
 
-  localparam int TRAP_CAUSE_W   = 5;
-  localparam int TRAP_PIPE_AGE  = 3;
-  localparam int COMMIT_AGE     = 4;
-  localparam int LONG_AGE       = 6;
+  localparam int TRAP_CAUSE_W = 5;
+  localparam int TRAP_PIPE_AGE = 3;
+  localparam int COMMIT_AGE = 4;
+  localparam int LONG_AGE = 6;
 
   // ===========================================================================
   // Slot positions
@@ -68,7 +68,7 @@ package mvd_pkg;
   } slot_e;
 
   typedef logic [SLOT_W-1:0] slot_word_t;
-  typedef logic [PC_W-1:0]   pc_t;
+  typedef logic [PC_W-1:0] pc_t;
 
   // ===========================================================================
   // Scalar compute slots S0 and S1
@@ -202,20 +202,20 @@ package mvd_pkg;
   // ===========================================================================
 
   typedef enum logic [5:0] {
-    CTL_NOP      = 6'h00,
-    CTL_BR       = 6'h01,
-    CTL_JAL      = 6'h02,
-    CTL_JR       = 6'h03,
-    CTL_LOOP     = 6'h04,
-    CTL_CSRR     = 6'h05,
-    CTL_CSRW     = 6'h06,
-    CTL_HALT     = 6'h07,
-    CTL_RTI      = 6'h08,
-    CTL_WAIT     = 6'h09,
-    CTL_START_L  = 6'h0A,
-    CTL_VREL     = 6'h0B,
-    CTL_IBPF     = 6'h0C,
-    CTL_TRIG_ARM = 6'h0D,
+    CTL_NOP          = 6'h00,
+    CTL_BR           = 6'h01,
+    CTL_JAL          = 6'h02,
+    CTL_JR           = 6'h03,
+    CTL_LOOP         = 6'h04,
+    CTL_CSRR         = 6'h05,
+    CTL_CSRW         = 6'h06,
+    CTL_HALT         = 6'h07,
+    CTL_RTI          = 6'h08,
+    CTL_WAIT         = 6'h09,
+    CTL_START_L      = 6'h0A,
+    CTL_VREL         = 6'h0B,
+    CTL_IBPF         = 6'h0C,
+    CTL_TRIG_ARM     = 6'h0D,
     CTL_TRIG_DIS     = 6'h0E,
     CTL_BPOP         = 6'h0F,
     CTL_TRIG_ARM_LIT = 6'h10
@@ -249,34 +249,34 @@ package mvd_pkg;
   // ===========================================================================
 
   typedef enum logic [5:0] {
-    V_NOP      = 6'h00,
-    V_ALU_VV   = 6'h01,
-    V_ALU_VS   = 6'h02,
-    V_ALU_VQ   = 6'h03,
-    V_CMP_VV   = 6'h04,
-    V_CMP_VS   = 6'h05,
-    V_CMP_VQ   = 6'h06,
-    V_SEL      = 6'h07,
-    V_ACS      = 6'h08,
-    V_BFLY     = 6'h09,
-    V_CMAC_VV  = 6'h0A,
-    V_CMAC_VS  = 6'h0B,
-    V_CMAC_VQ  = 6'h0C,
-    V_CMUL_VV  = 6'h0D,
-    V_CMUL_VS  = 6'h0E,
-    V_CMUL_VQ  = 6'h0F,
-    V_CBFLY    = 6'h10,
-    V_ACC_RD   = 6'h11,
-    V_BFP      = 6'h12,
-    V_MOV_S    = 6'h13,
-    V_RED      = 6'h14,
-    V_SHUF     = 6'h15,
-    V_TM_WR    = 6'h16,
-    V_MCFG     = 6'h17,
-    V_MRD      = 6'h18,
-    V_MWR      = 6'h19,
-    V_MULQ_VV  = 6'h1A,
-    V_MULQ_VS  = 6'h1B
+    V_NOP     = 6'h00,
+    V_ALU_VV  = 6'h01,
+    V_ALU_VS  = 6'h02,
+    V_ALU_VQ  = 6'h03,
+    V_CMP_VV  = 6'h04,
+    V_CMP_VS  = 6'h05,
+    V_CMP_VQ  = 6'h06,
+    V_SEL     = 6'h07,
+    V_ACS     = 6'h08,
+    V_BFLY    = 6'h09,
+    V_CMAC_VV = 6'h0A,
+    V_CMAC_VS = 6'h0B,
+    V_CMAC_VQ = 6'h0C,
+    V_CMUL_VV = 6'h0D,
+    V_CMUL_VS = 6'h0E,
+    V_CMUL_VQ = 6'h0F,
+    V_CBFLY   = 6'h10,
+    V_ACC_RD  = 6'h11,
+    V_BFP     = 6'h12,
+    V_MOV_S   = 6'h13,
+    V_RED     = 6'h14,
+    V_SHUF    = 6'h15,
+    V_TM_WR   = 6'h16,
+    V_MCFG    = 6'h17,
+    V_MRD     = 6'h18,
+    V_MWR     = 6'h19,
+    V_MULQ_VV = 6'h1A,
+    V_MULQ_VS = 6'h1B
   } v_op_e;
 
   typedef enum logic [1:0] {
@@ -339,9 +339,9 @@ package mvd_pkg;
   localparam int BFLY_FN_MINUS_J = 0;
   localparam int BFLY_FN_SCALE_1 = 1;
   localparam int BFLY_FN_SCALE_EN = 2;
-  localparam int CMAC_FN_CONJ    = 0;
-  localparam int CMAC_FN_SUB     = 1;
-  localparam int CMAC_FN_ZERO    = 2;
+  localparam int CMAC_FN_CONJ = 0;
+  localparam int CMAC_FN_SUB = 1;
+  localparam int CMAC_FN_ZERO = 2;
 
   typedef struct packed {
     logic [5:0] op;
@@ -442,40 +442,40 @@ package mvd_pkg;
 
   typedef logic [CSR_ADDR_W-1:0] csr_addr_t;
 
-  localparam csr_addr_t CSR_STATUS    = 12'h000;
-  localparam csr_addr_t CSR_EPC       = 12'h001;
-  localparam csr_addr_t CSR_ESTATUS   = 12'h002;
-  localparam csr_addr_t CSR_ESEQ      = 12'h003;
-  localparam csr_addr_t CSR_CAUSE     = 12'h004;
-  localparam csr_addr_t CSR_TVAL      = 12'h005;
-  localparam csr_addr_t CSR_IVEC      = 12'h006;
-  localparam csr_addr_t CSR_TVEC      = 12'h007;
-  localparam csr_addr_t CSR_BEXP      = 12'h008;
-  localparam csr_addr_t CSR_SC0       = 12'h009;
-  localparam csr_addr_t CSR_SC1       = 12'h00A;
-  localparam csr_addr_t CSR_MCFG      = 12'h00B;
+  localparam csr_addr_t CSR_STATUS = 12'h000;
+  localparam csr_addr_t CSR_EPC = 12'h001;
+  localparam csr_addr_t CSR_ESTATUS = 12'h002;
+  localparam csr_addr_t CSR_ESEQ = 12'h003;
+  localparam csr_addr_t CSR_CAUSE = 12'h004;
+  localparam csr_addr_t CSR_TVAL = 12'h005;
+  localparam csr_addr_t CSR_IVEC = 12'h006;
+  localparam csr_addr_t CSR_TVEC = 12'h007;
+  localparam csr_addr_t CSR_BEXP = 12'h008;
+  localparam csr_addr_t CSR_SC0 = 12'h009;
+  localparam csr_addr_t CSR_SC1 = 12'h00A;
+  localparam csr_addr_t CSR_MCFG = 12'h00B;
   localparam csr_addr_t CSR_BCQ_COUNT = 12'h00C;
-  localparam csr_addr_t CSR_BCQ_DATA  = 12'h00D;
-  localparam csr_addr_t CSR_CYCLE_LO  = 12'h00E;
-  localparam csr_addr_t CSR_CYCLE_HI  = 12'h00F;
+  localparam csr_addr_t CSR_BCQ_DATA = 12'h00D;
+  localparam csr_addr_t CSR_CYCLE_LO = 12'h00E;
+  localparam csr_addr_t CSR_CYCLE_HI = 12'h00F;
   localparam csr_addr_t CSR_LP0_START = 12'h010;
-  localparam csr_addr_t CSR_LP0_END   = 12'h011;
+  localparam csr_addr_t CSR_LP0_END = 12'h011;
   localparam csr_addr_t CSR_LP0_COUNT = 12'h012;
   localparam csr_addr_t CSR_LP1_START = 12'h013;
-  localparam csr_addr_t CSR_LP1_END   = 12'h014;
+  localparam csr_addr_t CSR_LP1_END = 12'h014;
   localparam csr_addr_t CSR_LP1_COUNT = 12'h015;
-  localparam csr_addr_t CSR_VA_ADDR   = 12'h040;
-  localparam csr_addr_t CSR_VA_STEP   = 12'h048;
-  localparam csr_addr_t CSR_VA_BASE   = 12'h050;
-  localparam csr_addr_t CSR_VA_LEN    = 12'h058;
-  localparam csr_addr_t CSR_VA_MODE   = 12'h060;
-  localparam csr_addr_t CSR_DMA_BASE  = 12'h100;
-  localparam csr_addr_t CSR_IRQ_BASE  = 12'h200;
+  localparam csr_addr_t CSR_VA_ADDR = 12'h040;
+  localparam csr_addr_t CSR_VA_STEP = 12'h048;
+  localparam csr_addr_t CSR_VA_BASE = 12'h050;
+  localparam csr_addr_t CSR_VA_LEN = 12'h058;
+  localparam csr_addr_t CSR_VA_MODE = 12'h060;
+  localparam csr_addr_t CSR_DMA_BASE = 12'h100;
+  localparam csr_addr_t CSR_IRQ_BASE = 12'h200;
 
-  localparam int STATUS_IE        = 0;
-  localparam int STATUS_MODE      = 1;
-  localparam int STATUS_HANDLER   = 2;
-  localparam int STATUS_SEQ_BUSY  = 3;
+  localparam int STATUS_IE = 0;
+  localparam int STATUS_MODE = 1;
+  localparam int STATUS_HANDLER = 2;
+  localparam int STATUS_SEQ_BUSY = 3;
   localparam int STATUS_SUSPENDED = 4;
 
   typedef struct packed {
@@ -490,41 +490,41 @@ package mvd_pkg;
 
   localparam int APB_ADDR_W = 12;
 
-  localparam logic [APB_ADDR_W-1:0] APB_ID            = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] APB_CTRL          = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] APB_STATUS        = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] APB_TRAP_CAUSE    = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] APB_TRAP_PC       = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] APB_START_PC      = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] APB_CYCLE_LO      = 12'h018;
-  localparam logic [APB_ADDR_W-1:0] APB_CYCLE_HI      = 12'h01C;
-  localparam logic [APB_ADDR_W-1:0] APB_TRAP_TVAL     = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] APB_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] APB_CTRL = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] APB_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] APB_TRAP_CAUSE = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] APB_TRAP_PC = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] APB_START_PC = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] APB_CYCLE_LO = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] APB_CYCLE_HI = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] APB_TRAP_TVAL = 12'h020;
   localparam logic [APB_ADDR_W-1:0] APB_PARITY_INJ_LO = 12'h024;
   localparam logic [APB_ADDR_W-1:0] APB_PARITY_INJ_HI = 12'h028;
 
   // Debug group
-  localparam logic [APB_ADDR_W-1:0] APB_BP_BASE       = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] APB_WP_BASE       = 12'h050;
-  localparam logic [APB_ADDR_W-1:0] APB_DBG_CAUSE     = 12'h070;
-  localparam int                    APB_WP_STRIDE     = 16;
-  localparam int                    APB_WP_LO         = 0;
-  localparam int                    APB_WP_HI         = 4;
-  localparam int                    APB_WP_CFG        = 8;
+  localparam logic [APB_ADDR_W-1:0] APB_BP_BASE = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] APB_WP_BASE = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] APB_DBG_CAUSE = 12'h070;
+  localparam int APB_WP_STRIDE = 16;
+  localparam int APB_WP_LO = 0;
+  localparam int APB_WP_HI = 4;
+  localparam int APB_WP_CFG = 8;
 
   localparam int DBG_BREAKPOINTS = 4;
   localparam int DBG_WATCHPOINTS = 2;
-  localparam int DBG_WATCH_AGE   = 3;
+  localparam int DBG_WATCH_AGE = 3;
 
   localparam int BP_ADDR_LSB = 0;
-  localparam int BP_KERNEL   = 16;
-  localparam int BP_EN       = 31;
+  localparam int BP_KERNEL = 16;
+  localparam int BP_EN = 31;
 
-  localparam int WP_READ  = 0;
+  localparam int WP_READ = 0;
   localparam int WP_WRITE = 1;
-  localparam int WP_VMEM  = 2;
+  localparam int WP_VMEM = 2;
 
-  localparam int DBG_CAUSE_BP   = 0;
-  localparam int DBG_CAUSE_WP   = 4;
+  localparam int DBG_CAUSE_BP = 0;
+  localparam int DBG_CAUSE_WP = 4;
   localparam int DBG_CAUSE_STEP = 8;
   localparam int DBG_CAUSE_HALT = 9;
 
@@ -541,9 +541,9 @@ package mvd_pkg;
 
   localparam logic [31:0] CORE_ID = 32'h4D56_4401;
 
-  localparam int CTRL_RUN       = 0;
-  localparam int CTRL_HALT      = 1;
-  localparam int CTRL_STEP      = 2;
+  localparam int CTRL_RUN = 0;
+  localparam int CTRL_HALT = 1;
+  localparam int CTRL_STEP = 2;
   localparam int CTRL_TRAP_HALT = 3;
 
   // ===========================================================================
@@ -554,16 +554,16 @@ package mvd_pkg;
   localparam logic [31:0] AXI_DMEM_BASE = 32'h0001_0000;
   localparam logic [31:0] AXI_VMEM_BASE = 32'h0004_0000;
   localparam logic [31:0] AXI_TMEM_BASE = 32'h0008_0000;
-  localparam int          AXI_IMEM_SIZE = 32'h0001_0000;
-  localparam int          AXI_DMEM_SIZE = 32'h0001_0000;
-  localparam int          AXI_VMEM_SIZE = 32'h0004_0000;
-  localparam int          AXI_TMEM_SIZE = 32'h0000_1000;
+  localparam int AXI_IMEM_SIZE = 32'h0001_0000;
+  localparam int AXI_DMEM_SIZE = 32'h0001_0000;
+  localparam int AXI_VMEM_SIZE = 32'h0004_0000;
+  localparam int AXI_TMEM_SIZE = 32'h0000_1000;
 
   localparam int AXI_S_DATA_W = 64;
-  localparam int AXI_S_ID_W   = 4;
+  localparam int AXI_S_ID_W = 4;
   localparam int AXI_M_DATA_W = 256;
-  localparam int AXI_M_ID_W   = 4;
-  localparam int AXI_ADDR_W   = 32;
+  localparam int AXI_M_ID_W = 4;
+  localparam int AXI_ADDR_W = 32;
 
   typedef enum logic [1:0] {
     AXI_RESP_OKAY   = 2'b00,
@@ -607,11 +607,11 @@ package mvd_pkg;
   } vmem_req_t;
 
   typedef struct packed {
-    logic                        valid;
-    logic                        write;
-    logic [5:0]                  index;
-    logic [TEMPLATE_W-1:0]       wdata;
-    logic [TEMPLATE_W/8-1:0]     wbe;
+    logic                    valid;
+    logic                    write;
+    logic [5:0]              index;
+    logic [TEMPLATE_W-1:0]   wdata;
+    logic [TEMPLATE_W/8-1:0] wbe;
   } tmem_req_t;
 
   typedef struct packed {
@@ -636,28 +636,28 @@ package mvd_pkg;
   // Coupling control, interrupts and triggers
   // ===========================================================================
 
-  localparam int IBUF_PACKETS       = 128;
-  localparam int IBUF_IDX_W         = 7;
-  localparam int RESIDENT_SLOTS     = 4;
-  localparam int PREFETCH_QUEUE     = 4;
-  localparam int START_L_LATENCY    = 2;
-  localparam int IRQ_LATENCY        = 6;
-  localparam int TRIG_LATENCY       = 4;
-  localparam int IRQ_LINES          = 32;
-  localparam int IRQ_LINE_DMA_DONE  = 29;
+  localparam int IBUF_PACKETS = 128;
+  localparam int IBUF_IDX_W = 7;
+  localparam int RESIDENT_SLOTS = 4;
+  localparam int PREFETCH_QUEUE = 4;
+  localparam int START_L_LATENCY = 2;
+  localparam int IRQ_LATENCY = 6;
+  localparam int TRIG_LATENCY = 4;
+  localparam int IRQ_LINES = 32;
+  localparam int IRQ_LINE_DMA_DONE = 29;
   localparam int IRQ_LINE_DMA_ERROR = 30;
   localparam int IRQ_LINE_LATE_TRIG = 31;
-  localparam int TRIG_ENTRIES       = 8;
-  localparam int TRIG_IDX_W         = 3;
-  localparam int SYS_TIME_W         = 64;
+  localparam int TRIG_ENTRIES = 8;
+  localparam int TRIG_IDX_W = 3;
+  localparam int SYS_TIME_W = 64;
 
-  localparam int ESEQ_W         = 30;
-  localparam int KERNEL_SIZE_W  = 8;
-  localparam int PF_SOURCES     = 3;
-  localparam int PF_DISPATCH    = 0;
-  localparam int PF_SEQUENCER   = 1;
-  localparam int PF_TRIGGER     = 2;
-  localparam int IBUF_LOOKUPS   = 4;
+  localparam int ESEQ_W = 30;
+  localparam int KERNEL_SIZE_W = 8;
+  localparam int PF_SOURCES = 3;
+  localparam int PF_DISPATCH = 0;
+  localparam int PF_SEQUENCER = 1;
+  localparam int PF_TRIGGER = 2;
+  localparam int IBUF_LOOKUPS = 4;
   localparam int LOOKUP_DISPATCH = 0;
   localparam int LOOKUP_SEQUENCER = 1;
   localparam int LOOKUP_TRIGGER = 2;
@@ -680,8 +680,11 @@ package mvd_pkg;
     logic [IBUF_IDX_W-1:0] b_to_a;
     a_to_b = b.start[IBUF_IDX_W-1:0] - a.start[IBUF_IDX_W-1:0];
     b_to_a = a.start[IBUF_IDX_W-1:0] - b.start[IBUF_IDX_W-1:0];
-    return (KERNEL_SIZE_W'(a_to_b) < kernel_size(a.count))
-        || (KERNEL_SIZE_W'(b_to_a) < kernel_size(b.count));
+    return (KERNEL_SIZE_W'(a_to_b) < kernel_size(
+        a.count
+    )) || (KERNEL_SIZE_W'(b_to_a) < kernel_size(
+        b.count
+    ));
   endfunction
 
   // trig.arm or trig.dis from the SU, in its commit cycle
@@ -747,39 +750,39 @@ package mvd_pkg;
   // ===========================================================================
 
   // APB offsets. CSR number 0x200 + n reaches APB offset 0x800 + 4 n.
-  localparam logic [APB_ADDR_W-1:0] APB_IRQ_PENDING  = 12'h800;
-  localparam logic [APB_ADDR_W-1:0] APB_IRQ_ENABLE   = 12'h804;
-  localparam logic [APB_ADDR_W-1:0] APB_IRQ_SET      = 12'h808;
-  localparam logic [APB_ADDR_W-1:0] APB_IRQ_NEXT     = 12'h80C;
-  localparam logic [APB_ADDR_W-1:0] APB_IRQ_OUT_EN   = 12'h810;
-  localparam logic [APB_ADDR_W-1:0] APB_IRQ_LINES    = 12'h814;
-  localparam logic [APB_ADDR_W-1:0] APB_TRIG_ARMED   = 12'h820;
-  localparam logic [APB_ADDR_W-1:0] APB_TRIG_ARM     = 12'h824;
-  localparam logic [APB_ADDR_W-1:0] APB_TRIG_DISARM  = 12'h828;
-  localparam logic [APB_ADDR_W-1:0] APB_TRIG_LATE    = 12'h82C;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_PENDING = 12'h800;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_ENABLE = 12'h804;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_SET = 12'h808;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_NEXT = 12'h80C;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_OUT_EN = 12'h810;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_LINES = 12'h814;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_ARMED = 12'h820;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_ARM = 12'h824;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_DISARM = 12'h828;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_LATE = 12'h82C;
   localparam logic [APB_ADDR_W-1:0] APB_TRIG_TIME_LO = 12'h840;
   localparam logic [APB_ADDR_W-1:0] APB_TRIG_TIME_HI = 12'h844;
-  localparam logic [APB_ADDR_W-1:0] APB_TRIG_DESC    = 12'h848;
+  localparam logic [APB_ADDR_W-1:0] APB_TRIG_DESC = 12'h848;
   localparam logic [APB_ADDR_W-1:0] APB_TRIG_LATE_LO = 12'h8C0;
   localparam logic [APB_ADDR_W-1:0] APB_TRIG_LATE_HI = 12'h8C4;
 
   // Byte distance between the registers of two trigger entries
-  localparam int APB_TRIG_STRIDE      = 16;
+  localparam int APB_TRIG_STRIDE = 16;
   localparam int APB_TRIG_LATE_STRIDE = 8;
 
-  localparam csr_addr_t CSR_IRQ_PENDING  = 12'h200;
-  localparam csr_addr_t CSR_IRQ_ENABLE   = 12'h201;
-  localparam csr_addr_t CSR_IRQ_SET      = 12'h202;
-  localparam csr_addr_t CSR_IRQ_NEXT     = 12'h203;
-  localparam csr_addr_t CSR_IRQ_OUT_EN   = 12'h204;
-  localparam csr_addr_t CSR_IRQ_LINES    = 12'h205;
-  localparam csr_addr_t CSR_TRIG_ARMED   = 12'h208;
-  localparam csr_addr_t CSR_TRIG_ARM     = 12'h209;
-  localparam csr_addr_t CSR_TRIG_DISARM  = 12'h20A;
-  localparam csr_addr_t CSR_TRIG_LATE    = 12'h20B;
+  localparam csr_addr_t CSR_IRQ_PENDING = 12'h200;
+  localparam csr_addr_t CSR_IRQ_ENABLE = 12'h201;
+  localparam csr_addr_t CSR_IRQ_SET = 12'h202;
+  localparam csr_addr_t CSR_IRQ_NEXT = 12'h203;
+  localparam csr_addr_t CSR_IRQ_OUT_EN = 12'h204;
+  localparam csr_addr_t CSR_IRQ_LINES = 12'h205;
+  localparam csr_addr_t CSR_TRIG_ARMED = 12'h208;
+  localparam csr_addr_t CSR_TRIG_ARM = 12'h209;
+  localparam csr_addr_t CSR_TRIG_DISARM = 12'h20A;
+  localparam csr_addr_t CSR_TRIG_LATE = 12'h20B;
   localparam csr_addr_t CSR_TRIG_TIME_LO = 12'h210;
   localparam csr_addr_t CSR_TRIG_TIME_HI = 12'h211;
-  localparam csr_addr_t CSR_TRIG_DESC    = 12'h212;
+  localparam csr_addr_t CSR_TRIG_DESC = 12'h212;
   localparam csr_addr_t CSR_TRIG_LATE_LO = 12'h230;
   localparam csr_addr_t CSR_TRIG_LATE_HI = 12'h231;
 
@@ -791,87 +794,87 @@ package mvd_pkg;
   // ===========================================================================
 
   // APB offsets. CSR number 0x300 + n reaches APB offset 0x900 + 4 n.
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_BASE        = 12'h900;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_LAST        = 12'h93F;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_CTRL        = 12'h900;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_CYCLE_LO    = 12'h908;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_CYCLE_HI    = 12'h90C;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_ISSUE_SU    = 12'h910;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_ISSUE_SEQ   = 12'h914;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_WAIT   = 12'h918;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_START  = 12'h91C;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_PUSH   = 12'h920;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_DEBUG  = 12'h924;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_POP    = 12'h928;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_BASE = 12'h900;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_LAST = 12'h93F;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_CTRL = 12'h900;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_CYCLE_LO = 12'h908;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_CYCLE_HI = 12'h90C;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_ISSUE_SU = 12'h910;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_ISSUE_SEQ = 12'h914;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_WAIT = 12'h918;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_START = 12'h91C;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_PUSH = 12'h920;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_DEBUG = 12'h924;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_POP = 12'h928;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_HOLD_REFILL = 12'h92C;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_LATE_TRIG   = 12'h930;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_DMA_BEATS   = 12'h934;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_LATE_TRIG = 12'h930;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_DMA_BEATS = 12'h934;
 
   localparam csr_addr_t CSR_CNT_BASE = 12'h300;
 
   // CNT_CTRL fields
-  localparam int CNT_CTRL_RUN   = 0;
+  localparam int CNT_CTRL_RUN = 0;
   localparam int CNT_CTRL_CLEAR = 1;
 
   // Hold causes, one bit each on the hold net of the coupling control
-  localparam int HOLD_CAUSES  = 6;
-  localparam int HOLD_WAIT    = 0;
+  localparam int HOLD_CAUSES = 6;
+  localparam int HOLD_WAIT = 0;
   localparam int HOLD_START_L = 1;
-  localparam int HOLD_PUSH    = 2;
-  localparam int HOLD_DEBUG   = 3;
-  localparam int HOLD_POP     = 4;
-  localparam int HOLD_REFILL  = 5;
+  localparam int HOLD_PUSH = 2;
+  localparam int HOLD_DEBUG = 3;
+  localparam int HOLD_POP = 4;
+  localparam int HOLD_REFILL = 5;
 
   // ===========================================================================
   // DMA
   // ===========================================================================
 
-  localparam int DMA_CHANNELS     = 8;
-  localparam int DMA_CH_W         = 3;
-  localparam int DMA_BEAT_B       = 32;
-  localparam int DMA_BURST_MAX    = 16;
+  localparam int DMA_CHANNELS = 8;
+  localparam int DMA_CH_W = 3;
+  localparam int DMA_BEAT_B = 32;
+  localparam int DMA_BURST_MAX = 16;
   localparam int DMA_INFLIGHT_MAX = 16;
-  localparam int DMA_COUNT_W      = 16;
+  localparam int DMA_COUNT_W = 16;
 
   // Window offsets in bytes from APB_DMA_BASE. Channel n owns the block at
   // DMA_CH_BLOCK x n, and CSR 0x100 + k reaches window offset 4 x k.
-  localparam logic [APB_WIN_ADDR_W-1:0] DMA_CH_BLOCK    = 10'h040;
-  localparam logic [APB_WIN_ADDR_W-1:0] DMA_SUMMARY     = 10'h200;
-  localparam logic [APB_WIN_ADDR_W-1:0] DMA_SRC         = 10'h000;
-  localparam logic [APB_WIN_ADDR_W-1:0] DMA_DST         = 10'h004;
-  localparam logic [APB_WIN_ADDR_W-1:0] DMA_ACNT        = 10'h008;
-  localparam logic [APB_WIN_ADDR_W-1:0] DMA_BCNT        = 10'h00C;
-  localparam logic [APB_WIN_ADDR_W-1:0] DMA_CCNT        = 10'h010;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_CH_BLOCK = 10'h040;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_SUMMARY = 10'h200;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_SRC = 10'h000;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_DST = 10'h004;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_ACNT = 10'h008;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_BCNT = 10'h00C;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_CCNT = 10'h010;
   localparam logic [APB_WIN_ADDR_W-1:0] DMA_SRC_BSTRIDE = 10'h014;
   localparam logic [APB_WIN_ADDR_W-1:0] DMA_DST_BSTRIDE = 10'h018;
   localparam logic [APB_WIN_ADDR_W-1:0] DMA_SRC_CSTRIDE = 10'h01C;
   localparam logic [APB_WIN_ADDR_W-1:0] DMA_DST_CSTRIDE = 10'h020;
-  localparam logic [APB_WIN_ADDR_W-1:0] DMA_CFG         = 10'h024;
-  localparam logic [APB_WIN_ADDR_W-1:0] DMA_CTRL        = 10'h028;
-  localparam logic [APB_WIN_ADDR_W-1:0] DMA_STATUS      = 10'h02C;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_CFG = 10'h024;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_CTRL = 10'h028;
+  localparam logic [APB_WIN_ADDR_W-1:0] DMA_STATUS = 10'h02C;
 
   // Endpoints
-  localparam logic [1:0] DMA_EP_AXI  = 2'd0;
+  localparam logic [1:0] DMA_EP_AXI = 2'd0;
   localparam logic [1:0] DMA_EP_VMEM = 2'd1;
   localparam logic [1:0] DMA_EP_DMEM = 2'd2;
 
   // Field positions of CFG, CTRL and STATUS
-  localparam int DMA_CFG_SRC_EP   = 0;
-  localparam int DMA_CFG_DST_EP   = 2;
-  localparam int DMA_CFG_DONE_IE  = 4;
-  localparam int DMA_CFG_ERR_IE   = 5;
-  localparam int DMA_CTRL_START   = 0;
-  localparam int DMA_CTRL_STOP    = 1;
-  localparam int DMA_STATUS_BUSY  = 0;
-  localparam int DMA_STATUS_DONE  = 1;
+  localparam int DMA_CFG_SRC_EP = 0;
+  localparam int DMA_CFG_DST_EP = 2;
+  localparam int DMA_CFG_DONE_IE = 4;
+  localparam int DMA_CFG_ERR_IE = 5;
+  localparam int DMA_CTRL_START = 0;
+  localparam int DMA_CTRL_STOP = 1;
+  localparam int DMA_STATUS_BUSY = 0;
+  localparam int DMA_STATUS_DONE = 1;
   localparam int DMA_STATUS_ERROR = 2;
   localparam int DMA_STATUS_CAUSE = 4;
 
   // Error causes in STATUS
-  localparam logic [2:0] DMA_CAUSE_NONE    = 3'd0;
-  localparam logic [2:0] DMA_CAUSE_SLVERR  = 3'd1;
-  localparam logic [2:0] DMA_CAUSE_DECERR  = 3'd2;
-  localparam logic [2:0] DMA_CAUSE_PARITY  = 3'd3;
+  localparam logic [2:0] DMA_CAUSE_NONE = 3'd0;
+  localparam logic [2:0] DMA_CAUSE_SLVERR = 3'd1;
+  localparam logic [2:0] DMA_CAUSE_DECERR = 3'd2;
+  localparam logic [2:0] DMA_CAUSE_PARITY = 3'd3;
   localparam logic [2:0] DMA_CAUSE_INVALID = 3'd4;
   localparam logic [2:0] DMA_CAUSE_STOPPED = 3'd5;
 
@@ -886,13 +889,13 @@ package mvd_pkg;
   } fetch_packet_t;
 
   typedef struct packed {
-    logic       valid;
-    logic       stream;
-    pc_t        pc;
-    slot_word_t v0;
-    slot_word_t v1;
-    slot_word_t vl0;
-    slot_word_t vl1;
+    logic        valid;
+    logic        stream;
+    pc_t         pc;
+    slot_word_t  v0;
+    slot_word_t  v1;
+    slot_word_t  vl0;
+    slot_word_t  vl1;
     logic [31:0] v0_scalar;
     logic [31:0] v1_scalar;
   } vec_issue_t;
@@ -988,9 +991,9 @@ package mvd_pkg;
 
   // Trace CSR ports
   localparam int TRACE_CSR_CSRW = 0;
-  localparam int TRACE_CSR_VL0  = 1;
-  localparam int TRACE_CSR_VL1  = 2;
-  localparam int TRACE_CSR_SC   = 3;
+  localparam int TRACE_CSR_VL0 = 1;
+  localparam int TRACE_CSR_VL1 = 2;
+  localparam int TRACE_CSR_SC = 3;
   localparam int TRACE_CSR_BEXP = 4;
   localparam int TRACE_CSR_MCFG = 5;
   localparam int TRACE_CSR_BPOP = 6;

@@ -171,9 +171,9 @@ module mvd_vmem_stbuf #(
   // the entries pairwise, because the lookup address is unknown while no load
   // looks. Plain copies of the entry fields keep memory reads out of the
   // assertion, which the proof's front end refuses.
-  logic [  COLUMNS-1:0] held_wbe   [DEPTH];
-  logic [   LINE_W-1:0] held_line  [DEPTH];
-  logic [ OFFSET_W-1:0] held_offset[DEPTH];
+  logic [    COLUMNS-1:0] held_wbe   [DEPTH];
+  logic [     LINE_W-1:0] held_line  [DEPTH];
+  logic [   OFFSET_W-1:0] held_offset[DEPTH];
   logic [DEPTH*DEPTH-1:0] overlap;
 
   always_comb begin
@@ -185,8 +185,8 @@ module mvd_vmem_stbuf #(
     overlap = '0;
     for (int a = 0; a < DEPTH; a++) begin
       for (int b = a + 1; b < DEPTH; b++) begin
-        overlap[a*DEPTH+b] = |(held_wbe[a] & held_wbe[b] &
-            column_match(held_line[a], held_offset[a], held_line[b], held_offset[b]));
+        overlap[a*DEPTH+b] = |(held_wbe[a] & held_wbe[b] & column_match(
+                               held_line[a], held_offset[a], held_line[b], held_offset[b]));
       end
     end
   end
