@@ -180,8 +180,9 @@ products, and adds the pieces of each part in one carry-save tree at age 3. The
 ``vcmac`` and ``vcmul`` is a sign choice in the complex sum, so no multiplier
 input needs a seventeenth bit. Each multiplier has its own operand registers,
 loaded at age 1 with the parts that it multiplies. Each group of four
-lanes has its own copy of the age 2, age 3 and age 4 control registers, and each lane
-its own copy of the age 4 accumulator index.
+lanes has its own copy of the age 2, age 3 and age 4 control registers, each lane
+its own copy of the age 4 accumulator index, and each accumulator part its own
+copy of the age 4 subtract and replace bits.
 
 5 Cross-Lane Units
 ==================

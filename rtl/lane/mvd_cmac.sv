@@ -82,6 +82,8 @@ module mvd_cmac
   (* keep *)signs_t                signs_q_r     [       2];
   (* keep *)signs_t                signs_plus_r  [       2];
   (* keep *)signs_t                signs_minus_r [       2];
+  (* keep *)logic                  sub_r         [       2];
+  (* keep *)logic                  zero_r        [       2];
 
   pieces_t               pieces        [       2];
   q_t                    q_nxt         [       2];
@@ -249,6 +251,21 @@ module mvd_cmac
     end
   end
 
+  // The subtract and replace bits of age 4 are copied from age 3 for each
+  // part, because the subtract select starts the carry chain of every
+  // accumulator bit and the shared age 4 register drives four lanes.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sub_r  <= '{default: '0};
+      zero_r <= '{default: '0};
+    end else begin
+      for (int part = 0; part < 2; part++) begin
+        sub_r[part]  <= i_ctl_a3.fn[CMAC_FN_SUB];
+        zero_r[part] <= i_ctl_a3.fn[CMAC_FN_ZERO];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Accumulate and saturate (age 4)
   // ---------------------------------------------------------------------------
@@ -273,9 +290,9 @@ module mvd_cmac
     for (int part = 0; part < 2; part++) begin
       logic [ACC_PART_W-1:0] base;
       logic [ACC_PART_W-1:0] product;
-      base    = i_ctl_a4.fn[CMAC_FN_ZERO] ? '0 : i_acc[ACC_PART_W*part+:ACC_PART_W];
+      base    = zero_r[part] ? '0 : i_acc[ACC_PART_W*part+:ACC_PART_W];
       product = q_r[part][ACC_PART_W-1:0];
-      if (i_ctl_a4.fn[CMAC_FN_SUB]) o_acc_nxt[ACC_PART_W*part+:ACC_PART_W] = base - product;
+      if (sub_r[part]) o_acc_nxt[ACC_PART_W*part+:ACC_PART_W] = base - product;
       else o_acc_nxt[ACC_PART_W*part+:ACC_PART_W] = base + product;
     end
   end
@@ -311,6 +328,11 @@ module mvd_cmac
 
     a_sign_copies :
     assert property (signs_plus_r[part] == signs_q_r[part] && signs_minus_r[part] == ~signs_q_r[part]);
+
+    // An empty slot can carry unknown fields, so the copies use case equality
+    a_acc_fn_copies :
+    assert property (sub_r[part] === i_ctl_a4.fn[CMAC_FN_SUB]
+                     && zero_r[part] === i_ctl_a4.fn[CMAC_FN_ZERO]);
   end
 
 endmodule
