@@ -194,6 +194,9 @@ with every lane but lane fn[3:0] cleared.
 
 ``mvd_bfp`` ORs the sticky magnitudes of all lanes with the magnitudes of
 butterflies that commit in the same cycle, which are those of the same packet.
+The magnitudes and the age 4 control reach it without the kill, which gates the
+register writes and the trace outputs last, so no input port reaches
+``o_trace_bexp`` through the reduction.
 Because a magnitude has at most 15 bits, the scale of ``vbfp.red0`` and
 ``vbfp.red1`` is 2 when bit 14 of m is set, 1 when bit 13 is set and 0 otherwise.
 Every ``vbfp`` clears the sticky magnitudes.

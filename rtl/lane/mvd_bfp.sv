@@ -12,6 +12,7 @@ module mvd_bfp
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  vctl_t                     i_ctl_a4      [    2],
+    input  logic                      i_kill,
     input  logic       [STICKY_W-1:0] i_sticky      [LANES],
     input  logic       [STICKY_W-1:0] i_mag         [    2][LANES],
     input  csr_addr_t                 i_csr_rd_addr,
@@ -36,16 +37,28 @@ module mvd_bfp
   logic [ SCALE_W-1:0] sc1_nxt;
   logic [  WORD_W-1:0] bexp_r;
   logic [  WORD_W-1:0] bexp_nxt;
+  logic [  WORD_W-1:0] bexp_sum;
+  logic                commit;
+  logic                reduce;
 
   // ---------------------------------------------------------------------------
   // Reduce
   // ---------------------------------------------------------------------------
 
-  // Butterflies that commit with the vbfp are part of m
+  // Butterflies that commit with the vbfp are part of m. The age 4 control
+  // and the magnitudes come without the kill, which is applied to each write
+  // and trace below, so that the kill input only gates the trace outputs.
   always_comb begin
+    logic [STICKY_W-1:0] slot_or[2];
     magnitude_or = '0;
+    slot_or      = '{default: '0};
     for (int lane = 0; lane < LANES; lane++) begin
-      magnitude_or = magnitude_or | i_sticky[lane] | i_mag[0][lane] | i_mag[1][lane];
+      magnitude_or = magnitude_or | i_sticky[lane];
+      slot_or[0]   = slot_or[0] | i_mag[0][lane];
+      slot_or[1]   = slot_or[1] | i_mag[1][lane];
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      if (i_ctl_a4[slot].valid) magnitude_or = magnitude_or | slot_or[slot];
     end
   end
 
@@ -66,7 +79,9 @@ module mvd_bfp
     end
   end
 
-  assign o_sticky_clr = |{red0, red1, clear};
+  assign commit       = !i_kill;
+  assign reduce       = commit && |{red0, red1};
+  assign o_sticky_clr = commit && |{red0, red1, clear};
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -85,13 +100,13 @@ module mvd_bfp
         default:  ;
       endcase
     end
-    if (|red0) sc0_nxt = scale;
-    if (|red1) sc1_nxt = scale;
-    if (|{red0, red1}) begin
-      bexp_nxt = bexp_r + WORD_W'(red0[0] || red1[0] ? scale : '0)
-                 + WORD_W'(red0[1] || red1[1] ? scale : '0);
-    end
+    if (commit && |red0) sc0_nxt = scale;
+    if (commit && |red1) sc1_nxt = scale;
+    if (reduce) bexp_nxt = bexp_sum;
   end
+
+  assign bexp_sum = bexp_r + WORD_W'(red0[0] || red1[0] ? scale : '0)
+                    + WORD_W'(red0[1] || red1[1] ? scale : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -125,10 +140,10 @@ module mvd_bfp
   // write of V1 when both slots reduce, and a third the BEXP update
   always_comb begin
     o_trace_bexp = '0;
-    if (|{red0, red1}) begin
+    if (reduce) begin
       o_trace_bexp.valid = 1'b1;
       o_trace_bexp.addr  = CSR_BEXP;
-      o_trace_bexp.data  = bexp_nxt;
+      o_trace_bexp.data  = bexp_sum;
     end
   end
 
@@ -143,11 +158,12 @@ module mvd_bfp
       o_trace_csr.addr  = red0[1] ? CSR_SC0 : CSR_SC1;
       o_trace_csr.data  = WORD_W'(scale);
     end
+    if (!commit) o_trace_csr = '0;
   end
 
   always_comb begin
     o_trace_csr_v1 = '0;
-    if ((red0[0] || red1[0]) && (red0[1] || red1[1])) begin
+    if (commit && (red0[0] || red1[0]) && (red0[1] || red1[1])) begin
       o_trace_csr_v1.valid = 1'b1;
       o_trace_csr_v1.addr  = red0[1] ? CSR_SC0 : CSR_SC1;
       o_trace_csr_v1.data  = WORD_W'(scale);
@@ -164,7 +180,7 @@ module mvd_bfp
   endclocking
 
   a_no_csr_write_with_reduce :
-  assert property (|{red0, red1} |-> !(i_csr_wr.valid
+  assert property (reduce |-> !(i_csr_wr.valid
                                        && i_csr_wr.addr inside {CSR_SC0, CSR_SC1, CSR_BEXP}));
 
 endmodule

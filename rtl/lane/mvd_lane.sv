@@ -59,6 +59,7 @@ module mvd_lane
   logic [           1:0] acc_idx     [           2];
 
   logic [  STICKY_W-1:0] sticky_r;
+  logic [  STICKY_W-1:0] mag_commit  [           2];
   logic [    LANE_B-1:0] slot_wr_mask[           2] [        2];
   logic [    WORD_W-1:0] slot_wr_data[           2] [        2];
 
@@ -234,10 +235,14 @@ module mvd_lane
   // Sticky magnitude
   // ---------------------------------------------------------------------------
 
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) mag_commit[slot] = i_ctl_a4[slot].valid ? o_mag[slot] : '0;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) sticky_r <= '0;
     else if (i_sticky_clr) sticky_r <= '0;
-    else sticky_r <= sticky_r | o_mag[0] | o_mag[1];
+    else sticky_r <= sticky_r | mag_commit[0] | mag_commit[1];
   end
 
   assign o_sticky = sticky_r;

@@ -267,7 +267,8 @@ module mvd_lane_array
   ) u_bfp (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_ctl_a4      (ctl_a4),
+      .i_ctl_a4      (ctl_a4_r),
+      .i_kill        (i_kill),
       .i_sticky      (sticky),
       .i_mag         (mag),
       .i_csr_rd_addr (i_csr_rd_addr),

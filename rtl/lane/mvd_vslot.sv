@@ -72,6 +72,7 @@ module mvd_vslot
   logic [ WORD_W-1:0] res0;
   logic [ WORD_W-1:0] res1;
   logic               pair_op;
+  logic [ WORD_W-1:0] pair_res0;
 
   // ---------------------------------------------------------------------------
   // Operand registers (age 1)
@@ -241,13 +242,17 @@ module mvd_vslot
   assign o_acc_mask = (commit && i_ctl_a4.cls == VCLS_CMAC) ? {emask_a4_r[2], emask_a4_r[0]}
                                                               : 2'b00;
 
-  // Sticky magnitude of every written butterfly part
+  // Sticky magnitude of every butterfly part in the element mask. The lane and
+  // mvd_bfp apply the valid of the slot, so that the kill input does not reach
+  // the BEXP trace through the magnitudes.
+  assign pair_res0 = (i_ctl_a4.cls == VCLS_CBFLY) ? cmac_res0 : res0_a4_r;
+
   always_comb begin
     o_mag = '0;
-    if (commit && pair_op) begin
+    if (pair_op) begin
       for (int part = 0; part < 2; part++) begin
         if (emask_a4_r[2*part]) begin
-          o_mag = o_mag | magnitude(res0[PART_W*part+:PART_W]) |
+          o_mag = o_mag | magnitude(pair_res0[PART_W*part+:PART_W]) |
               magnitude(res1[PART_W*part+:PART_W]);
         end
       end
