@@ -67,7 +67,10 @@ the end test of a loop only selects between registered values.
 Any redirect or stop copies the issue state into the fetch state. A trap copies
 the committed state into both, so the changes of cancelled packets are undone. A
 ``csrw`` to an LP register writes all three copies at commit, and ``csrr`` reads
-the issue copy.
+the issue copy. In the commit cycle of such a ``csrw``, the issue copy forms its
+end test and its count step from the write data and from the register apart,
+and a ``csrr`` of the written register returns the write data, so the address
+decode of the write only selects among finished results.
 
 2.3 IMEM port
 -------------

@@ -87,11 +87,11 @@ module mvd_loop_ctl
 
   // LP1 is evaluated first. LP0 is evaluated when LP1 does not branch back,
   // which covers both loops ending on one packet.
-  function automatic eval_t evaluate(loop_t lp[LOOPS], pc_t pc);
+  function automatic eval_t evaluate(loop_t lp[LOOPS], logic [LOOPS-1:0] at_stop);
     eval_t result;
-    result.inner_hit  = lp[INNER].active && (pc == lp[INNER].stop);
+    result.inner_hit  = lp[INNER].active && at_stop[INNER];
     result.inner_back = result.inner_hit && lp[INNER].more;
-    result.outer_hit  = lp[OUTER].active && (pc == lp[OUTER].stop) && !result.inner_back;
+    result.outer_hit  = lp[OUTER].active && at_stop[OUTER] && !result.inner_back;
     result.outer_back = result.outer_hit && lp[OUTER].more;
     return result;
   endfunction
@@ -118,9 +118,13 @@ module mvd_loop_ctl
     return set_count(result, count);
   endfunction
 
-  function automatic loop_t advance(loop_t lp, logic hit, logic back);
+  function automatic loop_t step(loop_t lp);
+    return set_count(lp, lp.count_less);
+  endfunction
+
+  function automatic loop_t advance(loop_t lp, loop_t stepped, logic hit, logic back);
     loop_t result = lp;
-    if (back) result = set_count(lp, lp.count_less);
+    if (back) result = stepped;
     else if (hit) result.active = 1'b0;
     return result;
   endfunction
@@ -151,26 +155,53 @@ module mvd_loop_ctl
   // The fetch copy runs up to two packets ahead of issue. The issue copy is
   // the state after the last issued packet, and the committed copy lags it by
   // four cycles so that a kill can undo the changes of cancelled packets.
-  loop_t  fetch_r   [     LOOPS];
-  loop_t  fetch_nxt [     LOOPS];
-  loop_t  issue_r   [     LOOPS];
-  loop_t  issue_nxt [     LOOPS];
-  loop_t  commit_r  [     LOOPS];
-  loop_t  commit_nxt[     LOOPS];
-  delta_t delta_r   [COMMIT_AGE];
-  delta_t delta_nxt;
+  loop_t              fetch_r    [     LOOPS];
+  loop_t              fetch_nxt  [     LOOPS];
+  loop_t              issue_r    [     LOOPS];
+  loop_t              issue_nxt  [     LOOPS];
+  loop_t              commit_r   [     LOOPS];
+  loop_t              commit_nxt [     LOOPS];
+  delta_t             delta_r    [COMMIT_AGE];
+  delta_t             delta_nxt;
 
-  eval_t  f1_eval;
-  eval_t  di_eval;
-  loop_t  issue_view[     LOOPS];
+  eval_t              f1_eval;
+  eval_t              di_eval;
+  loop_t              issue_view [     LOOPS];
+  loop_t              issue_step [     LOOPS];
+
+  logic   [LOOPS-1:0] f1_at_stop;
+  logic   [LOOPS-1:0] di_at_stop;
+  logic   [LOOPS-1:0] wr_stop;
+  logic   [LOOPS-1:0] wr_count;
 
   // A CSR write in its commit cycle is seen by the packet issuing then
   always_comb begin
     for (int k = 0; k < LOOPS; k++) issue_view[k] = write_csr(issue_r[k], i_csr_wr, k);
   end
 
-  assign f1_eval      = evaluate(fetch_r, i_f1_pc);
-  assign di_eval      = evaluate(issue_view, i_di_pc);
+  // The DI compare and the count decrements are formed from the register and
+  // from the CSR write data apart. The late address decode of the write then
+  // only selects among them.
+  always_comb begin
+    for (int k = 0; k < LOOPS; k++) begin
+      logic [LOOP_COUNT_W-1:0] written;
+      wr_stop[k] = i_csr_wr.valid && HAS_CSR && i_csr_wr.addr == csr_base(k) + CSR_ADDR_W'(1);
+      wr_count[k] = i_csr_wr.valid && HAS_CSR && i_csr_wr.addr == csr_base(k) + CSR_ADDR_W'(2);
+      f1_at_stop[k] = (i_f1_pc == fetch_r[k].stop);
+      di_at_stop[k] = wr_stop[k] ? (i_di_pc == i_csr_wr.data[PC_W-1:0])
+                                 : (i_di_pc == issue_r[k].stop);
+      written = i_csr_wr.data[LOOP_COUNT_W-1:0];
+      issue_step[k] = set_count(issue_view[k], issue_r[k].count_less);
+      if (wr_count[k]) begin
+        issue_step[k].count      = written - LOOP_COUNT_W'(1);
+        issue_step[k].count_less = written - LOOP_COUNT_W'(2);
+        issue_step[k].more       = !(written inside {LOOP_COUNT_W'(1), LOOP_COUNT_W'(2)});
+      end
+    end
+  end
+
+  assign f1_eval      = evaluate(fetch_r, f1_at_stop);
+  assign di_eval      = evaluate(issue_view, di_at_stop);
   assign o_f1_next_pc = next_pc(fetch_r, f1_eval.inner_back, f1_eval.outer_back, i_f1_pc);
   assign o_di_next_pc = next_pc(issue_view, di_eval.inner_back, di_eval.outer_back, i_di_pc);
 
@@ -178,8 +209,10 @@ module mvd_loop_ctl
   always_comb begin
     for (int k = 0; k < LOOPS; k++) issue_nxt[k] = issue_view[k];
     if (i_issue && !i_branch) begin
-      issue_nxt[INNER] = advance(issue_view[INNER], di_eval.inner_hit, di_eval.inner_back);
-      issue_nxt[OUTER] = advance(issue_view[OUTER], di_eval.outer_hit, di_eval.outer_back);
+      issue_nxt[INNER] =
+          advance(issue_view[INNER], issue_step[INNER], di_eval.inner_hit, di_eval.inner_back);
+      issue_nxt[OUTER] =
+          advance(issue_view[OUTER], issue_step[OUTER], di_eval.outer_hit, di_eval.outer_back);
     end
     if (i_issue && i_setup_valid) begin
       issue_nxt[i_setup_lid] = setup(i_setup_start, i_setup_end, i_setup_count);
@@ -193,8 +226,10 @@ module mvd_loop_ctl
   always_comb begin
     for (int k = 0; k < LOOPS; k++) fetch_nxt[k] = fetch_r[k];
     if (i_f1_step) begin
-      fetch_nxt[INNER] = advance(fetch_r[INNER], f1_eval.inner_hit, f1_eval.inner_back);
-      fetch_nxt[OUTER] = advance(fetch_r[OUTER], f1_eval.outer_hit, f1_eval.outer_back);
+      fetch_nxt[INNER] =
+          advance(fetch_r[INNER], step(fetch_r[INNER]), f1_eval.inner_hit, f1_eval.inner_back);
+      fetch_nxt[OUTER] =
+          advance(fetch_r[OUTER], step(fetch_r[OUTER]), f1_eval.outer_hit, f1_eval.outer_back);
     end
     if (i_issue && i_setup_valid) fetch_nxt[i_setup_lid] = issue_nxt[i_setup_lid];
     for (int k = 0; k < LOOPS; k++) fetch_nxt[k] = write_csr(fetch_nxt[k], i_csr_wr, k);
@@ -220,8 +255,10 @@ module mvd_loop_ctl
     retire = delta_r[COMMIT_AGE-1];
     for (int k = 0; k < LOOPS; k++) commit_nxt[k] = commit_r[k];
     if (retire.valid && !i_kill) begin
-      commit_nxt[INNER] = advance(commit_r[INNER], retire.eval.inner_hit, retire.eval.inner_back);
-      commit_nxt[OUTER] = advance(commit_r[OUTER], retire.eval.outer_hit, retire.eval.outer_back);
+      commit_nxt[INNER] = advance(commit_r[INNER], step(commit_r[INNER]), retire.eval.inner_hit,
+                                  retire.eval.inner_back);
+      commit_nxt[OUTER] = advance(commit_r[OUTER], step(commit_r[OUTER]), retire.eval.outer_hit,
+                                  retire.eval.outer_back);
       if (retire.setup) begin
         commit_nxt[retire.lid] = setup(retire.start, retire.stop, retire.count);
       end
@@ -253,17 +290,32 @@ module mvd_loop_ctl
   // CSR read
   // ===========================================================================
 
+  // A read of the register written in the same cycle returns the write data
+  // through a compare of the two addresses, rather than through the decoded
+  // write, which is late.
   always_comb begin
+    logic [31:0] field;
+    logic        forward;
     o_csr_rd_data = '0;
+    field         = '0;
+    forward       = i_csr_wr.valid && (i_csr_wr.addr == i_csr_rd_addr);
     for (int k = 0; k < LOOPS && HAS_CSR; k++) begin
-      if (i_csr_rd_addr == csr_base(k)) o_csr_rd_data[PC_W-1:0] = issue_view[k].start;
-      if (i_csr_rd_addr == csr_base(k) + CSR_ADDR_W'(1))
-        o_csr_rd_data[PC_W-1:0] = issue_view[k].stop;
+      if (i_csr_rd_addr == csr_base(k)) begin
+        o_csr_rd_data[PC_W-1:0] = issue_r[k].start;
+        field[PC_W-1:0]         = '1;
+      end
+      if (i_csr_rd_addr == csr_base(k) + CSR_ADDR_W'(1)) begin
+        o_csr_rd_data[PC_W-1:0] = issue_r[k].stop;
+        field[PC_W-1:0]         = '1;
+      end
       if (i_csr_rd_addr == csr_base(k) + CSR_ADDR_W'(2)) begin
-        o_csr_rd_data[LOOP_COUNT_W-1:0] = issue_view[k].count;
-        o_csr_rd_data[ACTIVE_BIT]       = issue_view[k].active;
+        o_csr_rd_data[LOOP_COUNT_W-1:0] = issue_r[k].count;
+        o_csr_rd_data[ACTIVE_BIT]       = issue_r[k].active;
+        field[LOOP_COUNT_W-1:0]         = '1;
+        field[ACTIVE_BIT]               = 1'b1;
       end
     end
+    if (forward) o_csr_rd_data = i_csr_wr.data & field;
   end
 
   // Sequence and implication operators are outside the proof front end
