@@ -97,21 +97,22 @@ module mvd_top
   // Trace nets
   // ===========================================================================
 
-  // Read by the testbench through hierarchical names, and dropped by synthesis
+  // Read by the testbench through hierarchical names. Keep holds them through
+  // synthesis for the netlist simulation.
   /* verilator lint_off UNUSEDSIGNAL */
-  trace_issue_t                    trace_issue       [              2];
-  trace_srf_t                      trace_srf         [TRACE_SRF_PORTS];
-  trace_pred_t                     trace_pred        [              2];
-  trace_dmem_t                     trace_dmem;
-  trace_vrf_t                      trace_vrf         [TRACE_VRF_PORTS];
-  trace_vpred_t                    trace_vpred       [              2];
-  trace_acc_t                      trace_acc         [              2];
-  trace_vmem_t                     trace_vmem        [              2];
-  trace_csr_t                      trace_csr         [TRACE_CSR_PORTS];
-  trace_trap_t                     trace_trap;
-  trace_mmrf_t                     trace_mmrf;
-  trace_csr_t                      trace_csr_sc_v1;
-  trace_tmem_t                     trace_tmem        [              2];
+  (* keep *) trace_issue_t         trace_issue       [              2];
+  (* keep *) trace_srf_t           trace_srf         [TRACE_SRF_PORTS];
+  (* keep *) trace_pred_t          trace_pred        [              2];
+  (* keep *) trace_dmem_t          trace_dmem;
+  (* keep *) trace_vrf_t           trace_vrf         [TRACE_VRF_PORTS];
+  (* keep *) trace_vpred_t         trace_vpred       [              2];
+  (* keep *) trace_acc_t           trace_acc         [              2];
+  (* keep *) trace_vmem_t          trace_vmem        [              2];
+  (* keep *) trace_csr_t           trace_csr         [TRACE_CSR_PORTS];
+  (* keep *) trace_trap_t          trace_trap;
+  (* keep *) trace_mmrf_t          trace_mmrf;
+  (* keep *) trace_csr_t           trace_csr_sc_v1;
+  (* keep *) trace_tmem_t          trace_tmem        [              2];
 
   // ===========================================================================
   // Nets between units
