@@ -47,7 +47,8 @@ module mvd_bfp
 
   // Butterflies that commit with the vbfp are part of m. The age 4 control
   // and the magnitudes come without the kill, which is applied to each write
-  // and trace below, so that the kill input only gates the trace outputs.
+  // and trace below, so that the kill input reaches the traces through their
+  // last gate only.
   always_comb begin
     logic [STICKY_W-1:0] slot_or[2];
     magnitude_or = '0;
