@@ -264,8 +264,9 @@ accumulator wrap and kill.
 The tests are listed in the following table. Each is run by ``make test`` and
 alone by ``make sim TEST=<name>``. ``make lint-lane`` runs Verilator and slang
 on the lane RTL at 4 and 16 lanes, and ``make coverage-lane`` runs the 4-lane
-bench with Verilator's line coverage, which counted 222 of 222 RTL lines and 182
-of 182 branches.
+bench with Verilator's line coverage, which counted 227 of 227 RTL lines and 193
+of 194 branches. The branch left is the sequencer source of ``mvd_vissue``,
+which the bench holds idle.
 
 =========================  =======================================================
 Test                       Content
