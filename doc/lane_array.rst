@@ -180,8 +180,9 @@ products, and adds the pieces of each part in one carry-save tree at age 3. The
 ``vcmac`` and ``vcmul`` is a sign choice in the complex sum, so no multiplier
 input needs a seventeenth bit. Each multiplier has its own operand registers,
 loaded at age 1 with the parts that it multiplies. Each group of four
-lanes has its own copy of the age 2, age 3 and age 4 control registers, and each lane
-its own copy of the age 4 accumulator index.
+lanes has its own copy of the age 2, age 3 and age 4 control registers, each lane
+its own copy of the age 4 accumulator index, and each accumulator part its own
+copy of the age 4 subtract and replace bits.
 
 5 Cross-Lane Units
 ==================
@@ -193,6 +194,9 @@ with every lane but lane fn[3:0] cleared.
 
 ``mvd_bfp`` ORs the sticky magnitudes of all lanes with the magnitudes of
 butterflies that commit in the same cycle, which are those of the same packet.
+The magnitudes and the age 4 control reach it without the kill, which gates the
+register writes and the trace outputs last, so no input port reaches
+``o_trace_bexp`` through the reduction.
 Because a magnitude has at most 15 bits, the scale of ``vbfp.red0`` and
 ``vbfp.red1`` is 2 when bit 14 of m is set, 1 when bit 13 is set and 0 otherwise.
 Every ``vbfp`` clears the sticky magnitudes.
@@ -260,8 +264,9 @@ accumulator wrap and kill.
 The tests are listed in the following table. Each is run by ``make test`` and
 alone by ``make sim TEST=<name>``. ``make lint-lane`` runs Verilator and slang
 on the lane RTL at 4 and 16 lanes, and ``make coverage-lane`` runs the 4-lane
-bench with Verilator's line coverage, which counted 222 of 222 RTL lines and 182
-of 182 branches.
+bench with Verilator's line coverage, which counted 227 of 227 RTL lines and 193
+of 194 branches. The branch left is the sequencer source of ``mvd_vissue``,
+which the bench holds idle.
 
 =========================  =======================================================
 Test                       Content
