@@ -27,7 +27,7 @@ MACRO_CELLS  := $(sort $(basename $(notdir $(filter $(RTL_DIR)/macros/fake%,$(MA
 # Clock gate wrappers stay black boxes in the elaboration check
 CLOCK_GATE_MODULES ?=
 
-REQUIRED_COMMANDS := make verilator slang sby yosys python3 g++ shuf
+REQUIRED_COMMANDS := make verilator slang sby yosys python3 g++ shuf verible-verilog-format
 TOOL_COMMANDS     :=
 
 # Test names, each run by a target test-<name> that writes
@@ -94,7 +94,20 @@ check-tools:
 # -----------------------------------------------------------------------------
 
 .PHONY: lint elab
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-format
+
+# Every shipped RTL file must be in the form that make format gives
+RTL_SOURCES = $(sort $(wildcard $(RTL_DIR)/*/*.sv))
+
+.PHONY: lint-format
+lint-format:
+	@unformatted=0; \
+	for file in $(RTL_SOURCES); do \
+	  verible-verilog-format $(FORMAT_FLAGS) --verify $$file > /dev/null 2>&1 || \
+	    { echo "not formatted: $$file"; unformatted=1; }; \
+	done; \
+	[ -n "$(RTL_SOURCES)" ] || { echo "no RTL sources found"; unformatted=1; }; \
+	exit $$unformatted
 elab: $(addprefix elab-,$(BUILDS))
 
 lint-%:

@@ -100,19 +100,19 @@ module mvd_top
   // Read by the testbench through hierarchical names. Keep holds them through
   // synthesis for the netlist simulation.
   /* verilator lint_off UNUSEDSIGNAL */
-  (* keep *) trace_issue_t         trace_issue       [              2];
-  (* keep *) trace_srf_t           trace_srf         [TRACE_SRF_PORTS];
-  (* keep *) trace_pred_t          trace_pred        [              2];
-  (* keep *) trace_dmem_t          trace_dmem;
-  (* keep *) trace_vrf_t           trace_vrf         [TRACE_VRF_PORTS];
-  (* keep *) trace_vpred_t         trace_vpred       [              2];
-  (* keep *) trace_acc_t           trace_acc         [              2];
-  (* keep *) trace_vmem_t          trace_vmem        [              2];
-  (* keep *) trace_csr_t           trace_csr         [TRACE_CSR_PORTS];
-  (* keep *) trace_trap_t          trace_trap;
-  (* keep *) trace_mmrf_t          trace_mmrf;
-  (* keep *) trace_csr_t           trace_csr_sc_v1;
-  (* keep *) trace_tmem_t          trace_tmem        [              2];
+  (* keep *)trace_issue_t                    trace_issue        [              2];
+  (* keep *)trace_srf_t                      trace_srf          [TRACE_SRF_PORTS];
+  (* keep *)trace_pred_t                     trace_pred         [              2];
+  (* keep *)trace_dmem_t                     trace_dmem;
+  (* keep *)trace_vrf_t                      trace_vrf          [TRACE_VRF_PORTS];
+  (* keep *)trace_vpred_t                    trace_vpred        [              2];
+  (* keep *)trace_acc_t                      trace_acc          [              2];
+  (* keep *)trace_vmem_t                     trace_vmem         [              2];
+  (* keep *)trace_csr_t                      trace_csr          [TRACE_CSR_PORTS];
+  (* keep *)trace_trap_t                     trace_trap;
+  (* keep *)trace_mmrf_t                     trace_mmrf;
+  (* keep *)trace_csr_t                      trace_csr_sc_v1;
+  (* keep *)trace_tmem_t                     trace_tmem         [              2];
 
   // ===========================================================================
   // Nets between units
@@ -158,34 +158,34 @@ module mvd_top
   logic                            ctl_wr_valid;
   logic         [  SREG_IDX_W-1:0] ctl_wr_idx;
   logic         [      WORD_W-1:0] ctl_wr_data;
-  logic         [  SREG_IDX_W-1:0] rd_idx            [              4];
-  logic         [      WORD_W-1:0] rd_data           [              4];
+  logic         [  SREG_IDX_W-1:0] rd_idx             [              4];
+  logic         [      WORD_W-1:0] rd_data            [              4];
   logic         [  PRED_COUNT-1:0] pred;
-  logic                            v2s_valid         [              2];
-  logic         [  SREG_IDX_W-1:0] v2s_idx           [              2];
-  logic         [      WORD_W-1:0] v2s_data          [              2];
+  logic                            v2s_valid          [              2];
+  logic         [  SREG_IDX_W-1:0] v2s_idx            [              2];
+  logic         [      WORD_W-1:0] v2s_data           [              2];
 
   // Vector side
   vec_issue_t                      vec_issue;
   vec_issue_t                      vec;
   logic         [    VA_COUNT-1:0] va_half;
-  logic         [      VLEN_W-1:0] st_data           [              2];
-  logic         [  LANE_BYTES-1:0] st_mask           [              2];
-  logic                            ld_valid          [              2];
-  logic         [  VREG_IDX_W-1:0] ld_vd             [              2];
-  logic         [  LANE_BYTES-1:0] ld_mask           [              2];
-  logic         [      VLEN_W-1:0] ld_data           [              2];
-  logic                            ld_mmrf           [              2];
-  logic         [      VLEN_W-1:0] lane_src          [              2];
-  logic         [  LANE_BYTES-1:0] lane_src_mask     [              2];
+  logic         [      VLEN_W-1:0] st_data            [              2];
+  logic         [  LANE_BYTES-1:0] st_mask            [              2];
+  logic                            ld_valid           [              2];
+  logic         [  VREG_IDX_W-1:0] ld_vd              [              2];
+  logic         [  LANE_BYTES-1:0] ld_mask            [              2];
+  logic         [      VLEN_W-1:0] ld_data            [              2];
+  logic                            ld_mmrf            [              2];
+  logic         [      VLEN_W-1:0] lane_src           [              2];
+  logic         [  LANE_BYTES-1:0] lane_src_mask      [              2];
 
   // MMRF and shuffle unit
   mcfg_e                           mcfg;
-  logic                            mmrf_res_valid    [              2];
-  logic         [      VLEN_W-1:0] mmrf_res_data     [              2];
-  logic         [      VLEN_W-1:0] mmrf_st_data      [              2];
-  logic                            shuf_res_valid    [              2];
-  logic         [      VLEN_W-1:0] shuf_res_data     [              2];
+  logic                            mmrf_res_valid     [              2];
+  logic         [      VLEN_W-1:0] mmrf_res_data      [              2];
+  logic         [      VLEN_W-1:0] mmrf_st_data       [              2];
+  logic                            shuf_res_valid     [              2];
+  logic         [      VLEN_W-1:0] shuf_res_data      [              2];
 
   // CSR bus
   csr_addr_t                       csr_rd_addr;
@@ -228,9 +228,9 @@ module mvd_top
   logic                            coupling_trap;
   logic                            overwrite_trap;
   logic                            handler_trap;
-  logic         [      WORD_W-1:0] bcq_word          [BCQ_HEAD_WORDS];
-  logic         [  SREG_IDX_W-1:0] seq_rd_idx        [              2];
-  logic         [      WORD_W-1:0] seq_rd_data       [              2];
+  logic         [      WORD_W-1:0] bcq_word           [ BCQ_HEAD_WORDS];
+  logic         [  SREG_IDX_W-1:0] seq_rd_idx         [              2];
+  logic         [      WORD_W-1:0] seq_rd_data        [              2];
   logic                            seq_dec_trap_valid;
   trap_cause_e                     seq_dec_trap_cause;
   logic                            seq_suspended;
@@ -270,7 +270,7 @@ module mvd_top
   tmem_req_t                       tmem_axi_req;
 
   // Units not built yet, tied in the last section
-  dmem_req_t                       dmem_dma_req      [              2];
+  dmem_req_t                       dmem_dma_req       [              2];
   vmem_req_t                       vmem_dma_req;
   logic         [             1:0] dmem_dma_grant;
   logic                            dmem_dma_rvalid;
@@ -323,7 +323,7 @@ module mvd_top
   logic                            seq_head_valid;
   pc_t                             seq_head_pc;
   dbg_access_t                     dmem_access;
-  dbg_access_t                     vmem_access       [              2];
+  dbg_access_t                     vmem_access        [              2];
 
   // ===========================================================================
   // Front end
@@ -375,113 +375,113 @@ module mvd_top
   mvd_dispatch #(
       .LANES(LANES)
   ) u_dispatch (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_di_valid        (di_valid),
-      .i_di_pc           (di_pc),
-      .i_di_packet       (di_packet),
-      .o_issue           (issue),
-      .o_branch_valid    (branch_valid),
-      .o_branch_pc       (branch_pc),
-      .o_halt_stop       (halt_stop),
-      .o_setup_valid     (setup_valid),
-      .o_setup_lid       (setup_lid),
-      .o_setup_start     (setup_start),
-      .o_setup_end       (setup_end),
-      .o_setup_count     (setup_count),
-      .i_block           (block),
-      .i_epc             (epc),
-      .i_kill            (kill),
-      .o_dec_trap_valid  (dec_trap_valid),
-      .o_dec_trap_cause  (dec_trap_cause),
-      .o_rti_commit      (rti_commit),
-      .o_su_valid        (su_valid),
-      .o_su_pc           (su_pc),
-      .o_su_s0           (su_s0),
-      .o_su_s1           (su_s1),
-      .o_su_sls          (su_sls),
-      .o_ctl_wr_valid    (ctl_wr_valid),
-      .o_ctl_wr_idx      (ctl_wr_idx),
-      .o_ctl_wr_data     (ctl_wr_data),
-      .o_rd_idx          (rd_idx),
-      .i_rd_data         (rd_data),
-      .i_pred            (pred),
-      .o_vec_issue       (vec_issue),
-      .i_va_half         (va_half),
-      .i_mcfg            (mcfg),
-      .o_di_clean        (di_clean),
-      .o_op_start_l      (op_start_l),
-      .o_op_wait         (op_wait),
-      .o_op_vrel         (op_vrel),
-      .o_op_ibpf         (op_ibpf),
-      .o_op_rti          (op_rti),
-      .o_di_kernel       (di_kernel),
-      .o_di_pushes       (di_pushes),
-      .o_di_pops         (di_pops),
-      .i_loose           (core_mode),
-      .i_cpl_hold        (cpl_hold),
-      .i_bcq_short       (bcq_short),
-      .i_coupling_trap   (coupling_trap),
-      .i_overwrite_trap  (overwrite_trap),
-      .i_handler_trap    (handler_trap),
-      .i_bcq_word        (bcq_word),
-      .i_seq_rd_idx      (seq_rd_idx),
-      .o_trig_cmd        (trig_cmd),
-      .o_csr_rd_addr     (csr_rd_addr),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_di_valid(di_valid),
+      .i_di_pc(di_pc),
+      .i_di_packet(di_packet),
+      .o_issue(issue),
+      .o_branch_valid(branch_valid),
+      .o_branch_pc(branch_pc),
+      .o_halt_stop(halt_stop),
+      .o_setup_valid(setup_valid),
+      .o_setup_lid(setup_lid),
+      .o_setup_start(setup_start),
+      .o_setup_end(setup_end),
+      .o_setup_count(setup_count),
+      .i_block(block),
+      .i_epc(epc),
+      .i_kill(kill),
+      .o_dec_trap_valid(dec_trap_valid),
+      .o_dec_trap_cause(dec_trap_cause),
+      .o_rti_commit(rti_commit),
+      .o_su_valid(su_valid),
+      .o_su_pc(su_pc),
+      .o_su_s0(su_s0),
+      .o_su_s1(su_s1),
+      .o_su_sls(su_sls),
+      .o_ctl_wr_valid(ctl_wr_valid),
+      .o_ctl_wr_idx(ctl_wr_idx),
+      .o_ctl_wr_data(ctl_wr_data),
+      .o_rd_idx(rd_idx),
+      .i_rd_data(rd_data),
+      .i_pred(pred),
+      .o_vec_issue(vec_issue),
+      .i_va_half(va_half),
+      .i_mcfg(mcfg),
+      .o_di_clean(di_clean),
+      .o_op_start_l(op_start_l),
+      .o_op_wait(op_wait),
+      .o_op_vrel(op_vrel),
+      .o_op_ibpf(op_ibpf),
+      .o_op_rti(op_rti),
+      .o_di_kernel(di_kernel),
+      .o_di_pushes(di_pushes),
+      .o_di_pops(di_pops),
+      .i_loose(core_mode),
+      .i_cpl_hold(cpl_hold),
+      .i_bcq_short(bcq_short),
+      .i_coupling_trap(coupling_trap),
+      .i_overwrite_trap(overwrite_trap),
+      .i_handler_trap(handler_trap),
+      .i_bcq_word(bcq_word),
+      .i_seq_rd_idx(seq_rd_idx),
+      .o_trig_cmd(trig_cmd),
+      .o_csr_rd_addr(csr_rd_addr),
       .i_csr_rd_data     (csr_rd_data_lane | csr_rd_data_vmem | csr_rd_data_mmrf |
                           csr_rd_data_tiu | csr_rd_data_dma | csr_rd_data_cnt |
                           csr_rd_data_couple),
       .i_core_csr_rd_data(csr_rd_data_core),
       .i_loop_csr_rd_data(csr_rd_data_fetch),
-      .o_csr_wr_spec     (csr_wr_spec),
-      .o_csr_wr          (csr_wr),
-      .o_trace_issue     (trace_issue[0]),
-      .o_trace_csr0      (trace_csr[0])
+      .o_csr_wr_spec(csr_wr_spec),
+      .o_csr_wr(csr_wr),
+      .o_trace_issue(trace_issue[0]),
+      .o_trace_csr0(trace_csr[0])
   );
 
   mvd_csr u_csr (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_issue         (issue),
-      .i_issue_pc      (di_pc),
-      .i_dec_trap_valid(dec_trap_valid),
-      .i_dec_trap_cause(dec_trap_cause),
-      .i_halt_op       (halt_stop),
-      .i_rti_commit    (rti_commit),
-      .o_block         (block),
-      .o_epc           (epc),
-      .i_csr_rd_addr   (csr_rd_addr),
-      .o_csr_rd_data   (csr_rd_data_core),
-      .i_csr_wr        (csr_wr),
-      .i_next_pc       (next_pc),
-      .o_start         (fetch_start),
-      .o_stop          (fetch_stop),
-      .o_entry_valid   (entry_valid),
-      .o_entry_pc      (entry_pc),
-      .o_restore       (restore),
-      .o_kill          (kill),
-      .i_trap_su       (trap_su),
-      .i_trap_vmem     (trap_vmem),
-      .i_run_req       (run_req),
-      .i_step_req      (step_req),
-      .i_halt_req      (dbg_halt_req),
-      .i_break_req     (break_req),
-      .i_watch_req     (watch_req),
-      .i_trap_halt     (trap_halt),
-      .o_halted        (o_halted),
-      .o_running       (running),
-      .o_halt_pc_valid (halt_pc_valid),
-      .o_halt_pc       (halt_pc),
-      .o_trap_valid    (trap_valid),
-      .o_trap_cause    (trap_cause),
-      .o_trap_pc       (trap_pc),
-      .o_trap_tval     (trap_tval),
-      .o_active        (core_active),
-      .o_window        (core_window),
-      .o_precise       (precise_trap),
-      .i_irq_req       (irq_req),
-      .i_irq_line      (irq_line),
-      .o_irq_ack       (irq_ack),
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_issue             (issue),
+      .i_issue_pc          (di_pc),
+      .i_dec_trap_valid    (dec_trap_valid),
+      .i_dec_trap_cause    (dec_trap_cause),
+      .i_halt_op           (halt_stop),
+      .i_rti_commit        (rti_commit),
+      .o_block             (block),
+      .o_epc               (epc),
+      .i_csr_rd_addr       (csr_rd_addr),
+      .o_csr_rd_data       (csr_rd_data_core),
+      .i_csr_wr            (csr_wr),
+      .i_next_pc           (next_pc),
+      .o_start             (fetch_start),
+      .o_stop              (fetch_stop),
+      .o_entry_valid       (entry_valid),
+      .o_entry_pc          (entry_pc),
+      .o_restore           (restore),
+      .o_kill              (kill),
+      .i_trap_su           (trap_su),
+      .i_trap_vmem         (trap_vmem),
+      .i_run_req           (run_req),
+      .i_step_req          (step_req),
+      .i_halt_req          (dbg_halt_req),
+      .i_break_req         (break_req),
+      .i_watch_req         (watch_req),
+      .i_trap_halt         (trap_halt),
+      .o_halted            (o_halted),
+      .o_running           (running),
+      .o_halt_pc_valid     (halt_pc_valid),
+      .o_halt_pc           (halt_pc),
+      .o_trap_valid        (trap_valid),
+      .o_trap_cause        (trap_cause),
+      .o_trap_pc           (trap_pc),
+      .o_trap_tval         (trap_tval),
+      .o_active            (core_active),
+      .o_window            (core_window),
+      .o_precise           (precise_trap),
+      .i_irq_req           (irq_req),
+      .i_irq_line          (irq_line),
+      .o_irq_ack           (irq_ack),
       .i_seq_dec_trap_valid(seq_dec_trap_valid),
       .i_seq_dec_trap_cause(seq_dec_trap_cause),
       .i_vec_issue         (vec_issue.valid || seq_vec.valid),
@@ -572,17 +572,17 @@ module mvd_top
     hold_cause[HOLD_DEBUG] = o_halted;
   end
 
-  assign seq_issue = trace_issue[1].valid;
+  assign seq_issue                 = trace_issue[1].valid;
 
   // Kernel packets read their .vs operands through the V0 and V1 ports, which
   // SU packets leave unused in loose mode
-  assign seq_rd_data[0] = rd_data[2];
-  assign seq_rd_data[1] = rd_data[3];
+  assign seq_rd_data[0]            = rd_data[2];
+  assign seq_rd_data[1]            = rd_data[3];
 
   // A bpop reaches the VAGU as a CSR write. It takes the VAGU's write port in
   // its cycle, where a csrw of a VAGU register by the SU is a program error.
-  assign vmem_csr_wr_spec = bpop_wr_spec.valid ? bpop_wr_spec : csr_wr_spec;
-  assign vmem_csr_wr      = bpop_wr.valid ? bpop_wr : csr_wr;
+  assign vmem_csr_wr_spec          = bpop_wr_spec.valid ? bpop_wr_spec : csr_wr_spec;
+  assign vmem_csr_wr               = bpop_wr.valid ? bpop_wr : csr_wr;
   assign trace_csr[TRACE_CSR_BPOP] = bpop_wr;
 
   // ===========================================================================
