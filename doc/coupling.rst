@@ -167,10 +167,10 @@ table at the end of cycle *g* + 2 of its last packet, so it is resident from
 queued in cycle *g* + 2 (section 3.2) or is accepted in that cycle. Such a
 request can be waiting, being copied, or have all of its packets read with one
 still on its way into the I-Buff. A refused kernel becomes resident only through
-a later copy of its own. With four descriptors held, the oldest leaves. When a
-request is accepted, every table entry that it overlaps leaves at the end of
-that cycle. Two kernels overlap when they share an I-Buff entry, counted modulo
-128.
+a later copy of its own. When a descriptor enters with four held, the oldest
+leaves, and a refused descriptor removes no entry. When a request is accepted,
+every table entry that it overlaps leaves at the end of that cycle. Two kernels
+overlap when they share an I-Buff entry, counted modulo 128.
 
 As an example, a kernel K (start 0x106, 3 packets) is read in cycles 2 to 4,
 and an ``ibpf`` of (0x106, 1 packet) is accepted in cycle 4 and read in cycle 5.

@@ -243,3 +243,80 @@ datasheet, section 9, and the Interface, section 4.2. The beat addresses of
 WRAP bursts of 2, 4, 8 and 16 beats at every aligned start, of narrow unaligned
 FIXED bursts and of INCR bursts across a region boundary follow from the
 Interface, section 3.1.
+
+6 Review of the Resident Table and Rti Rules
+============================================
+
+The rules on when a prefetch request counts as queued, when a descriptor enters
+or is refused by the resident table, and the rule that an ``rti`` issues with
+IE clear had the same review. It read the Coupling Control datasheet (sections
+3.2 and 3.4, and for context the rest of it), the Programming Model (section
+6.2, and for context sections 4, 5 and 7), the Front End datasheet (sections
+2.1, 4.1 and 4.2), the Trigger and Interrupt Unit datasheet (sections 3 and
+4.1), the Interface (section 2.3 and the breakpoint rules) and the Verification
+document (section 12.7). The RTL and the reference model were not read. The
+test list was read only to fill the coverage column. The findings are listed in
+the following table.
+
+===  ==============================================  ========  ==================================================  ==================================
+#    Failing case                                    Severity  Fix or outcome                                      Coverage
+===  ==============================================  ========  ==================================================  ==================================
+1    A handler arms a trigger whose kernel T         high      Open: whether a trigger prefetch at the head that   none yet
+     overlaps the suspended kernel R while other               overlaps a resumed kernel still waiting for its
+     requests are queued, so T's acceptance removes            copy is dropped as for a suspended kernel, and
+     R from the table and T is not yet at the head             whether the sequencer requests its kernel again
+     at the ``rti``. R's own request queues behind             after the copy is refused (the Coupling Control,
+     T. Likewise, T accepted after R's request                 sections 3.2, 3.3 and 6.3).
+     after ``rti`` is still queued when R lands, so
+     R is refused. In both cases T reaches the head
+     while R is running and waiting for its copy,
+     waits there until R ends, and R never becomes
+     resident. Nothing traps.
+2    A handler clears IE with a ``csrw`` in cycle    medium    The Programming Model, section 6.2, now says that   none yet
+     *c* and issues ``rti`` in *c* + 1. In program             the ``csrw`` that clears IE takes effect at its
+     order IE is clear, but a line requested from              commit point and must issue 4 or more cycles
+     *c* + 2 still sees IE set, and its entry is               before the ``rti``.
+     taken at the end of *c* + 4, before the
+     ``rti`` commits in *c* + 5.
+3    A handler that has set IE restores EPC,         low       Section 6.2 now says that the clear of IE must      none yet
+     ESTATUS and ESEQ and then clears IE before its            precede the restore of EPC, ESTATUS and ESEQ.
+     ``rti``. A line taken between the restore and
+     the clear overwrites them, so the outer
+     ``rti`` returns into its own handler with the
+     nested state.
+4    The table holds four descriptors when a         low       The Coupling Control, section 3.4, now says that    none yet
+     kernel's last packet lands under an                       the oldest leaves when a descriptor enters with
+     overlapping queued request. Section 3.4 said              four held, and that a refused descriptor removes
+     that with four held the oldest leaves, so the             no entry.
+     oldest could leave although the kernel is
+     refused.
+5    The table holds four descriptors when a kernel  low       Open: whether an entry that leaves by overlap in    none yet
+     lands in *g* + 2 and a request accepted in the            the landing cycle makes room for the entering
+     same cycle overlaps another entry, which                  descriptor.
+     leaves at the end of that cycle. Whether the
+     oldest entry also leaves, which decides its
+     residency from *g* + 3, is not stated.
+6    The Programming Model, section 5.2, said that   low       Section 5.2 now names the exception and says that   ``couple_resident_landing``,
+     a kernel becomes resident 3 cycles after the              a refused kernel becomes resident only through a    ``couple_resident_alias``
+     read of its last packet, which the refusal of             later copy of its own.
+     the Coupling Control, section 3.4, contradicts
+     for the kernel K of its example.
+===  ==============================================  ========  ==================================================  ==================================
+
+The following cases were worked through with no finding. The example of the
+Coupling Control, section 3.4, gives the stated cycles. A held ``start_l`` whose
+kernel is refused finds it neither resident nor queued from *g* + 3, so it
+presents its request again (section 2.2) and does not hold for ever. Its new
+copy refuses a later overlapping request in turn. A trigger whose kernel is
+refused or still queued when it falls due is late, because a trigger start
+needs a resident kernel. Of two overlapping requests of one kernel back to
+back, the first is refused and the second enters, and a ``start_l`` or trigger
+prefetch of a queued kernel presents no request. A request accepted in *g* + 2
+that does not overlap the landing kernel leaves it alone. An ``ibpf`` over the
+suspended kernel or over a resumed kernel waiting for its copy is a
+KERNEL_OVERWRITE decode trap, so only a trigger prefetch can be queued over a
+kernel that must be copied again after ``rti``. No two table entries can
+overlap. A debug halt or step between the clear of IE and the ``rti`` lets the
+``csrw`` commit before ``o_halted``, so the ``rti`` issues after RUN or STEP
+with IE clear. The figure of 4 cycles agrees with the Front End, section 4.2,
+which forwards a ``csrw`` to IE for interrupt acceptance in its commit cycle.

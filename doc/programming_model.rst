@@ -220,8 +220,11 @@ dropped. The prefetch engine reads one packet per cycle in the IMEM blocks that
 fetch does not read in that cycle. Fetch reads a block only for a packet that it
 has not read yet, so while the SU is held it leaves the IMEM to the engine after
 the first held cycle. A kernel becomes resident 3 cycles after the read of its
-last packet. The exact timing is given in the Meilen-VDSP Coupling Control
-datasheet, section 3. An AXI write to the IMEM does not update the I-Buff.
+last packet, unless another request that overlaps it is queued or accepted when
+that packet lands. The kernel is then refused and becomes resident only
+through a later copy of its own. The exact timing is given in the Meilen-VDSP
+Coupling Control datasheet, section 3. An AXI write to the IMEM does not update
+the I-Buff.
 
 5.3 Start_L, Wait and holds
 ---------------------------
@@ -342,7 +345,10 @@ An ``rti`` must issue with STATUS.IE clear, so a handler that has set IE clears
 it again before its ``rti``. This is because a line taken between the issue and
 the commit of the ``rti`` writes ESTATUS before the ``rti`` copies it into
 STATUS, and the new handler would then run with IE set and HANDLER clear. The
-reference model reports an ``rti`` issued with IE set as a program error.
+``csrw`` that clears IE takes effect at its commit point (section 4.3), so it
+must issue 4 or more cycles before the ``rti``. It must also precede the restore
+of EPC, ESTATUS and ESEQ, because a line taken after the restore overwrites them.
+The reference model reports an ``rti`` issued with IE set as a program error.
 
 The kernel resumes when ESTATUS.MODE is loose and the valid bit of ESEQ is set.
 Its resume packet then issues 3 cycles after ``rti``, together with the SU's
