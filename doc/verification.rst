@@ -1341,26 +1341,27 @@ points and their state are listed in the Test Plan, section 3.
 13.5 Results
 ------------
 
-The figures of the following table were measured with ``make coverage`` over
-the 80 programs and the 22 unit bench tests that run in Verilator. The
-targets are 90% of lines and 90% of branches over the core.
+The figures of the following table were measured with ``make coverage`` after
+``make test`` in a clean clone, over the 83 programs and the unit bench tests
+that run in Verilator. The targets are 90% of lines and 90% of branches over
+the core.
 
 ========  ========================  ========================
 Unit      Lines                     Branches
 ========  ========================  ========================
-common    48 of 48, 100%            30 of 30, 100%
-couple    306 of 306, 100%          108 of 108, 100%
-dma       625 of 625, 100%          204 of 204, 100%
-fe        512 of 580, 88.3%         206 of 208, 99.0%
-lane      665 of 665, 100%          184 of 184, 100%
+common    62 of 62, 100%            38 of 38, 100%
+couple    320 of 320, 100%          112 of 112, 100%
+dma       692 of 693, 99.9%         210 of 210, 100%
+fe        544 of 612, 88.9%         212 of 214, 99.1%
+lane      681 of 681, 100%          194 of 194, 100%
 mmrf      110 of 110, 100%          36 of 36, 100%
 shuf      110 of 110, 100%          46 of 46, 100%
-su        616 of 616, 100%          68 of 68, 100%
-sys       606 of 606, 100%          189 of 192, 98.4%
-tiu       188 of 208, 90.4%         54 of 54, 100%
+su        617 of 617, 100%          68 of 68, 100%
+sys       566 of 566, 100%          181 of 182, 99.5%
+tiu       207 of 227, 91.2%         72 of 72, 100%
 top       5 of 5, 100%              4 of 4, 100%
-vmem      322 of 323, 99.7%         100 of 100, 100%
-core      4,113 of 4,202, 97.9%     1,229 of 1,234, 99.6%
+vmem      332 of 333, 99.7%         104 of 104, 100%
+core      4,246 of 4,336, 97.9%     1,277 of 1,280, 99.8%
 ========  ========================  ========================
 
 All 429 cover point bins are hit. Most of the points left unhit are points
@@ -1369,9 +1370,9 @@ A case item or an ``if`` whose body is a ``return`` of a function reads 0
 however often it runs, which accounts for 67 lines of the legality functions
 of ``mvd_decode`` and the ``return`` branches of ``mvd_loop_ctl`` (2) and
 ``mvd_axi_sub`` (2). The word map of ``mvd_tiu`` (20 lines) is a constant
-function evaluated at elaboration. The MODE item of the VAGU register write
-(``mvd_vagu.sv`` line 189) reads 0, although VA_MODE writes take effect in
-``vmem_vagu`` and ``cov_vector_forms``, whose results match the model. These
-points are reported as unhit and not excluded. The remaining holes are a
-``csrr`` of CYCLE_HI, which the model cannot check, and an APB write of CTRL
-with byte strobe 0 clear.
+function evaluated at elaboration. These points are reported as unhit and
+not excluded. The empty default of the field case of the VAGU register write
+(``mvd_vagu.sv`` line 195) is not reached. The remaining holes are a
+``csrr`` of CYCLE_HI, which the model cannot check, an APB write of CTRL
+with byte strobe 0 clear, and a ``csrr`` in the commit cycle of a ``csrw`` to
+a DMA register other than CTRL and STATUS (``mvd_dma_regs.sv`` line 173).
