@@ -30,8 +30,10 @@ MODEL_BUILD_DIR ?= $(BUILD_DIR)
 MODEL_BIN        = $(MODEL_BUILD_DIR)/model/mvd_model
 
 # A program runs for a few seconds in Verilator, while the generated code of
-# the core takes minutes to compile at Verilator's -Os, so it takes -O1
-DV_VERILATOR_OPT ?= -O1
+# the core takes many minutes to compile. With the coverage counters one
+# evaluation function holds over half a million lines, which took 97 s to
+# compile at -O0 and more than 6 minutes at -O1, so the build takes -O0.
+DV_VERILATOR_OPT ?= -O0
 
 # ------------------------------------------------------------------------------
 # Builds
