@@ -147,7 +147,7 @@ that measured it.
 | Mutants (54 one-line faults, 27 in control logic) | 54 killed, none waived | `make mutants-ci` |
 | Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +57 ps, 953,726 cells, 244 macros, 607,191 um2 | `make synth` |
 | Lint (Verilator `-Wall`, slang, format) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
-| `bash .ci/run` on a clean clone, 8 cores | 41 minutes, of which the test step took 32 | `.ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | 489 passed, 0 failed in 32 minutes, of which the test step took 24 | `.ci/run` |
 
 Each proof's property also runs as an assertion in every top-level simulation.
 
@@ -184,12 +184,11 @@ change of their CSR read in the commit cycle of a write.
 Each line below is a missed target, a step not finished, a check not run, or a
 weakness that a test, a probe or reasoning found.
 
-- `bash .ci/run` took 41 minutes on 8 cores, above the aim of 30, and its
-  test step 32 minutes, above the aim of about 10. The longest single job is
+- `bash .ci/run` took 32 minutes on 8 cores, above the aim of 30, and its
+  test step 24 minutes, above the aim of about 10. The longest single job is
   the Verilator build of the system testbench with line, branch and cover
-  point counting, which took about 31 minutes beside the other jobs. On a
-  machine with 2 cores the run is expected to take well over an hour; this
-  was not measured.
+  point counting (about 11 minutes beside the other jobs, at -O0). The run on
+  a machine with 2 cores was not measured and will take well over an hour.
 - `make pnr` is not finished, so release 1.0 is not stated. Eight of the
   fifteen units of `syn/pnr/units.mk` were laid out to the end at both
   corners with the routed netlist proved equal to the RTL. `mvd_fetch` missed
