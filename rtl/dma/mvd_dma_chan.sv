@@ -200,38 +200,38 @@ module mvd_dma_chan
 
   always_ff @(posedge i_clk) begin
     if (state_r == CHECK) begin
-      src_frame_r   <= i_desc.src;
-      dst_frame_r   <= i_desc.dst;
-      src_row_r     <= i_desc.src;
-      dst_row_r     <= i_desc.dst;
-      src_cur_r     <= i_desc.src;
-      dst_cur_r     <= i_desc.dst;
-      row_left_r    <= acnt_beats;
-      rows_left_r   <= i_desc.bcnt;
-      frames_left_r <= i_desc.ccnt;
+      src_frame_r <= i_desc.src;
+      dst_frame_r <= i_desc.dst;
+      src_row_r   <= i_desc.src;
+      dst_row_r   <= i_desc.dst;
+      src_cur_r   <= i_desc.src;
+      dst_cur_r   <= i_desc.dst;
     end else if (advance) begin
       if (!row_end) begin
-        src_cur_r  <= src_step;
-        dst_cur_r  <= dst_step;
-        row_left_r <= row_left_nxt;
+        src_cur_r <= src_step;
+        dst_cur_r <= dst_step;
       end else if (!frame_end) begin
-        src_row_r   <= src_next_row;
-        dst_row_r   <= dst_next_row;
-        src_cur_r   <= src_next_row;
-        dst_cur_r   <= dst_next_row;
-        row_left_r  <= acnt_beats;
-        rows_left_r <= rows_left_r - 1'b1;
+        src_row_r <= src_next_row;
+        dst_row_r <= dst_next_row;
+        src_cur_r <= src_next_row;
+        dst_cur_r <= dst_next_row;
       end else begin
-        src_frame_r   <= src_next_frame;
-        dst_frame_r   <= dst_next_frame;
-        src_row_r     <= src_next_frame;
-        dst_row_r     <= dst_next_frame;
-        src_cur_r     <= src_next_frame;
-        dst_cur_r     <= dst_next_frame;
-        row_left_r    <= acnt_beats;
-        rows_left_r   <= i_desc.bcnt;
-        frames_left_r <= frames_left_r - 1'b1;
+        src_frame_r <= src_next_frame;
+        dst_frame_r <= dst_next_frame;
+        src_row_r   <= src_next_frame;
+        dst_row_r   <= dst_next_frame;
+        src_cur_r   <= src_next_frame;
+        dst_cur_r   <= dst_next_frame;
       end
+    end
+  end
+
+  // The counts take the values that the length lookahead already formed
+  always_ff @(posedge i_clk) begin
+    if (state_r == CHECK || advance) begin
+      row_left_r    <= row_left_nxt;
+      rows_left_r   <= rows_left_nxt;
+      frames_left_r <= frames_left_nxt;
     end
   end
 
