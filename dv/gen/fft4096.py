@@ -25,15 +25,23 @@ PART = int(round(32767 * 10 ** (LEVEL_DBFS / 20) / math.sqrt(2)))
 # Memory map
 # =============================================================================
 
-# Core VMEM addresses, 16 KiB aligned as the bit-reverse pointers need
+# Core VMEM addresses, 16 KiB aligned as the bit-reverse pointers need. The
+# flow is drawn for these buffers, and a program moves them with its words.
 DATA          = 0x00000
 SCRATCH       = 0x20000
 TABLE_B       = 0x04000
 TABLE_A       = 0x24000
+HALF          = 0x20000
+
+# Stage 4 twiddles at the same offset in both halves. Its first-layer table
+# must lie in the scratch half and its second-layer table in the data half.
+TURN_A        = 0x09800
+TURN_B        = 0x09C80
 AXI_VMEM      = 0x40000
 AXI_DMEM      = 0x10000
 BEXP_WORD     = 0x0000
 KERNEL_ORG    = 0x100
+BCQ_WORDS     = 16
 BUFFER_BYTES  = POINTS * 4
 BACKGROUND    = [(0x18000, 0x19000), (0x38000, 0x39000)]
 
@@ -108,6 +116,8 @@ class Flow:
                               for v in range(VECTORS)]}
         self.tables_a = [[0] * LANES]
         self.tables_b = []
+        self.turn_a = []
+        self.turn_b = []
         self.loads = []
         self.stores = []
         self.natural = []
@@ -203,8 +213,10 @@ class Flow:
             table_b.append(words_b)
 
         zero = [0] * LANES
-        self.tables_a += table_a + [zero]
-        self.tables_b += table_b + [zero]
+        self.turn_a = table_a + [zero]
+        self.turn_b = table_b + [zero]
+        self.resume_a = len(self.tables_a)
+        self.resume_b = len(self.tables_b)
         self.labels[target] = result
         self.loads.append(source)
         self.stores.append(bitrev_back(target, 4))
@@ -376,15 +388,17 @@ def kernel_packets():
     add([])
     add([], "stage_end")
 
-    # Stage 4 through the MMRF
+    # Stage 4 through the MMRF, with twiddle tables of its own
+    add(["bpop va2"])
+    add(["bpop va3"])
     add(["loop lp1, %d, turn, turn_end" % WINDOWS])
     body = turning_body()
     for index, ops in enumerate(body):
         label = "turn" if index == 0 else ("turn_end" if index == len(body) - 1 else None)
         add(ops, label)
     add(["vbfp.red0", "bpop va0"])
-    add([])
-    add([])
+    add(["bpop va2"])
+    add(["bpop va3"])
 
     # Stage 5
     add(["loop lp1, %d, last, last_end" % (PASSES // BODY_PASSES)])
@@ -394,6 +408,39 @@ def kernel_packets():
         add(ops, label)
     add(plain_tail(LAST_STORES)[:1])
     return packets, labels
+
+
+# =============================================================================
+# Pointer words
+# =============================================================================
+
+def buffer_word(word, data, scratch):
+    """A word of the drawn flow moved to other buffers. It keeps its offset
+    from its own buffer, modulo the half."""
+    base, origin = (scratch, SCRATCH) if word & HALF else (data, DATA)
+    return (base & HALF) | ((base + word - origin) & (HALF - 1))
+
+
+def call_words(flow, data, scratch, table_a, table_b, turn_a, turn_b):
+    """The BCQ words of one call, in the order the kernel pops them. The data
+    and scratch buffers lie in different halves, either way round."""
+    for buffer in (data, scratch):
+        if buffer % BUFFER_BYTES:
+            raise RuntimeError("kb_fft buffer 0x%05x is not 16 KiB aligned" % buffer)
+    if (data ^ scratch) & HALF == 0:
+        raise RuntimeError("kb_fft buffers 0x%05x and 0x%05x share a half" % (data, scratch))
+    if (table_a ^ table_b) & HALF == 0:
+        raise RuntimeError("kb_fft tables 0x%05x and 0x%05x share a half" % (table_a, table_b))
+    if (turn_a ^ scratch) & HALF or (turn_b ^ data) & HALF:
+        raise RuntimeError("stage 4 tables 0x%05x and 0x%05x are in the wrong halves"
+                           % (turn_a, turn_b))
+    words = [flow.loads[0], flow.stores[0]] + flow.natural
+    for stage in range(1, 5):
+        words += [flow.loads[stage], flow.stores[stage]]
+    words = [buffer_word(word, data, scratch) for word in words]
+    words += [turn_b, turn_a, buffer_word(flow.loads[5], data, scratch),
+              table_b + VECTOR * flow.resume_b, table_a + VECTOR * flow.resume_a]
+    return words
 
 
 # =============================================================================
@@ -414,11 +461,23 @@ def load_constant(register, value):
     return lines
 
 
-def check_layout(flow):
+def placement(data_half):
+    """Buffers and tables of the benchmark with its data in the given half.
+    The scratch takes the other half, and the plain-stage tables stay put."""
+    data = DATA if data_half == 0 else SCRATCH
+    scratch = SCRATCH if data_half == 0 else DATA
+    return {"data": data, "scratch": scratch, "table_a": TABLE_A, "table_b": TABLE_B,
+            "turn_a": (scratch & HALF) | TURN_A, "turn_b": (data & HALF) | TURN_B}
+
+
+def check_layout(flow, where):
     """Tables stay clear of the buffers and of the background DMA regions."""
-    spans = [(DATA, DATA + BUFFER_BYTES), (SCRATCH, SCRATCH + BUFFER_BYTES),
+    spans = [(where["data"], where["data"] + BUFFER_BYTES),
+             (where["scratch"], where["scratch"] + BUFFER_BYTES),
              (TABLE_A, TABLE_A + VECTOR * len(flow.tables_a)),
-             (TABLE_B, TABLE_B + VECTOR * len(flow.tables_b))]
+             (TABLE_B, TABLE_B + VECTOR * len(flow.tables_b)),
+             (where["turn_a"], where["turn_a"] + VECTOR * len(flow.turn_a)),
+             (where["turn_b"], where["turn_b"] + VECTOR * len(flow.turn_b))]
     for start, end in spans:
         for other_start, other_end in spans + BACKGROUND:
             if (start, end) != (other_start, other_end) and start < other_end \
@@ -428,16 +487,18 @@ def check_layout(flow):
             raise RuntimeError("region 0x%05x leaves its half" % start)
 
 
-def program_text(seed):
+def program_text(seed, data_half=0, name="fft4096"):
     flow = build_flow()
-    check_layout(flow)
+    where = placement(data_half)
+    check_layout(flow, where)
     packets, labels = kernel_packets()
     if len(packets) > 128:
         raise RuntimeError("kb_fft holds %d packets" % len(packets))
 
     lines = [HEADER,
              "; " + "-" * 77,
-             "; fft4096.s : 4096-point FFT by the kb_fft kernel, VMEM to VMEM",
+             "; %s.s : 4096-point FFT by the kb_fft kernel, data in VMEM half %d"
+             % (name, data_half),
              "; " + "-" * 77,
              ""]
 
@@ -459,16 +520,18 @@ def program_text(seed):
     lines += load_constant(6, 7)
     lines += ["    csrw SC0, r5", "    csrw SC1, r5", "    csrw BEXP, r6", ""]
     lines.append("; pointer words of the stages")
-    words = [flow.loads[0], flow.stores[0]] + flow.natural
-    for stage in range(1, 5):
-        words += [flow.loads[stage], flow.stores[stage]]
-    words.append(flow.loads[5])
-    for word in words:
+    words = call_words(flow, where["data"], where["scratch"], TABLE_A, TABLE_B,
+                       where["turn_a"], where["turn_b"])
+    for word in words[:BCQ_WORDS]:
         lines += load_constant(7, word)
         lines.append("    bpush r7")
-    lines += ["",
-              "    start_l kb_fft, %d" % len(packets),
-              "    wait",
+    lines += ["", "    start_l kb_fft, %d" % len(packets)]
+
+    # The queue holds 16 words, and the kernel pops the first six at once
+    for word in words[BCQ_WORDS:]:
+        lines += load_constant(7, word)
+        lines.append("    bpush r7")
+    lines += ["    wait",
               "    csrr r8, BEXP",
               "    stw r8, [r0+%d]" % BEXP_WORD,
               "    halt",
@@ -485,7 +548,7 @@ def program_text(seed):
     lines.append("")
 
     lines.append("; input")
-    lines += data_lines(AXI_VMEM + DATA, [word_of(s) for s in qpsk(seed)])
+    lines += data_lines(AXI_VMEM + where["data"], [word_of(s) for s in qpsk(seed)])
     lines.append("")
     lines.append("; second-layer twiddles in the order of loading")
     lines += data_lines(AXI_VMEM + TABLE_B, [w for vector in flow.tables_b for w in vector])
@@ -493,7 +556,11 @@ def program_text(seed):
     lines.append("; one zero vector, then the first-layer twiddles")
     lines += data_lines(AXI_VMEM + TABLE_A, [w for vector in flow.tables_a for w in vector])
     lines.append("")
-    lines.append(".check 0x%05x 0x%x" % (AXI_VMEM + DATA, BUFFER_BYTES))
+    lines.append("; stage 4 twiddles, each layer in its own half")
+    lines += data_lines(AXI_VMEM + where["turn_a"], [w for vector in flow.turn_a for w in vector])
+    lines += data_lines(AXI_VMEM + where["turn_b"], [w for vector in flow.turn_b for w in vector])
+    lines.append("")
+    lines.append(".check 0x%05x 0x%x" % (AXI_VMEM + where["data"], BUFFER_BYTES))
     lines.append(".check 0x%05x 8" % (AXI_DMEM + BEXP_WORD))
     return "\n".join(lines) + "\n", len(packets)
 
@@ -501,10 +568,12 @@ def program_text(seed):
 def main():
     parser = argparse.ArgumentParser(description="write the 4096-point FFT program")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--data-half", type=int, choices=(0, 1), default=0)
     parser.add_argument("-o", "--output", default=os.path.join(
         os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", "fft4096.s"))
     args = parser.parse_args()
-    text, packets = program_text(args.seed)
+    name = os.path.splitext(os.path.basename(args.output))[0]
+    text, packets = program_text(args.seed, args.data_half, name)
     with open(args.output, "w") as out:
         out.write(text)
     print("%s: kb_fft holds %d packets" % (os.path.normpath(args.output), packets))

@@ -36,16 +36,17 @@ def program(mode, fft):
     code += ["; waits while the next symbol is still on its way",
              "vmov.w v28, r0", "early_wait: wait"]
     code += ["; pointer words and entry values of the FFT"]
-    code += fft.pushes(LAYOUT["symbol"], LAYOUT["scratch"]) + fft.entry()
+    before, after = fft.call_pushes(LAYOUT["symbol"], LAYOUT["scratch"])
+    code += before + fft.entry()
 
     first_qpsk, qpsk, first_qam, qam = CHUNK
     chunk = kernels.demap_chunk(symbol.PREVIOUS, first_qpsk, qpsk, first_qam, qam, offsets)
     if mode == "fft":
-        code += ["region: start_l kb_fft", "wait"]
+        code += ["region: start_l kb_fft"] + after + ["wait"]
     elif mode == "demap":
         code += ["region: nop"] + chunk
     else:
-        code += ["region: start_l kb_fft"] + chunk + ["wait"]
+        code += ["region: start_l kb_fft"] + after + chunk + ["wait"]
     if mode == "demap":
         code += ["region_end: halt"]
     else:
@@ -83,7 +84,8 @@ def main():
     parser.add_argument("-o", "--output-dir", default=os.path.join(
         os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases"))
     args = parser.parse_args()
-    fft = rx_fft.Fft(LAYOUT["table_a"], LAYOUT["table_b"])
+    fft = rx_fft.Fft(LAYOUT["table_a"], LAYOUT["table_b"], {1: LAYOUT["turn_a"]},
+                     {0: LAYOUT["turn_b"]})
     for mode, name in RUNS.items():
         with open(os.path.join(args.output_dir, name + ".s"), "w") as out:
             out.write(program(mode, fft))

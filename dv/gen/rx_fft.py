@@ -15,8 +15,7 @@ BITREV_MODE  = 3
 BITREV_STEP  = 0x2000
 FIRST_SCALE  = 1
 FIRST_BEXP   = 7
-BUFFER_ALIGN = 0x4000
-HALF         = 0x20000
+HALF         = fft4096.HALF
 
 # SU registers that hold the table addresses between calls
 TABLE_B_REG = "r41"
@@ -28,33 +27,33 @@ WORD_REG    = "r45"
 
 class Fft:
     """kb_fft with its tables. The transform of D is written back into D in
-    natural order, scaled by 2^-BEXP, with S as scratch."""
+    natural order, scaled by 2^-BEXP, with S as scratch in the other half.
+    A call takes the stage 4 first-layer table of its scratch half and the
+    second-layer table of its data half, given per half in turn_a and
+    turn_b."""
 
-    def __init__(self, table_a, table_b):
+    def __init__(self, table_a, table_b, turn_a, turn_b):
         self.flow = fft4096.build_flow()
         self.packets, self.labels = fft4096.kernel_packets()
         self.table_a = table_a
         self.table_b = table_b
+        self.turn_a = dict(turn_a)
+        self.turn_b = dict(turn_b)
+        for tables in (self.turn_a, self.turn_b):
+            for half, address in tables.items():
+                if address & HALF != half * HALF:
+                    raise RuntimeError("stage 4 table 0x%05x is not in half %d" % (address, half))
 
-        # BCQ words of the benchmark's buffers, in the order the kernel pops them
-        flow = self.flow
-        self.words = [flow.loads[0], flow.stores[0]] + flow.natural
-        for stage in range(1, 5):
-            self.words += [flow.loads[stage], flow.stores[stage]]
-        self.words.append(flow.loads[5])
-        if self.words != benchmark_words():
+        # The benchmark's words must come out of the same rule
+        where = fft4096.placement(0)
+        words = fft4096.call_words(self.flow, where["data"], where["scratch"], fft4096.TABLE_A,
+                                   fft4096.TABLE_B, where["turn_a"], where["turn_b"])
+        if words != benchmark_words():
             raise RuntimeError("kb_fft pointer words differ from the benchmark's")
 
     def pointer_words(self, data, scratch):
-        """The benchmark's words moved to other buffers. A word stays at its
-        offset from its own buffer, modulo the half."""
-        if data % BUFFER_ALIGN or scratch % BUFFER_ALIGN or data & HALF or not scratch & HALF:
-            raise RuntimeError("kb_fft buffers 0x%05x and 0x%05x are misplaced" % (data, scratch))
-        words = []
-        for word in self.words:
-            base, origin = (scratch, fft4096.SCRATCH) if word & HALF else (data, fft4096.DATA)
-            words.append((base & HALF) | ((base + word - origin) & (HALF - 1)))
-        return words
+        return fft4096.call_words(self.flow, data, scratch, self.table_a, self.table_b,
+                                  self.turn_a[scratch >> 17], self.turn_b[data >> 17])
 
     def kernel(self, name="kb_fft"):
         lines = [".kernel %s" % name]
@@ -73,15 +72,26 @@ class Fft:
     def count(self):
         return len(self.packets)
 
+    def turn_regions(self):
+        """Stage 4 tables as (address, words), every copy."""
+        words_a = [w for vector in self.flow.turn_a for w in vector]
+        words_b = [w for vector in self.flow.turn_b for w in vector]
+        return [(address, words_a) for address in self.turn_a.values()] + \
+            [(address, words_b) for address in self.turn_b.values()]
+
     def data(self, axi_vmem):
         words_b = [w for vector in self.flow.tables_b for w in vector]
         words_a = [w for vector in self.flow.tables_a for w in vector]
-        return (fft4096.data_lines(axi_vmem + self.table_b, words_b) +
-                fft4096.data_lines(axi_vmem + self.table_a, words_a))
+        lines = (fft4096.data_lines(axi_vmem + self.table_b, words_b) +
+                 fft4096.data_lines(axi_vmem + self.table_a, words_a))
+        for address, words in self.turn_regions():
+            lines += fft4096.data_lines(axi_vmem + address, words)
+        return lines
 
     def regions(self):
         return [(self.table_b, 64 * len(self.flow.tables_b)),
-                (self.table_a, 64 * len(self.flow.tables_a))]
+                (self.table_a, 64 * len(self.flow.tables_a))] + \
+            [(address, 4 * len(words)) for address, words in self.turn_regions()]
 
     def constants(self):
         """SU set-up once per program: modes and steps, which the kernel
@@ -99,14 +109,20 @@ class Fft:
         lines += ["csrw SC1, %s" % ONE_REG]
         return lines
 
-    def pushes(self, data, scratch):
-        """The 15 pointer words of one call, pushed in order."""
+    def pushes(self, data, scratch, first=0, last=None):
+        """Pointer words first to last - 1 of one call, pushed in order."""
         lines = []
-        for word in self.pointer_words(data, scratch):
+        for word in self.pointer_words(data, scratch)[first:last]:
             lines.append("movi %s, 0x%x" % (WORD_REG, word & 0xFFFF))
             lines.append("movhi %s, 0x%x" % (WORD_REG, word >> 16))
             lines.append("bpush %s" % WORD_REG)
         return lines
+
+    def call_pushes(self, data, scratch):
+        """Pushes before start_l, which fill the queue, and pushes after it,
+        which the SU issues while the kernel pops its first words."""
+        return (self.pushes(data, scratch, 0, fft4096.BCQ_WORDS),
+                self.pushes(data, scratch, fft4096.BCQ_WORDS))
 
     def entry(self):
         """Tight-mode writes before every start_l: both table pointers, the

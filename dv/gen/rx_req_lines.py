@@ -32,6 +32,8 @@ FFT_DATA      = 0x10000
 FFT_SCRATCH   = 0x24000
 FFT_TABLE_B   = 0x19000
 FFT_TABLE_A   = 0x30000
+FFT_TURN_A    = 0x36000
+FFT_TURN_B    = 0x16000
 FFT_PACKETS   = 96
 EXPONENT      = 0x0100
 
@@ -68,11 +70,12 @@ def main():
              "vst.w [va1+192], v9", "wait"]
 
     # The kernel is kb_fft followed by NOP packets up to the count of the line
-    fft = rx_fft.Fft(FFT_TABLE_A, FFT_TABLE_B)
+    fft = rx_fft.Fft(FFT_TABLE_A, FFT_TABLE_B, {1: FFT_TURN_A}, {0: FFT_TURN_B})
     padded = fft.kernel()[:-1] + ["nop"] * (FFT_PACKETS - fft.count()) + [".endkernel"]
     code += ["; kb_fft as a 96-packet kernel"] + fft.constants()
-    code += fft.pushes(FFT_DATA, FFT_SCRATCH) + fft.entry()
-    code += ["start_l kb_fft, 96", "wait", "csrr r47, BEXP", "stw r47, [r0+0x%x]" % EXPONENT,
+    before, after = fft.call_pushes(FFT_DATA, FFT_SCRATCH)
+    code += before + fft.entry()
+    code += ["start_l kb_fft, 96"] + after + ["wait", "csrr r47, BEXP", "stw r47, [r0+0x%x]" % EXPONENT,
              "halt"]
 
     data = common_data(rx.PILOT_SEED + 5, pad=False)

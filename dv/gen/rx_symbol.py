@@ -28,6 +28,7 @@ NEXT_SEED     = 32
 LAYOUT = {
     "symbol":    0x00000,
     "table_b":   0x10000,
+    "turn_b":    0x15800,
     "weights":   0x16C00,
     "gains":     0x19000,
     "estimates": 0x1D010,
@@ -35,6 +36,7 @@ LAYOUT = {
     "scratch":   0x30000,
     "combined":  0x34000,
     "table_a":   0x39000,
+    "turn_a":    0x3E580,
     "pilots":    0x3EA00,
 }
 PILOT_PAD      = 0x100
@@ -89,13 +91,15 @@ def fft_call(fft, antenna, last, offsets):
     """Tight-mode entry writes, start_l, the demap chunk beside the kernel,
     the next call's pointer words once this call has popped most of its own,
     then wait and the exponent kept in the DMEM."""
-    code = fft.entry() + ["start_l kb_fft"]
+    _, after = fft.call_pushes(LAYOUT["symbol"] + 0x4000 * antenna, LAYOUT["scratch"])
+    code = fft.entry() + ["start_l kb_fft"] + after
     if last:
         code += ["trig.arm q0, 0x1_0000, kb_chest"]
     code += demap_chunk(antenna, offsets)
     if not last:
-        code += ["; pointer words of antenna %d" % (antenna + 1)]
-        code += fft.pushes(LAYOUT["symbol"] + 0x4000 * (antenna + 1), LAYOUT["scratch"])
+        before, _ = fft.call_pushes(LAYOUT["symbol"] + 0x4000 * (antenna + 1),
+                                    LAYOUT["scratch"])
+        code += ["; pointer words of antenna %d" % (antenna + 1)] + before
     code += ["wait", "csrr r47, BEXP", "stw r47, [%s+%d]" % (EXPONENT_BASE, 4 * antenna)]
     return code
 
@@ -140,7 +144,7 @@ def program(trigger_cycle, fft):
     code += ["; waits while the next symbol is still on its way",
              "vmov.w v28, r0", "early_wait: wait"]
     code += ["region: nop", "; pointer words of antenna 0"]
-    code += fft.pushes(LAYOUT["symbol"], LAYOUT["scratch"])
+    code += fft.call_pushes(LAYOUT["symbol"], LAYOUT["scratch"])[0]
     for antenna in range(rx.ANTENNAS):
         code += ["; FFT of antenna %d" % antenna] + fft_call(fft, antenna, antenna == 3, offsets)
     code += ["; estimation started by the trigger"] + kernels.csr_lines(
@@ -228,7 +232,8 @@ def main():
     parser.add_argument("--model", default=os.environ.get(
         "MVD_MODEL", os.path.join(ROOT, "build", "model", "mvd_model")))
     args = parser.parse_args()
-    fft = rx_fft.Fft(LAYOUT["table_a"], LAYOUT["table_b"])
+    fft = rx_fft.Fft(LAYOUT["table_a"], LAYOUT["table_b"], {1: LAYOUT["turn_a"]},
+                     {0: LAYOUT["turn_b"]})
     check_layout(fft)
 
     # The trigger must find kb_chest resident and the SU released, so it is

@@ -124,7 +124,8 @@ def check_timing(load_path, image_path, name):
 
 def kernel_spans(events, symbols):
     """First and last packet of each kernel, the four FFTs together."""
-    bounds = {"kb_fft": (symbols["kb_fft"], 90), "kb_chest": (symbols["kb_chest"], 128),
+    fft_packets = len(program.rx_fft.fft4096.kernel_packets()[0])
+    bounds = {"kb_fft": (symbols["kb_fft"], fft_packets), "kb_chest": (symbols["kb_chest"], 128),
               "kb_eq": (symbols["kb_eq"], 128)}
     order = sorted(bounds, key=lambda kernel: bounds[kernel][0])
     spans = {}
