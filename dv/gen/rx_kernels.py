@@ -21,6 +21,12 @@ def half(address):
     return (address >> 17) & 1
 
 
+def halves(layouts, key):
+    """Half of a region in every placement that a kernel serves."""
+    found = tuple(half(layout[key]) for layout in layouts)
+    return found[0] if len(set(found)) == 1 else found
+
+
 # =============================================================================
 # Tables in the load image
 # =============================================================================
@@ -82,14 +88,15 @@ def vagu(index, address, mode=LINEAR, step=0):
 # kb_chest: least squares at the pilots
 # =============================================================================
 
-def chest_kernel(layout, name="kb_chest"):
+def chest_kernel(layout, name="kb_chest", placements=None):
     """Loads eight symbol vectors a pass into one 8x8 block row of the MMRF,
     two pilot rows of the four antennas, and reads column 0, which holds the
     pilot of each. A multiply by the conjugate pilots gives the estimates in
     the order of the table: row m holds antennas 0 to 3 of pilot m."""
-    y_half = half(layout["symbol"])
-    table_half = half(layout["pilots"])
-    out_half = half(layout["estimates"])
+    layouts = placements or [layout]
+    y_half = halves(layouts, "symbol")
+    table_half = halves(layouts, "pilots")
+    out_half = halves(layouts, "estimates")
     ops = []
     for row in range(8):
         antenna = row % 4
@@ -137,14 +144,16 @@ def chest_setup(layout):
 # kb_eq: interpolation and maximum-ratio combining
 # =============================================================================
 
-def eq_kernel(layout, name="kb_eq"):
+def eq_kernel(layout, name="kb_eq", placements=None):
     """Per vector of 16 subcarriers and antenna, the two neighbouring pilot
     estimates are broadcast, the response is interpolated between them, and
     the combiner accumulates conj(H) Y and |H|^2. The estimate of the next
     pilot is kept for the next vector, whose first pilot it is."""
-    y_half = half(layout["symbol"])
-    table_half = half(layout["estimates"])
-    out_half = half(layout["combined"])
+    layouts = placements or [layout]
+    y_half = halves(layouts, "symbol")
+    table_half = halves(layouts, "estimates")
+    z_half = halves(layouts, "combined")
+    g_half = halves(layouts, "gains")
     ops = [Op("vl", "vld.w {d}, [va4]+", dest="row", srcs=[("@va4", 1)], lat=6,
               half=table_half, tokens=["@va4"], when=lambda n, count: n >= -1)]
     for antenna in range(rx.ANTENNAS):
@@ -170,13 +179,13 @@ def eq_kernel(layout, name="kb_eq"):
                       chain=not first, chain_lat=1))
     ops.append(Op("v", "vacc.rd {d}, {0}, %d" % rx.COMBINE_SHIFT, dest="zout", srcs=["z"], lat=4))
     ops.append(Op("v", "vacc.rd {d}, {0}, %d" % rx.COMBINE_SHIFT, dest="gout", srcs=["g"], lat=4))
-    ops.append(Op("vl", "vst.w [va5]+, {0}", srcs=["zout", ("@va5", 1)], half=out_half,
+    ops.append(Op("vl", "vst.w [va5]+, {0}", srcs=["zout", ("@va5", 1)], half=z_half,
                   tokens=["@va5"]))
-    ops.append(Op("vl", "vst.w [va6]+, {0}", srcs=["gout", ("@va6", 1)], half=out_half,
+    ops.append(Op("vl", "vst.w [va6]+, {0}", srcs=["gout", ("@va6", 1)], half=g_half,
                   tokens=["@va6"]))
     classes = {"z": "acc", "g": "acc"}
     setup = [Op("vl", "vld.w {d}, [va7+0]".replace("{d}", "v31"), dest="weights", lat=6,
-                half=half(layout["weights"]))]
+                half=halves(layouts, "weights"))]
     # One spare V slot a pass keeps the loop short enough for the I-Buff
     loop = Loop(ops, rx.POINTS // rx.LANES, first=-1, fixed={"weights": "v31"},
                 classes=classes, reserved=("v31",), setup=setup, ii_min=14)

@@ -37,7 +37,8 @@ class Op:
     lat:   cycles until readers may issue
     chain: the op writes into the register of an earlier writer of dest
     chain_lat: cycles from this op to the next writer of the same chain
-    half:  VMEM half of a vector load or store
+    half:  VMEM half of a vector load or store, or a tuple of halves, one
+           for each placement of the buffers
     mmrf:  'w' for an MMRF write port use, 'r' for a read port use
     when:  predicate on the iteration index, default every iteration >= 0
     tokens: ordering names written with latency 1, such as a post-modified
@@ -87,7 +88,7 @@ class Table:
         if op.unit == "v":
             return self.v < 2
         if op.unit == "vl":
-            return self.vl < 2 and op.half not in self.halves
+            return self.vl < 2 and not any(clash(op.half, other) for other in self.halves)
         if op.unit == "s0":
             return self.s0 == 0 and self.s0 + self.s1 + self.s < 2
         if op.unit == "s1":
@@ -110,6 +111,15 @@ class Table:
             self.halves.add(op.half)
         else:
             setattr(self, op.unit, getattr(self, op.unit) + 1)
+
+
+def clash(first, second):
+    """Two VMEM accesses meet in one half. A half is a number, or a tuple
+    with the half of each placement that one kernel must serve."""
+    first = first if isinstance(first, tuple) else (first,)
+    second = second if isinstance(second, tuple) else (second,)
+    count = max(len(first), len(second))
+    return any(first[k % len(first)] == second[k % len(second)] for k in range(count))
 
 
 # =============================================================================

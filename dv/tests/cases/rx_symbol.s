@@ -922,9 +922,9 @@ kb_chest_end: vcmul v3, v1, v0 || vst.32.w [va5]+, v4 || vld.w v2, [va4]+
     vcadd v7, v15, v12 || vcadd v8, v16, v13
     vcadd v12, v17, v0 || vcadd v13, v18, v5
     vshuf.w v15, v14, tm20 || vshuf.w v16, v14, tm21
-    vshuf.w v17, v14, tm22 || vshuf.w v18, v14, tm23
-    vcmac.zero.conj acc1, v6, v7 || vcmac.zero.conj acc0, v7, v7 || loop lp0, 2, kb_eq_outer, kb_eq_end
-kb_eq_outer: vcmac.conj acc1, v9, v8 || vcmac.conj acc0, v8, v8
+    vshuf.w v17, v14, tm22 || vshuf.w v18, v14, tm23 || loop lp0, 2, kb_eq_outer, kb_eq_end
+kb_eq_outer: vcmac.zero.conj acc1, v6, v7 || vcmac.zero.conj acc0, v7, v7
+    vcmac.conj acc1, v9, v8 || vcmac.conj acc0, v8, v8
     vcsub v5, v15, v1 || vcsub v6, v16, v2 || vld.w v7, [va0]+
     vcsub v8, v17, v3 || vcsub v9, v18, v4 || vld.w v14, [va1]+
     vcmac.conj acc1, v10, v12 || vcmac.conj acc0, v12, v12 || vld.w v19, [va2]+
@@ -932,12 +932,12 @@ kb_eq_outer: vcmac.conj acc1, v9, v8 || vcmac.conj acc0, v8, v8
     vcmul v10, v5, v31 || vcmul v11, v6, v31 || vld.w v0, [va4]+
     vcmul v5, v8, v31 || vcmul v6, v9, v31
     nop
-    vacc.rd v8, acc1, 15 || vacc.rd v9, acc0, 15
+    vacc.rd v9, acc1, 15 || vacc.rd v8, acc0, 15
     vcadd v13, v1, v10 || vcadd v20, v2, v11
     vcadd v11, v3, v5 || vcadd v21, v4, v6
     vshuf.w v1, v0, tm20 || vshuf.w v2, v0, tm21
-    vshuf.w v3, v0, tm22 || vshuf.w v4, v0, tm23 || vst.w [va5]+, v8
-    vcmac.zero.conj acc1, v7, v13 || vcmac.zero.conj acc0, v13, v13 || vst.w [va6]+, v9
+    vshuf.w v3, v0, tm22 || vshuf.w v4, v0, tm23 || vst.w [va5]+, v9 || vst.w [va6]+, v8
+    vcmac.zero.conj acc1, v7, v13 || vcmac.zero.conj acc0, v13, v13
     vcmac.conj acc1, v14, v20 || vcmac.conj acc0, v20, v20
     vcsub v0, v1, v15 || vcsub v5, v2, v16 || vld.w v6, [va0]+
     vcsub v7, v3, v17 || vcsub v8, v4, v18 || vld.w v9, [va1]+
@@ -946,13 +946,13 @@ kb_eq_outer: vcmac.conj acc1, v9, v8 || vcmac.conj acc0, v8, v8
     vcmul v12, v0, v31 || vcmul v13, v5, v31 || vld.w v14, [va4]+
     vcmul v0, v7, v31 || vcmul v5, v8, v31
     nop
-    vacc.rd v19, acc1, 15 || vacc.rd v20, acc0, 15
+    vacc.rd v20, acc1, 15 || vacc.rd v19, acc0, 15
     vcadd v7, v15, v12 || vcadd v8, v16, v13
     vcadd v12, v17, v0 || vcadd v13, v18, v5
     vshuf.w v15, v14, tm20 || vshuf.w v16, v14, tm21
-    vshuf.w v17, v14, tm22 || vshuf.w v18, v14, tm23 || vst.w [va5]+, v19
-    vcmac.zero.conj acc1, v6, v7 || vcmac.zero.conj acc0, v7, v7 || vst.w [va6]+, v20 || loop lp1, 63, kb_eq_inner, kb_eq_end
-kb_eq_inner: vcmac.conj acc1, v9, v8 || vcmac.conj acc0, v8, v8
+    vshuf.w v17, v14, tm22 || vshuf.w v18, v14, tm23 || vst.w [va5]+, v20 || vst.w [va6]+, v19 || loop lp1, 63, kb_eq_inner, kb_eq_end
+kb_eq_inner: vcmac.zero.conj acc1, v6, v7 || vcmac.zero.conj acc0, v7, v7
+    vcmac.conj acc1, v9, v8 || vcmac.conj acc0, v8, v8
     vcsub v5, v15, v1 || vcsub v6, v16, v2 || vld.w v7, [va0]+
     vcsub v8, v17, v3 || vcsub v9, v18, v4 || vld.w v14, [va1]+
     vcmac.conj acc1, v10, v12 || vcmac.conj acc0, v12, v12 || vld.w v19, [va2]+
@@ -960,12 +960,12 @@ kb_eq_inner: vcmac.conj acc1, v9, v8 || vcmac.conj acc0, v8, v8
     vcmul v10, v5, v31 || vcmul v11, v6, v31 || vld.w v0, [va4]+
     vcmul v5, v8, v31 || vcmul v6, v9, v31
     nop
-    vacc.rd v8, acc1, 15 || vacc.rd v9, acc0, 15
+    vacc.rd v9, acc1, 15 || vacc.rd v8, acc0, 15
     vcadd v13, v1, v10 || vcadd v20, v2, v11
     vcadd v11, v3, v5 || vcadd v21, v4, v6
     vshuf.w v1, v0, tm20 || vshuf.w v2, v0, tm21
-    vshuf.w v3, v0, tm22 || vshuf.w v4, v0, tm23 || vst.w [va5]+, v8
-    vcmac.zero.conj acc1, v7, v13 || vcmac.zero.conj acc0, v13, v13 || vst.w [va6]+, v9
+    vshuf.w v3, v0, tm22 || vshuf.w v4, v0, tm23 || vst.w [va5]+, v9 || vst.w [va6]+, v8
+    vcmac.zero.conj acc1, v7, v13 || vcmac.zero.conj acc0, v13, v13
     vcmac.conj acc1, v14, v20 || vcmac.conj acc0, v20, v20
     vcsub v0, v1, v15 || vcsub v5, v2, v16 || vld.w v6, [va0]+
     vcsub v7, v3, v17 || vcsub v8, v4, v18 || vld.w v9, [va1]+
@@ -974,12 +974,11 @@ kb_eq_inner: vcmac.conj acc1, v9, v8 || vcmac.conj acc0, v8, v8
     vcmul v12, v0, v31 || vcmul v13, v5, v31 || vld.w v14, [va4]+
     vcmul v0, v7, v31 || vcmul v5, v8, v31
     nop
-    vacc.rd v19, acc1, 15 || vacc.rd v20, acc0, 15
+    vacc.rd v20, acc1, 15 || vacc.rd v19, acc0, 15
     vcadd v7, v15, v12 || vcadd v8, v16, v13
     vcadd v12, v17, v0 || vcadd v13, v18, v5
     vshuf.w v15, v14, tm20 || vshuf.w v16, v14, tm21
-    vshuf.w v17, v14, tm22 || vshuf.w v18, v14, tm23 || vst.w [va5]+, v19
-kb_eq_end: vcmac.zero.conj acc1, v6, v7 || vcmac.zero.conj acc0, v7, v7 || vst.w [va6]+, v20
+kb_eq_end: vshuf.w v17, v14, tm22 || vshuf.w v18, v14, tm23 || vst.w [va5]+, v20 || vst.w [va6]+, v19
 .endkernel
 
 .stim 0 time dba8 1
