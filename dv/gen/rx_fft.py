@@ -118,6 +118,9 @@ class Fft:
             lines.append("bpush %s" % WORD_REG)
         return lines
 
+    def word_count(self):
+        return len(self.pointer_words(0, HALF))
+
     def call_pushes(self, data, scratch):
         """Pushes before start_l, which fill the queue, and pushes after it,
         which the SU issues while the kernel pops its first words."""
