@@ -260,3 +260,17 @@ rx-chain:
 	  --fft dv/tests/cases/rx_chain_fft.s:$(LATENCY_WORK)/rx_chain_fft/work/sim_main.commit \
 	  --demap dv/tests/cases/rx_chain_demap.s:$(LATENCY_WORK)/rx_chain_demap/work/sim_main.commit \
 	  --chain dv/tests/cases/rx_chain.s:$(LATENCY_WORK)/rx_chain/work/sim_main.commit
+
+# ------------------------------------------------------------------------------
+# Steady-state receive chain
+# ------------------------------------------------------------------------------
+
+# Four symbols through the chain in alternating halves. The program's own
+# check measures the cycles per symbol, and the target prints its figures.
+.PHONY: rx-steady
+rx-steady:
+	-@$(MAKE) --no-print-directory test-rx_steady
+	@if [ -f $(LATENCY_WORK)/rx_steady/work/numeric.log ]; then \
+	  grep -v '^\$$' $(LATENCY_WORK)/rx_steady/work/numeric.log; \
+	else echo "FAIL: rx_steady has no NumPy check log"; fi
+	@[ "$$(cat $(RESULTS_DIR)/rx_steady.result 2> /dev/null)" = PASS ]
