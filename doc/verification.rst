@@ -545,36 +545,58 @@ plusargs that slow the manager port slow both.
 ----------
 
 The program ``fft4096`` computes a 4096-point radix-4 FFT with block floating
-point as one kernel, ``kb_fft``, of 90 packets. The SU sets the address
-registers and the scales, pushes 15 pointer words to the BCQ and issues
-``start_l kb_fft, 90``. The sequencer runs the whole transform from the I-Buff
-with its two loops, and the SU holds in ``wait`` until the kernel ends and then
-stores BEXP. The program runs beside the background DMA and is compared with
-the model like any program test. The generator ``dv/gen/fft4096.py`` writes the
-program, its input and its twiddle tables, and its output
-``dv/tests/cases/fft4096.s`` is committed beside it.
+point as one kernel, ``kb_fft``, of 92 packets. The SU sets the address
+registers and the scales, pushes the first 16 of the 19 pointer words to the
+BCQ and issues ``start_l kb_fft, 92``. The queue holds 16 words, so the SU
+pushes the last three after the ``start_l``, while the kernel pops its first
+six. The sequencer runs the whole transform from the I-Buff with its two loops,
+and the SU holds in ``wait`` until the kernel ends and then stores BEXP. The
+program runs beside the background DMA and is compared with the model like any
+program test. The generator ``dv/gen/fft4096.py`` writes the program, its input
+and its twiddle tables, and its output ``dv/tests/cases/fft4096.s`` is
+committed beside it.
 
 Samples are complex 16-bit words with the real part in bits [15:0]. The
-transform is computed in place in a buffer D in VMEM half 0, with a scratch
-buffer S in half 1, both 16 KiB and aligned to 16 KiB. The output is the
-transform in natural order times 2 to the power -BEXP.
+transform is computed in place in a buffer D in one VMEM half, with a scratch
+buffer S in the other half, both 16 KiB and aligned to 16 KiB. The output is
+the transform in natural order times 2 to the power -BEXP. ``fft4096`` places D
+in half 0, and ``fft4096_h1``, written by the same generator with
+``--data-half 1``, places it in half 1.
 
-The program uses the memory regions of the following table.
+The two vector memory slots of a packet must address different halves, or the
+packet raises HALF_CONFLICT. The plain stages pair a load from one buffer with
+a store to the other, and the load of a first-layer twiddle with the load of a
+second-layer one, so the tables TA and TB lie in different halves in either
+placement. Stage 4 pairs its first-layer twiddle load with a row load from D
+and its second-layer load with a store to S, so its own tables TA4 and TB4 lie
+in the halves of S and D. The kernel pops their pointers before stage 4, and
+after it the pointers of the stage 5 part of TA and TB. A program that places
+D in both halves keeps a copy of TA4 and TB4 in each.
+
+The program uses the memory regions of the following table. The addresses of
+D and S are those of ``fft4096``, and ``fft4096_h1`` exchanges them.
 
 ==========  ==========================  ============================================
 Region      Address                     Contents
 ==========  ==========================  ============================================
 D           VMEM 0x00000, 16 KiB        input in natural order, then the output
 S           VMEM 0x20000, 16 KiB        results of stages 0, 2 and 4
-TB          VMEM 0x04000, 357 vectors   second-layer twiddles in the order of loading
-TA          VMEM 0x24000, 358 vectors   a zero vector, then the first-layer twiddles
+TB          VMEM 0x04000, 340 vectors   second-layer twiddles of stages 0 to 3
+                                        and 5 in the order of loading
+TA          VMEM 0x24000, 341 vectors   a zero vector, then the first-layer
+                                        twiddles of stages 0 to 3 and 5
+TA4         VMEM 0x09800 in the half    first-layer twiddles of stage 4, then a
+            of S, 17 vectors            zero vector
+TB4         VMEM 0x09C80 in the half    second-layer twiddles of stage 4, then a
+            of D, 17 vectors            zero vector
 BEXP        DMEM 0x0000                 BEXP after the kernel
 ==========  ==========================  ============================================
 
 The state that a caller sets before ``start_l`` is listed in the following
-table. The pointer words give the input and output pointers of each stage, so
-another buffer pair needs only other words. The twiddle pointers end past their
-tables, so they are set again for every call.
+table. The pointer words give the input and output pointers of each stage and
+the table pointers of stages 4 and 5, so another buffer pair needs only other
+words. The twiddle pointers end past their tables, so they are set again for
+every call.
 
 ==================  ====================================  ==========================
 State               Value                                 Use
@@ -586,12 +608,14 @@ SC0, SC1, BEXP      1, 1 and 7                            scales of section 8.3
 BCQ                 D, S|0x37FF, D - 0x100, D + 0x0F00,   pointer words, in order
                     D + 0x1F00, D + 0x2EC0, S, D|0x37FF,
                     D, S|0x37FF, S, D|0x37FF, D,
-                    S|0x0FFF, S
+                    S|0x0FFF, TB4, TA4, S, TB + 0x4400,
+                    TA + 0x4440
 ==================  ====================================  ==========================
 
-D - 0x100 wraps inside half 0. The kernel writes v0 to v27, vp1 to vp5, SC0,
-BEXP, the sticky magnitudes, every MMRF word, MCFG (16x16) and VA_ADDR0 to
-VA_ADDR7. It reads r0 and no other scalar register.
+D - 0x100 wraps inside the half of D, and S|0x37FF keeps the half of S. The
+kernel writes v0 to v27, vp1 to vp5, SC0, BEXP, the sticky magnitudes, every
+MMRF word, MCFG (16x16) and VA_ADDR0 to VA_ADDR7. It reads r0 and no other
+scalar register.
 
 8.2 Stages
 ----------
@@ -674,25 +698,29 @@ seed and the worst, and fails when any seed fails. CI runs ``fft4096`` through
 -----------
 
 The figures of the following table were measured with the make target named
-beside each, and ``make sim TEST=fft4096_vl`` gives the seed 1 figures in
-Verilator. The cycle count does not depend on the data.
+beside each on the simulator, and ``make sim TEST=fft4096_vl`` runs seed 1 in
+Verilator. The cycle count does not depend on the data or on the half of D,
+and both placements give the same output words.
 
-==================================================  =================  ==========================
+==================================================  =================  ============================
 Measure                                             Result             Make target
-==================================================  =================  ==========================
-Packets of ``kb_fft``                               90 of 128          ``make sim TEST=fft4096``
-Cycles, ``start_l`` to the last store commit        2,237 (target      ``make sim TEST=fft4096``
+==================================================  =================  ============================
+Packets of ``kb_fft``                               92 of 128          ``make sim TEST=fft4096``
+Cycles, ``start_l`` to the last store commit        2,239 (target      ``make sim TEST=fft4096``
                                                     2,500)
 SQNR, seed 1                                        66.13 dB (target   ``make sim TEST=fft4096``
                                                     60 dB)
 BEXP, seed 1                                        8                  ``make sim TEST=fft4096``
+Cycles and SQNR, seed 1 with D in half 1            2,239 and          ``make sim TEST=fft4096_h1``
+                                                    66.13 dB
 SQNR, seeds 1 to 30                                 60.95 dB minimum,  ``make fft-seeds``
                                                     63.29 dB mean
-Cycles, seeds 1 to 30                               2,237 each         ``make fft-seeds``
-==================================================  =================  ==========================
+Cycles, seeds 1 to 30                               2,239 each         ``make fft-seeds``
+==================================================  =================  ============================
 
 The scale of a stage steps by powers of two, so the SQNR depends on where the
-peaks of each stage fall and differs by about 5 dB between seeds.
+peaks of each stage fall and differs by about 5 dB between seeds. The seeds
+run with D in half 0 only.
 
 9 Runs at 4 Lanes
 =================
@@ -833,8 +861,11 @@ antenna the kernel loads one estimate row, broadcasts the next pilot's estimate
 with ``vshuf`` (templates 20 to 23 copy word lane 4 + *a* into every lane),
 interpolates with ``vcsub``, ``vcmul`` by the lane weights *l* / 16 in Q15 and
 ``vcadd``, and accumulates. The estimate of the next pilot is kept for the next
-vector, whose first pilot it is. The kernel has 94 packets and writes *z* and
-*g* of every subcarrier, pilots included, in natural order.
+vector, whose first pilot it is. The kernel writes *z* and *g* of every
+subcarrier, pilots included, in natural order. Its loop takes 14 cycles a pass,
+and its length depends on the halves of its regions, which the scheduler keeps
+apart within a packet: 94 packets in ``rx_eq``, 93 in ``rx_symbol`` and 92 in
+``rx_steady``.
 
 11.4 Demap
 ----------
@@ -899,15 +930,18 @@ Program             Generator                Check against NumPy
 ``rx_chain_demap``  ``rx_chain.py``          480 demapped bytes exactly
 ``rx_chain``        ``rx_chain.py``          both of the above, and the cycles of section 11.6
 ``rx_symbol``       ``rx_symbol.py``         section 11.7
+``rx_steady``       ``rx_steady.py``         section 11.8
 ==================  =======================  =====================================================
 
-In ``rx_req_lines`` the 90 packets of ``kb_fft`` are followed by six NOP
+In ``rx_req_lines`` the 92 packets of ``kb_fft`` are followed by four NOP
 packets inside the kernel, so that ``start_l kb_fft, 96`` hands over a
 96-packet kernel as the line is written.
 
 Every check also fails when the commit log holds a trap. Every program but
-``rx_dma_demap`` is compared with the model in every cycle, beside the
-background DMA like any other program.
+``rx_dma_demap`` and ``rx_steady`` is compared with the model in every cycle,
+beside the background DMA like any other program. These two run without it and
+with the model's DMA timing (section 7.4), so they are compared in every cycle
+too, DMA included.
 
 11.6 Chained Demap
 ------------------
@@ -952,9 +986,10 @@ Step   SIMD side                        SU
 =====  ===============================  =================================================
 1      idle                             DMA of the next symbol into VMEM half 1, the
                                         early ``wait`` of section 11.6
-2      ``kb_fft`` of antennas 0 to 3    16 QPSK and 14 16-QAM blocks beside each FFT,
-                                        the next FFT's 15 pointer words, ``wait``,
-                                        BEXP kept in the DMEM
+2      ``kb_fft`` of antennas 0 to 3    the last three pointer words of the call, 16
+                                        QPSK and 14 16-QAM blocks beside each FFT, the
+                                        first 16 words of the next FFT, ``wait``, BEXP
+                                        kept in the DMEM
 3      ``kb_chest``, started by its     arms the trigger during the last FFT, ``vrel``,
        trigger                          8 16-QAM blocks, ``wait``
 4      ``kb_eq``                        ``start_l``, ``wait``
@@ -963,9 +998,9 @@ Step   SIMD side                        SU
                                         bytes to the AXI side
 =====  ===============================  =================================================
 
-``kb_fft`` needs its data in VMEM half 0 and its scratch in half 1, and works
-in place, so the four antennas fill 0x00000 to 0x0FFFF, and their transforms
-lie there in natural order. ``kb_chest`` and ``kb_eq`` read them through linear
+The symbol lies in VMEM half 0 with the FFT scratch in half 1. ``kb_fft``
+works in place, so the four antennas fill 0x00000 to 0x0FFFF, and their
+transforms lie there in natural order. ``kb_chest`` and ``kb_eq`` read them through linear
 address registers. The kernel writes VA_ADDR0 to VA_ADDR7 and keeps the modes,
 so the program sets the modes of section 8.1 once and the table pointers before
 every call. The trigger time lies 100 cycles after the ``vrel`` in the model's
@@ -985,9 +1020,120 @@ below 21,000. The 55 dB floor applies to these Gaussian-like samples, while the
 
 The combiner weights antenna *a* by 2^-2 BEXP\ :sub:`a`, which is maximum-ratio
 combining when the four exponents are equal, as they are in this program. *z* /
-*g* still estimates the symbol when they differ.
+*g* still estimates the symbol when they differ, which ``rx_steady`` checks
+(section 11.8).
 
-11.8 Results
+11.8 Steady State
+-----------------
+
+``rx_steady`` takes four symbols of four antennas through the whole chain,
+symbol *n* in VMEM half *n* mod 2. While one symbol is transformed, estimated
+and combined in its half, the program's own DMA channels bring the next symbol
+into the other half and move the results of the symbol before out, and the SU
+demaps that symbol's window beside the kernels from the words that the DMA
+moved into the DMEM. Symbol 0 is in the load image, and symbols 1 to 3 come
+from the AXI side. The program runs with the background DMA off and the
+model's DMA timing, so it is compared with the model in every cycle.
+
+One ``kb_fft``, one ``kb_chest`` and one ``kb_eq`` serve both halves. Their
+interfaces are listed in the following table.
+
+============  =============================================  ===========================
+Kernel        Taken from the caller                          Halves
+============  =============================================  ===========================
+``kb_fft``    19 pointer words (section 8.1), VA_ADDR2 and   D in either half, S in the
+              VA_ADDR3 (TB and TA), SC0 and BEXP, set        other, TA4 and TB4 in the
+              before every ``start_l``. VA_MODE0 and         halves of S and D
+              VA_MODE1 are set back to bit-reverse after
+              ``kb_eq``.
+``kb_chest``  VA_ADDR, VA_MODE and VA_STEP of va0 to va6     any, 9 cycles a pass
+              (symbol, conjugate pilots, estimates), set
+              before the trigger
+``kb_eq``     VA_ADDR, VA_MODE and VA_STEP of va0 to va7     any
+              (symbol, estimates, *z*, *g*, weights), set
+              before ``start_l``
+============  =============================================  ===========================
+
+The scheduler of ``dv/gen/rx_sched.py`` gives each vector memory access of
+``kb_chest`` and ``kb_eq`` its half in both placements, and two accesses share
+a packet only when their halves differ in both. ``kb_chest`` keeps its 72
+packets, and ``kb_eq`` has 92 packets at 14 cycles a pass.
+
+The VMEM map is given in the following table. The background DMA regions at
+0x18000 and 0x38000 are left free, because the load image must not reach them
+even when the background DMA is off, and they leave 0x140 and 0x20 bytes of
+the two halves unused.
+
+=================  ==========================  =======================================
+Region             Address                     Contents
+=================  ==========================  =======================================
+symbol             0x00000 or 0x20000, 64 KiB  four antennas, then their transforms
+FFT scratch        0x10000 or 0x30000, 16 KiB  S of the symbol in the other half
+*z*                0x14000, 16 KiB             combined symbols of the last symbol
+TB, TA             0x19000, 0x39000            plain-stage twiddles
+TA4, TB4           0x1E500 and 0x1E940,        stage 4 twiddles, one copy in each half
+                   0x3E540 and 0x3E980
+pilots             0x1ED80                     conjugate pilots with padding
+weights            0x1FE80                     lane weights *l* / 16
+*g*                0x34000, 16 KiB             gains of the last symbol
+estimates          0x3EDD0                     rows -1 to 256
+=================  ==========================  =======================================
+
+The steps of symbol *n* are listed in the following table. The window is
+subcarriers 1,024 to 3,071 as in ``rx_symbol``, and its demapped bytes go to
+one of two DMEM buffers in turn.
+
+=====  ===============================  =====================================================
+Step   SIMD side                        SU and DMA
+=====  ===============================  =====================================================
+1      idle                             polls until symbol *n* is in place, ``start_l``
+2      ``kb_fft`` of antenna 0          channels 1 and 2 move the *z* and *g* window of
+                                        symbol *n* - 1 into the DMEM, channel 3 the bytes
+                                        of symbol *n* - 2 out to the AXI side, ``wait``
+3      ``kb_fft`` of antenna 1          polls until the window is in, demaps 16 QPSK and
+                                        14 16-QAM blocks, channel 0 starts symbol *n* + 1,
+                                        the early ``wait``
+4      ``kb_fft`` of antennas 2 and 3   16 QPSK and 14 16-QAM blocks beside each, arms the
+                                        trigger during antenna 3
+5      ``kb_chest``, by its trigger     ``vrel``, 8 16-QAM blocks, ``wait``
+6      ``kb_eq``                        ``start_l``, 16 QPSK and 14 16-QAM blocks, the
+                                        first 16 words of the next symbol's first FFT,
+                                        ``wait``, the FFT modes set back
+=====  ===============================  =====================================================
+
+The symbol transfer starts beside the second FFT, once the window is in the
+DMEM, because the two transfers share the cycles in which the kernels leave a
+half idle. Started together beside the first FFT, the window took about 4,000
+cycles, the demap beside the second FFT waited for it, and a symbol took 16,131
+cycles. After the last symbol the program demaps its window with no kernel
+beside it and moves the last bytes out. The generator runs the model to place
+every trigger time 60 cycles after its ``vrel``, and it fails when a
+``kb_chest`` does not start on its time.
+
+The antennas of each symbol have gains of 0.7, 1.0, 1.3 and 1.8 in turn, so
+their exponents differ. The combined estimate *z* / *g* must then lie within
+40 dB SQNR of NumPy's double-precision *z* / *g* over the 3,840 data
+subcarriers, where the reference combines NumPy's FFT of each antenna scaled by
+2^-BEXP of that antenna. The figure is the energy of the reference over that of
+the difference.
+
+The check ``dv/tests/cases/rx_steady.py`` rebuilds the VMEM of every symbol
+from the vector stores of the simulator's commit log at the end of its
+``kb_eq``, because later symbols overwrite the results. For each symbol it
+requires the checks of section 11.7 (FFT at 55 dB, estimates, *z* and *g* at
+50 dB, end to end at 45 dB), at least two different exponents, *z* / *g* at
+40 dB, and every demapped byte equal to NumPy's decision on the window and to
+the bits sent. It also requires the DMEM window equal to the last symbol's,
+every ``kb_chest`` start 4 cycles after ``i_sys_time`` reaches its armed value,
+each early ``wait`` before the earliest DONE of the symbol transfer, every
+channel ending with DONE, and the FFT calls with a demap beside them within
+1.05 times the same call of symbol 0, which has none. A symbol's cycles run
+from the ``start_l`` of its first FFT to that of the next symbol, and the
+steady-state figure is the larger of symbols 1 and 2, which must stay within
+15,000 cycles. ``make rx-steady`` runs the program and prints the check's
+figures.
+
+11.9 Results
 ------------
 
 The figures of the following table were measured on the simulator. Each line
@@ -1004,18 +1150,36 @@ Pilot estimates against NumPy                      0.61 LSB worst, 78.8 dB      
                                                    76.8 dB SQNR
 Demap of 960 QPSK and 960 16-QAM REs               every byte equal, no bit      ``make sim TEST=rx_demap``
                                                    error against the bits sent
-Chained demap: FFT alone, demap alone, the pair    2,240, 2,005 and 2,240        ``make rx-chain``
+Chained demap: FFT alone, demap alone, the pair    2,242, 2,005 and 2,242        ``make rx-chain``
                                                    cycles, ratio 1.000 (target
                                                    at most 1.05), shorter over
-                                                   longer alone 0.895
-Cycles per symbol, four antennas                   14,219 (budget about 15,000)  ``make sim TEST=rx_symbol``
-Four ``kb_fft``, first to last packet              8,970 cycles                  ``make sim TEST=rx_symbol``
-``kb_chest`` and ``kb_eq`` in the symbol           1,188 and 3,622 cycles        ``make sim TEST=rx_symbol``
+                                                   longer alone 0.894
+Cycles per symbol, four antennas                   14,230 (budget about 15,000)  ``make sim TEST=rx_symbol``
+Four ``kb_fft``, first to last packet              8,978 cycles                  ``make sim TEST=rx_symbol``
+``kb_chest`` and ``kb_eq`` in the symbol           1,188 and 3,621 cycles        ``make sim TEST=rx_symbol``
 FFT of antennas 0 to 3 against NumPy               62.69, 61.04, 61.48 and       ``make sim TEST=rx_symbol``
                                                    59.71 dB
 Combining from the design's FFT, and end to end    56.7 and 55.2 dB (*z*)        ``make sim TEST=rx_symbol``
 ``start_l kb_fft, 96`` on the benchmark's seed 1   66.13 dB                      ``make sim TEST=rx_req_lines``
+Cycles per symbol in steady state, symbols 1       14,113 each (budget about     ``make rx-steady``
+and 2 (symbol 0 also 14,113)                       15,000)
+Four ``kb_fft``, ``kb_chest`` and ``kb_eq`` of     8,978, 1,188 and 3,620        ``make rx-steady``
+every symbol, both halves                          cycles
+FFT against NumPy, 16 antennas, exponents 7 to 9   57.97 to 63.78 dB             ``make rx-steady``
+*z* and *g* from the design's FFT, worst symbol    55.3 and 58.2 dB              ``make rx-steady``
+*z* / *g* with unequal exponents, symbols 0 to 3   51.8, 45.6, 47.5 and 50.7 dB  ``make rx-steady``
+                                                   (at least 40 dB)
+Demap of the four windows, 7,680 REs               every byte equal, no bit      ``make rx-steady``
+                                                   error against the bits sent
+FFT with the demap beside it, worst ratio to the   1.000 in half 0 and in half   ``make rx-steady``
+same call alone                                    1 (target at most 1.05)
+Early ``wait`` after the symbol transfer's START   330 cycles after, DONE no     ``make rx-steady``
+                                                   earlier than 1,025
 =================================================  ============================  ==============================
+
+The ``rx_chest``, ``rx_eq`` and ``rx_demap`` lines come from runs of programs
+that the kernel changes of section 8.1 and 11.8 left as they were, and they
+were not run again.
 
 12 Proofs
 =========
