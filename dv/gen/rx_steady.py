@@ -5,7 +5,6 @@
 
 import argparse
 import os
-import re
 import subprocess
 import sys
 import tempfile
@@ -108,7 +107,7 @@ TRIGGER_MARGIN = 60
 WORDS_POINTER  = "r49"
 PUSH_REGISTERS = ["r50", "r51", "r52", "r53"]
 EXPONENT_BASE  = "r46"
-BITREV_REGISTER = "r54"
+MODE_REGISTER  = "r54"
 
 # Demap blocks beside the kernels of a symbol: (first QPSK, count, first
 # 16-QAM, count) beside the FFTs of antennas 0 to 3, kb_chest and kb_eq. The
@@ -293,8 +292,8 @@ def symbol_code(fft, symbol, trigger, offsets):
         code += ["; words of the next symbol's antenna 0"]
         code += pushes_before(1 - half, 0)
     # kb_chest and kb_eq left linear and stride modes behind
-    code += ["wait", "eq_done_%d: csrw VA_MODE0, %s" % (symbol, BITREV_REGISTER),
-             "csrw VA_MODE1, %s" % BITREV_REGISTER, "csrw VA_MODE4, r0"]
+    code += ["wait", "eq_done_%d: csrw VA_MODE0, %s" % (symbol, MODE_REGISTER),
+             "csrw VA_MODE1, %s" % MODE_REGISTER, "csrw VA_MODE4, r0"]
     return code
 
 
@@ -328,7 +327,7 @@ def program(triggers, fft):
     code = ["; kb_fft modes and table registers"] + fft.constants()
     code += ["; demap constants"] + kernels.demap_constants()
     code += ["movi %s, 0x%x" % (EXPONENT_BASE, EXPONENTS),
-             "movi %s, %d" % (BITREV_REGISTER, kernels.BITREV)]
+             "movi %s, %d" % (MODE_REGISTER, kernels.BITREV)]
     code += ["; words of symbol 0, antenna 0"] + pushes_before(0, 0)
     for symbol in range(SYMBOLS):
         code += symbol_code(fft, symbol, triggers[symbol], offsets)
@@ -399,12 +398,15 @@ def model_events(text, model):
                        stderr=subprocess.DEVNULL)
         symbols = mvdasm.assemble(text.splitlines()).ctx.symbols
         log = os.path.join(work, "model.commit")
-        subprocess.run([model, "--lanes", "16", "--load", prefix + ".load", "--check",
-                        prefix + ".check", "--apb", prefix + ".apb", "--stim", prefix + ".stim",
-                        "--log", log, "--image", os.path.join(work, "model.img"),
-                        "--max-cycles", "200000", "--background", "0", "--dma-timing", "1",
-                        "--seed", "1"],
-                       stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+        run = subprocess.run([model, "--lanes", "16", "--load", prefix + ".load", "--check",
+                              prefix + ".check", "--apb", prefix + ".apb", "--stim",
+                              prefix + ".stim", "--log", log, "--image",
+                              os.path.join(work, "model.img"), "--max-cycles", "200000",
+                              "--background", "0", "--dma-timing", "1", "--seed", "1"],
+                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        if run.returncode != 0:
+            raise RuntimeError("the model stopped with exit %d: %s"
+                               % (run.returncode, run.stdout.strip()[-400:]))
         issues = {}
         with open(log) as handle:
             for line in handle:

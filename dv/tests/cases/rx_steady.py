@@ -116,7 +116,7 @@ def axi(symbol, key):
 def check_symbol(symbol, memory, image, exponents):
     name = "rx_steady: symbol %d" % symbol
     failures = 0
-    samples, sent_symbols, sent = program.time_samples(symbol)
+    samples, _, sent = program.time_samples(symbol)
     print("%s: in half %d, antenna exponents %s" % (name, symbol % 2, exponents))
     if len(set(exponents)) < 2:
         print("FAIL: the four antennas of symbol %d share one exponent" % symbol)
