@@ -24,19 +24,45 @@ TITLES  = {"fft": "kb_fft of one antenna alone",
            "chain": "the scalar demap of the previous symbol's REs beside kb_fft"}
 KERNEL_ORIGIN = 0x680
 
+# The same three runs with the FFT data in half 1 and the next symbol into
+# half 0. The scratch must not lie at the top of half 0, because the
+# predicated-off stores of the passes past the last group run up to 192 bytes
+# beyond it and would wrap onto the DMA's destination, which the model reports.
+PLACEMENTS = {
+    0: {"symbol": LAYOUT["symbol"], "next": LAYOUT["next"], "scratch": LAYOUT["scratch"],
+        "table_b": LAYOUT["table_b"], "turn_a": {1: LAYOUT["turn_a"]},
+        "turn_b": {0: LAYOUT["turn_b"]}, "suffix": ""},
+    1: {"symbol": 0x20000, "next": 0x00000, "scratch": 0x10000, "table_b": 0x19000,
+        "turn_a": {0: 0x1E500}, "turn_b": {1: LAYOUT["turn_a"]}, "suffix": "_h1"},
+}
 
-def program(mode, fft):
+
+def run_name(mode, half):
+    """rx_chain, rx_chain_fft and rx_chain_demap, with _h1 after rx_chain for
+    the runs in half 1."""
+    name = RUNS[mode]
+    suffix = PLACEMENTS[half]["suffix"]
+    return name.replace("rx_chain", "rx_chain" + suffix, 1)
+
+
+def fft_of(half):
+    place = PLACEMENTS[half]
+    return rx_fft.Fft(LAYOUT["table_a"], place["table_b"], place["turn_a"], place["turn_b"])
+
+
+def program(mode, fft, half=0):
+    place = PLACEMENTS[half]
     routines, offsets = kernels.demap_routines()
     code = ["; kb_fft modes and table registers"] + fft.constants()
     code += ["; demap constants"] + kernels.demap_constants()
     code += ["movi %s, 0x%x" % (symbol.EXPONENT_BASE, symbol.EXPONENTS)]
-    code += ["; next symbol into half 1"]
-    code += kernels.csr_lines(kernels.dma_pairs(0, symbol.NEXT_AXI, LAYOUT["next"], 0x4000, 4,
+    code += ["; next symbol into half %d" % (1 - half)]
+    code += kernels.csr_lines(kernels.dma_pairs(0, symbol.NEXT_AXI, place["next"], 0x4000, 4,
                                                 0x4000, 0x4000))
     code += ["; waits while the next symbol is still on its way",
              "vmov.w v28, r0", "early_wait: wait"]
     code += ["; pointer words and entry values of the FFT"]
-    before, after = fft.call_pushes(LAYOUT["symbol"], LAYOUT["scratch"])
+    before, after = fft.call_pushes(place["symbol"], place["scratch"])
     code += before + fft.entry()
 
     first_qpsk, qpsk, first_qam, qam = CHUNK
@@ -57,7 +83,7 @@ def program(mode, fft):
     samples, _, _ = rx.time_symbol(symbol.SEED)
     upcoming, _, _ = rx.time_symbol(symbol.NEXT_SEED)
     data = ["; time samples of antenna 0"]
-    data += rx.data_lines(rx.AXI_VMEM + LAYOUT["symbol"], rx.to_words(samples[0]))
+    data += rx.data_lines(rx.AXI_VMEM + place["symbol"], rx.to_words(samples[0]))
     data += ["; next symbol, moved in by the DMA"]
     data += rx.data_lines(symbol.NEXT_AXI, rx.to_words(upcoming.ravel()))
     data += ["; kb_fft tables"] + fft.data(rx.AXI_VMEM)
@@ -68,15 +94,16 @@ def program(mode, fft):
                           g[symbol.WINDOW_QAM - symbol.WINDOW_FIRST:])
     data += [".space 0x%x" % symbol.DMEM_PAD]
 
-    checks = [(rx.AXI_VMEM + LAYOUT["next"], 0x10000)]
+    checks = [(rx.AXI_VMEM + place["next"], 0x10000)]
     if mode != "demap":
-        checks.append((rx.AXI_VMEM + LAYOUT["symbol"], 0x4000))
+        checks.append((rx.AXI_VMEM + place["symbol"], 0x4000))
         checks.append((rx.AXI_DMEM + symbol.EXPONENTS, 8))
     if mode != "fft":
         checks.append((rx.AXI_DMEM + symbol.PREVIOUS["bits"] + 15 * first_qpsk, 15 * qpsk))
         checks.append((rx.AXI_DMEM + symbol.PREVIOUS["bits"] + 15 * first_qam, 15 * qam))
-    return kernels.program("rx_chain.py", TITLES[mode], code,
-                           [(KERNEL_ORIGIN, fft.kernel())], data, checks)
+    title = TITLES[mode] + (", data in half 1" if half else "")
+    return kernels.program("rx_chain.py", title, code, [(KERNEL_ORIGIN, fft.kernel())], data,
+                           checks)
 
 
 def main():
@@ -84,11 +111,11 @@ def main():
     parser.add_argument("-o", "--output-dir", default=os.path.join(
         os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases"))
     args = parser.parse_args()
-    fft = rx_fft.Fft(LAYOUT["table_a"], LAYOUT["table_b"], {1: LAYOUT["turn_a"]},
-                     {0: LAYOUT["turn_b"]})
-    for mode, name in RUNS.items():
-        with open(os.path.join(args.output_dir, name + ".s"), "w") as out:
-            out.write(program(mode, fft))
+    for half in PLACEMENTS:
+        fft = fft_of(half)
+        for mode in RUNS:
+            with open(os.path.join(args.output_dir, run_name(mode, half) + ".s"), "w") as out:
+                out.write(program(mode, fft, half))
 
 
 if __name__ == "__main__":

@@ -14,7 +14,8 @@ import rx_checks as checks
 ROOT = checks.ROOT
 
 
-def main():
+def main(half=0):
+    names = checks.generator("rx_chain").run_name
     parser = argparse.ArgumentParser(description="check the chained demap beside kb_fft")
     parser.add_argument("--load", required=True)
     parser.add_argument("--image", required=True)
@@ -22,15 +23,15 @@ def main():
         "MVD_MODEL", os.path.join(ROOT, "build", "model", "mvd_model")))
     args = parser.parse_args()
     try:
-        failures = checks.check_chain_run("chain", args.load, args.image)
+        failures = checks.check_chain_run("chain", args.load, args.image, half)
 
         # The single runs on the model, whose cycles the simulator matches in
         # their own tests; make rx-chain measures all three on the simulator
         log = os.path.splitext(args.image)[0] + ".commit"
-        source = os.path.join(ROOT, "dv", "tests", "cases", "rx_chain.s")
+        source = os.path.join(ROOT, "dv", "tests", "cases", names("chain", half) + ".s")
         with tempfile.TemporaryDirectory() as work:
-            fft = checks.model_run("rx_chain_fft", work, args.model)
-            demap = checks.model_run("rx_chain_demap", work, args.model)
+            fft = checks.model_run(names("fft", half), work, args.model)
+            demap = checks.model_run(names("demap", half), work, args.model)
             command = [sys.executable, os.path.join(ROOT, "dv", "check_chain.py"),
                        "--fft", "%s:%s" % fft, "--demap", "%s:%s" % demap,
                        "--chain", "%s:%s" % (source, log)]
@@ -40,7 +41,7 @@ def main():
     except (OSError, KeyError, ValueError, IndexError, subprocess.CalledProcessError) as problem:
         print("FAIL: %s" % problem)
         return 1
-    print("rx_chain: %s" % ("PASS" if failures == 0 else "FAIL"))
+    print("%s: %s" % (names("chain", half), "PASS" if failures == 0 else "FAIL"))
     return 1 if failures else 0
 
 

@@ -9,17 +9,18 @@ import sys
 import rx_checks as checks
 
 
-def main():
+def main(half=0):
     parser = argparse.ArgumentParser(description="check a single run of the chained demap")
     parser.add_argument("--load", required=True)
     parser.add_argument("--image", required=True)
     args = parser.parse_args()
     try:
-        failures = checks.check_chain_run("demap", args.load, args.image)
+        failures = checks.check_chain_run("demap", args.load, args.image, half)
     except (OSError, KeyError, ValueError, IndexError) as problem:
         print("FAIL: %s" % problem)
         return 1
-    print("rx_chain_demap: %s" % ("PASS" if failures == 0 else "FAIL"))
+    name = checks.generator("rx_chain").run_name("demap", half)
+    print("%s: %s" % (name, "PASS" if failures == 0 else "FAIL"))
     return 1 if failures else 0
 
 

@@ -177,21 +177,21 @@ def check_early_wait(events, symbols, channel, transfer_bytes, name):
 # Chained demap
 # =============================================================================
 
-def check_chain_run(mode, load_path, image_path):
+def check_chain_run(mode, load_path, image_path, half=0):
     """FFT of antenna 0 and the demap chunk, whichever the run holds, and the
-    wait that lands while the next symbol is still on its way."""
-    name = {"fft": "rx_chain_fft", "demap": "rx_chain_demap", "chain": "rx_chain"}[mode]
+    wait that lands while the next symbol is still on its way. The FFT data
+    lies in the given half."""
     chain = generator("rx_chain")
     symbol = generator("rx_symbol")
+    name = chain.run_name(mode, half)
+    data = rx.AXI_VMEM + chain.PLACEMENTS[half]["symbol"]
     load = rx.read_image(load_path)
     image = rx.read_image(image_path)
     failures = 0
     if mode != "demap":
-        samples = rx.from_words(rx.image_words(load, rx.AXI_VMEM + symbol.LAYOUT["symbol"],
-                                               rx.POINTS))
+        samples = rx.from_words(rx.image_words(load, data, rx.POINTS))
         exponent = rx.image_words(image, rx.AXI_DMEM + symbol.EXPONENTS, 1)[0]
-        failures += check_fft(samples, image, rx.AXI_VMEM + symbol.LAYOUT["symbol"],
-                              exponent, name)
+        failures += check_fft(samples, image, data, exponent, name)
     if mode != "fft":
         previous = symbol.PREVIOUS
         first_qpsk, qpsk, first_qam, qam = chain.CHUNK
