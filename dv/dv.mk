@@ -250,16 +250,24 @@ fft-seeds:
 # ------------------------------------------------------------------------------
 
 # The FFT kernel alone, the demap alone and the pair, each in its own run,
-# measured on the simulator's commit logs
-RX_CHAIN_TESTS := rx_chain_fft rx_chain_demap rx_chain
+# measured on the simulator's commit logs, with the FFT data in half 0 and then
+# in half 1
+RX_CHAINS      := rx_chain rx_chain_h1
+RX_CHAIN_TESTS := $(foreach chain,$(RX_CHAINS),$(chain)_fft $(chain)_demap $(chain))
 
 .PHONY: rx-chain
 rx-chain:
 	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-,$(RX_CHAIN_TESTS))
-	python3 dv/check_chain.py \
-	  --fft dv/tests/cases/rx_chain_fft.s:$(LATENCY_WORK)/rx_chain_fft/work/sim_main.commit \
-	  --demap dv/tests/cases/rx_chain_demap.s:$(LATENCY_WORK)/rx_chain_demap/work/sim_main.commit \
-	  --chain dv/tests/cases/rx_chain.s:$(LATENCY_WORK)/rx_chain/work/sim_main.commit
+	@failed=0; \
+	for chain in $(RX_CHAINS); do \
+	  echo "$$chain:"; \
+	  python3 dv/check_chain.py \
+	    --fft dv/tests/cases/$${chain}_fft.s:$(LATENCY_WORK)/$${chain}_fft/work/sim_main.commit \
+	    --demap dv/tests/cases/$${chain}_demap.s:$(LATENCY_WORK)/$${chain}_demap/work/sim_main.commit \
+	    --chain dv/tests/cases/$$chain.s:$(LATENCY_WORK)/$$chain/work/sim_main.commit \
+	    || failed=1; \
+	done; \
+	exit $$failed
 
 # ------------------------------------------------------------------------------
 # Steady-state receive chain
