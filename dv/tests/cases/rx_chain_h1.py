@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# rx_chain_h1.py : check of the chained demap beside kb_fft, data in half 1
+# rx_chain_h1.py : chained demap check, FFT data in half 1
 # =============================================================================
 
 import importlib.util

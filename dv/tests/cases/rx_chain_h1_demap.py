@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# rx_chain_h1_demap.py : check of the single demap run of the chain, data in half 1
+# rx_chain_h1_demap.py : single demap run check, FFT data in half 1
 # =============================================================================
 
 import importlib.util

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# rx_chain_h1_fft.py : check of the single FFT run of the chain, data in half 1
+# rx_chain_h1_fft.py : single FFT run check, data in half 1
 # =============================================================================
 
 import importlib.util
