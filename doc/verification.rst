@@ -913,25 +913,28 @@ into a prologue and a loop of the sequencer or the SU. Passes after the last
 one keep the pipeline full to its end, so their loads read defined padding
 behind every input, but none of them reaches a store.
 
-==================  =======================  =====================================================
-Program             Generator                Check against NumPy
-==================  =======================  =====================================================
-``rx_chest``        ``rx_chest.py``          estimate table within 2 LSB of double precision
-``rx_eq``           ``rx_eq.py``             estimate table, and *z* and *g* of every subcarrier
-                                             at 50 dB SQNR or better
-``rx_demap``        ``rx_demap.py``          every byte exactly, 960 QPSK and 960 16-QAM REs
-``rx_req_lines``    ``rx_req_lines.py``      the results of the requirements' example lines, the
-                                             estimate table of ``kb_chest``, and the output of
-                                             ``kb_fft`` at 60 dB SQNR or better
-``rx_dma_demap``    ``rx_dma_demap.py``      estimates, *z* and *g*, both channels ended with
-                                             DONE, the DMEM copy equal to its VMEM source, and
-                                             every demapped byte exactly
-``rx_chain_fft``    ``rx_chain.py``          the FFT of antenna 0 at 55 dB SQNR or better
-``rx_chain_demap``  ``rx_chain.py``          480 demapped bytes exactly
-``rx_chain``        ``rx_chain.py``          both of the above, and the cycles of section 11.6
-``rx_symbol``       ``rx_symbol.py``         section 11.7
-``rx_steady``       ``rx_steady.py``         section 11.8
-==================  =======================  =====================================================
+======================  =====================  =====================================================
+Program                 Generator              Check against NumPy
+======================  =====================  =====================================================
+``rx_chest``            ``rx_chest.py``        estimate table within 2 LSB of double precision
+``rx_eq``               ``rx_eq.py``           estimate table, and *z* and *g* of every subcarrier
+                                               at 50 dB SQNR or better
+``rx_demap``            ``rx_demap.py``        every byte exactly, 960 QPSK and 960 16-QAM REs
+``rx_req_lines``        ``rx_req_lines.py``    the results of the requirements' example lines, the
+                                               estimate table of ``kb_chest``, and the output of
+                                               ``kb_fft`` at 60 dB SQNR or better
+``rx_dma_demap``        ``rx_dma_demap.py``    estimates, *z* and *g*, both channels ended with
+                                               DONE, the DMEM copy equal to its VMEM source, and
+                                               every demapped byte exactly
+``rx_chain_fft``        ``rx_chain.py``        the FFT of antenna 0 at 55 dB SQNR or better
+``rx_chain_demap``      ``rx_chain.py``        480 demapped bytes exactly
+``rx_chain``            ``rx_chain.py``        both of the above, and the cycles of section 11.6
+``rx_chain_h1_fft``     ``rx_chain.py``        as ``rx_chain_fft``, with the FFT data in half 1
+``rx_chain_h1_demap``   ``rx_chain.py``        as ``rx_chain_demap``, with the FFT data in half 1
+``rx_chain_h1``         ``rx_chain.py``        as ``rx_chain``, with the FFT data in half 1
+``rx_symbol``           ``rx_symbol.py``       section 11.7
+``rx_steady``           ``rx_steady.py``       section 11.8
+======================  =====================  =====================================================
 
 In ``rx_req_lines`` the 92 packets of ``kb_fft`` are followed by four NOP
 packets inside the kernel, so that ``start_l kb_fft, 96`` hands over a
@@ -960,15 +963,22 @@ QPSK blocks 0 to 15 and 16-QAM blocks 64 to 79 of the previous symbol's window
 alone (480 REs), and ``rx_chain`` runs both. A run is measured from the issue
 of the packet labelled ``region`` (the ``start_l``, or the first packet of the
 demap) to the issue of the packet labelled ``region_end``, which follows the
-``wait`` or the last demap packet. ``make rx-chain`` runs the three programs
-and measures them on the simulator's commit logs with ``dv/check_chain.py``.
+``wait`` or the last demap packet. The programs ``rx_chain_h1_fft``, ``rx_chain_h1_demap`` and ``rx_chain_h1``
+repeat the three runs with the FFT data in VMEM half 1, its scratch at 0x10000
+and its second-layer plain-stage table at 0x19000 of half 0. ``make rx-chain``
+runs all six programs and measures each set on the simulator's commit logs
+with ``dv/check_chain.py``. The scratch does not end at the top of half 0,
+because the predicated-off stores of the passes around the groups address up to
+192 bytes past it, wrapping to bytes 0x00000 to 0x000BF of the half, where the
+DMA writes the next symbol. The model reports an access to the bytes of a
+running transfer as a program error even when its predicate writes nothing.
 The target holds when the pair takes at most 1.05 times the longer single run,
 and the measurement fails when the shorter single run is less than half of the
 longer one. The check of ``rx_chain`` in ``make test`` measures the single
 runs on the model.
 
 Before the measured region, every program starts a DMA transfer of the next
-symbol (64 KiB from the AXI side into VMEM half 1) and issues a ``wait`` 3
+symbol (64 KiB from the AXI side into the VMEM half without the FFT data) and issues a ``wait`` 3
 cycles after the START commits. A transfer of *N* bytes cannot read DONE
 before 1 + *N* / 64 cycles after its START (Meilen-VDSP DMA Engine, section
 6.3), so this ``wait`` lands while the DMA still writes the other half. The
@@ -1154,6 +1164,8 @@ Chained demap: FFT alone, demap alone, the pair    2,242, 2,005 and 2,242       
                                                    cycles, ratio 1.000 (target
                                                    at most 1.05), shorter over
                                                    longer alone 0.894
+The same with the FFT data in half 1               2,242, 2,005 and 2,242        ``make rx-chain``
+                                                   cycles, ratio 1.000
 Cycles per symbol, four antennas                   14,230 (budget about 15,000)  ``make sim TEST=rx_symbol``
 Four ``kb_fft``, first to last packet              8,978 cycles                  ``make sim TEST=rx_symbol``
 ``kb_chest`` and ``kb_eq`` in the symbol           1,188 and 3,621 cycles        ``make sim TEST=rx_symbol``
