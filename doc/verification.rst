@@ -1189,9 +1189,9 @@ Early ``wait`` after the symbol transfer's START   330 cycles after, DONE no    
                                                    earlier than 1,025
 =================================================  ============================  ==============================
 
-The ``rx_chest``, ``rx_eq`` and ``rx_demap`` lines come from runs of programs
-that the kernel changes of section 8.1 and 11.8 left as they were, and they
-were not run again.
+The programs ``rx_chest``, ``rx_eq`` and ``rx_demap`` are the same as before
+the kernel changes of sections 8.1 and 11.8. They passed again with the same
+accuracy figures, and their cycle figures were not measured again.
 
 12 Proofs
 =========
