@@ -10,6 +10,7 @@ common/mvd_ram_sp.sv
 common/mvd_ram_1r1w_tile.sv
 common/mvd_ram_1r1w.sv
 common/mvd_ram_sp_be.sv
+common/mvd_ram_sp_mask.sv
 common/mvd_fifo.sv
 fe/mvd_csr.sv
 fe/mvd_decode.sv
