@@ -151,7 +151,6 @@ module mvd_vmem
   cdata_t                 data5_r         [     2];
   cdata_t                 data6_r         [     2];
   cdata_t                 load_data3      [     2];
-  cmask_t                 load_error3     [     2];
   cdata_t                 st_data_turned  [     2];
   cmask_t                 st_mask_turned  [     2];
   cdata_t                 load_data_turned[     2];
@@ -160,6 +159,7 @@ module mvd_vmem
   // Half results, one cycle after each access
   logic   [COLUMNS*8-1:0] half_rdata      [HALVES];
   logic   [  COLUMNS-1:0] half_rerror     [HALVES];
+  logic   [   HALVES-1:0] half_fault;
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
     // Only the fields of the memory forms are read here
@@ -197,9 +197,8 @@ module mvd_vmem
     );
 
     // Age 3: load data and parity, store data turned to column order
-    assign load_data3[s]   = half_rdata[op3_r[s].ea[VMEM_HALF_BIT]];
-    assign load_error3[s]  = half_rerror[op3_r[s].ea[VMEM_HALF_BIT]];
-    assign parity_fault[s] = op3_r[s].valid && op3_r[s].load && (|load_error3[s]);
+    assign load_data3[s] = half_rdata[op3_r[s].ea[VMEM_HALF_BIT]];
+    assign parity_fault[s] = op3_r[s].valid && op3_r[s].load && half_fault[op3_r[s].ea[VMEM_HALF_BIT]];
 
     mvd_vmem_rotate #(
         .COUNT  (COLUMNS),
@@ -427,7 +426,8 @@ module mvd_vmem
         .i_ext_wdata    (ext_req.wdata[COLUMNS*8-1:0]),
         .i_parity_inject(i_parity_inject[COLUMNS-1:0]),
         .o_rdata        (half_rdata[h]),
-        .o_rerror       (half_rerror[h])
+        .o_rerror       (half_rerror[h]),
+        .o_fault        (half_fault[h])
     );
   end
 

@@ -5,7 +5,9 @@
 
 // A committed store is kept as its line, offset and column-order bytes. On a
 // push every older entry gives up the bytes that the new store overwrites, so
-// a byte is held by one entry at most and a lookup needs no age order.
+// a byte is held by one entry at most and a lookup needs no age order. A
+// lookup is presented in the read cycle of the load and answered in the next
+// cycle, from the entries as they stand then.
 module mvd_vmem_stbuf #(
     parameter  int COLUMNS  = 64,
     parameter  int LINE_W   = 11,
@@ -71,6 +73,7 @@ module mvd_vmem_stbuf #(
   logic [    PTR_W-1:0] wr_ptr_nxt;
   logic [      PTR_W:0] count_nxt;
   logic [    DEPTH-1:0] live;
+  logic [    DEPTH-1:0] live_nxt;
   logic [   LINE_W-1:0] line_r     [DEPTH];
   logic [ OFFSET_W-1:0] offset_r   [DEPTH];
   logic [  COLUMNS-1:0] wbe_r      [DEPTH];
@@ -80,9 +83,12 @@ module mvd_vmem_stbuf #(
   // Entry e is live when it lies within count of the read pointer
   for (genvar e = 0; e < DEPTH; e++) begin : g_live
     logic [PTR_W-1:0] distance;
+    logic [PTR_W-1:0] distance_nxt;
 
-    assign distance = PTR_W'(e) - rd_ptr_r;
-    assign live[e]  = {1'b0, distance} < count_r;
+    assign distance     = PTR_W'(e) - rd_ptr_r;
+    assign live[e]      = {1'b0, distance} < count_r;
+    assign distance_nxt = PTR_W'(e) - rd_ptr_nxt;
+    assign live_nxt[e]  = {1'b0, distance_nxt} < count_nxt;
   end
 
   assign rd_ptr_nxt = i_pop ? rd_ptr_r + PTR_W'(1) : rd_ptr_r;
@@ -135,17 +141,38 @@ module mvd_vmem_stbuf #(
   assign o_head_wbe    = wbe_r[rd_ptr_r];
   assign o_head_data   = data_r[rd_ptr_r];
 
-  logic [COLUMNS-1:0] look_hit_entry[DEPTH];
+  // Lookup, one cycle ahead
+  // The hits are formed against the entries of the next cycle, with this
+  // cycle's push and pop applied, and registered. The parity check of the
+  // load then takes its merge mask from flops rather than from the compares.
+  logic [COLUMNS-1:0] look_hit_nxt[DEPTH];
+  logic [COLUMNS-1:0] look_hit_r  [DEPTH];
+  logic [COLUMNS-1:0] push_match;
+
+  assign push_match = column_match(i_push_line, i_push_offset, i_look_line, i_look_offset);
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      logic [COLUMNS-1:0] match;
+      match = (i_push && wr_ptr_r == PTR_W'(e)) ? push_match :
+          column_match(line_r[e], offset_r[e], i_look_line, i_look_offset);
+      look_hit_nxt[e] = {COLUMNS{live_nxt[e]}} & wbe_nxt[e] & match;
+    end
+  end
+
+  // Hits steer data only and are read only after a lookup, so they need no
+  // reset
+  always_ff @(posedge i_clk) begin
+    look_hit_r <= look_hit_nxt;
+  end
 
   always_comb begin
     o_look_hit  = '0;
     o_look_data = '0;
     for (int e = 0; e < DEPTH; e++) begin
-      look_hit_entry[e] = {COLUMNS{live[e]}} & wbe_r[e] &
-          column_match(line_r[e], offset_r[e], i_look_line, i_look_offset);
-      o_look_hit = o_look_hit | look_hit_entry[e];
+      o_look_hit = o_look_hit | look_hit_r[e];
       for (int c = 0; c < COLUMNS; c++) begin
-        if (look_hit_entry[e][c]) o_look_data[c*8+:8] = o_look_data[c*8+:8] | data_r[e][c*8+:8];
+        if (look_hit_r[e][c]) o_look_data[c*8+:8] = o_look_data[c*8+:8] | data_r[e][c*8+:8];
       end
     end
   end
