@@ -51,6 +51,7 @@ module mvd_sagu
   logic                                          dec_pm;
   logic                                          dec_indexed;
   ls_size_e                                      dec_size;
+  logic        [     WORD_W-1:0]                 dec_offset;
 
   // Age 1
   logic                                          ex_valid_r;
@@ -61,9 +62,8 @@ module mvd_sagu
   logic        [ SREG_IDX_W-1:0]                 ex_rd_r;
   logic        [ SREG_IDX_W-1:0]                 ex_base_idx_r;
   logic        [     WORD_W-1:0]                 ex_base_r;
-  logic        [     WORD_W-1:0]                 ex_offset_r;
+  logic        [     WORD_W-1:0]                 ex_sum_r;
   logic        [     WORD_W-1:0]                 ex_st_data_r;
-  logic        [     WORD_W-1:0]                 sum;
   logic        [     WORD_W-1:0]                 ea;
   logic                                          misaligned;
   logic                                          out_of_range;
@@ -142,6 +142,10 @@ module mvd_sagu
     endcase
   end
 
+  // The sum is formed at age 0, so that the post-modify result leaves a flop
+  // on its way to the bypass of the scalar register reads
+  assign dec_offset = dec_indexed ? i_index : {{(WORD_W - 10) {slot_i.imm[9]}}, slot_i.imm};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) ex_valid_r <= 1'b0;
     else ex_valid_r <= i_valid && (dec_load || dec_store) && !i_kill;
@@ -155,7 +159,7 @@ module mvd_sagu
     ex_rd_r       <= slot_i.rd;
     ex_base_idx_r <= slot_i.rs1;
     ex_base_r     <= i_base;
-    ex_offset_r   <= dec_indexed ? i_index : {{(WORD_W - 10) {slot_i.imm[9]}}, slot_i.imm};
+    ex_sum_r      <= i_base + dec_offset;
     ex_st_data_r  <= i_st_data;
   end
 
@@ -164,8 +168,7 @@ module mvd_sagu
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    sum = ex_base_r + ex_offset_r;
-    ea  = ex_pm_r ? ex_base_r : sum;
+    ea = ex_pm_r ? ex_base_r : ex_sum_r;
 
     case (ex_size_r)
       SIZE_H, SIZE_HU: misaligned = ea[0];
@@ -194,7 +197,7 @@ module mvd_sagu
 
   always_ff @(posedge i_clk) begin
     base_idx_r[1]  <= ex_base_idx_r;
-    base_data_r[1] <= sum;
+    base_data_r[1] <= ex_sum_r;
     for (int age = 2; age < COMMIT_AGE; age++) begin
       base_idx_r[age]  <= base_idx_r[age-1];
       base_data_r[age] <= base_data_r[age-1];
@@ -204,7 +207,7 @@ module mvd_sagu
   always_comb begin
     o_base_valid[0] = ex_valid_r && ex_pm_r;
     o_base_idx[0]   = ex_base_idx_r;
-    o_base_data[0]  = sum;
+    o_base_data[0]  = ex_sum_r;
     for (int age = 1; age < COMMIT_AGE; age++) begin
       o_base_valid[age] = base_valid_r[age];
       o_base_idx[age]   = base_idx_r[age];
