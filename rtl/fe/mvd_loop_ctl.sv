@@ -155,8 +155,14 @@ module mvd_loop_ctl
   // The fetch copy runs up to two packets ahead of issue. The issue copy is
   // the state after the last issued packet, and the committed copy lags it by
   // four cycles so that a kill can undo the changes of cancelled packets.
+  // After a sync or restore the fetch copy equals the issue copy. The fetch
+  // side then reads the issue registers for one cycle instead of loading them
+  // into its own, which keeps the issue update and the CSR write off the path
+  // into the fetch registers.
   loop_t              fetch_r    [     LOOPS];
+  loop_t              fetch_view [     LOOPS];
   loop_t              fetch_nxt  [     LOOPS];
+  logic               follow_r;
   loop_t              issue_r    [     LOOPS];
   loop_t              issue_nxt  [     LOOPS];
   loop_t              commit_r   [     LOOPS];
@@ -187,7 +193,7 @@ module mvd_loop_ctl
       logic [LOOP_COUNT_W-1:0] written;
       wr_stop[k] = i_csr_wr.valid && HAS_CSR && i_csr_wr.addr == csr_base(k) + CSR_ADDR_W'(1);
       wr_count[k] = i_csr_wr.valid && HAS_CSR && i_csr_wr.addr == csr_base(k) + CSR_ADDR_W'(2);
-      f1_at_stop[k] = (i_f1_pc == fetch_r[k].stop);
+      f1_at_stop[k] = (i_f1_pc == fetch_view[k].stop);
       di_at_stop[k] = wr_stop[k] ? (i_di_pc == i_csr_wr.data[PC_W-1:0])
                                  : (i_di_pc == issue_r[k].stop);
       written = i_csr_wr.data[LOOP_COUNT_W-1:0];
@@ -200,10 +206,55 @@ module mvd_loop_ctl
     end
   end
 
-  assign f1_eval      = evaluate(fetch_r, f1_at_stop);
+  always_comb begin
+    for (int k = 0; k < LOOPS; k++) fetch_view[k] = follow_r ? issue_r[k] : fetch_r[k];
+  end
+
+  assign f1_eval      = evaluate(fetch_view, f1_at_stop);
   assign di_eval      = evaluate(issue_view, di_at_stop);
-  assign o_f1_next_pc = next_pc(fetch_r, f1_eval.inner_back, f1_eval.outer_back, i_f1_pc);
-  assign o_di_next_pc = next_pc(issue_view, di_eval.inner_back, di_eval.outer_back, i_di_pc);
+  assign o_f1_next_pc = next_pc(fetch_view, f1_eval.inner_back, f1_eval.outer_back, i_f1_pc);
+
+  // DI next PC by late select
+  // A next PC is formed for each loop CSR that the commit write can hit and
+  // one for no write, from the write data and the registers apart. The
+  // decoded write address then picks one in an AND-OR, which keeps the
+  // address compare out of the loop evaluation.
+  localparam int FIELDS = 3;
+  localparam int CASES = LOOPS * FIELDS + 1;
+
+  pc_t              di_next_case[CASES];
+  logic [CASES-1:0] di_case_sel;
+
+  always_comb begin
+    logic  [LOOPS-1:0] at_stop;
+    eval_t             eval;
+
+    for (int k = 0; k < LOOPS; k++) at_stop[k] = (i_di_pc == issue_r[k].stop);
+    eval            = evaluate(issue_r, at_stop);
+    di_next_case[0] = next_pc(issue_r, eval.inner_back, eval.outer_back, i_di_pc);
+
+    for (int k = 0; k < LOOPS; k++) begin
+      for (int f = 0; f < FIELDS; f++) begin
+        loop_t   written[LOOPS];
+        csr_wr_t wr;
+        wr         = i_csr_wr;
+        wr.valid   = 1'b1;
+        wr.addr    = csr_base(k) + CSR_ADDR_W'(f);
+        written    = issue_r;
+        written[k] = write_csr(issue_r[k], wr, k);
+        for (int j = 0; j < LOOPS; j++) at_stop[j] = (i_di_pc == written[j].stop);
+        eval                       = evaluate(written, at_stop);
+        di_next_case[1+k*FIELDS+f] = next_pc(written, eval.inner_back, eval.outer_back, i_di_pc);
+        di_case_sel[1+k*FIELDS+f]  = i_csr_wr.valid && HAS_CSR && i_csr_wr.addr == wr.addr;
+      end
+    end
+    di_case_sel[0] = !(|di_case_sel[CASES-1:1]);
+
+    o_di_next_pc   = '0;
+    for (int n = 0; n < CASES; n++) begin
+      o_di_next_pc = o_di_next_pc | ({PC_W{di_case_sel[n]}} & di_next_case[n]);
+    end
+  end
 
   // Issue copy
   always_comb begin
@@ -222,20 +273,20 @@ module mvd_loop_ctl
     end
   end
 
-  // Fetch copy
+  // Fetch copy. A setup is the issue copy's value unless a restore follows
+  // it, and the restore hands the fetch side to the issue registers anyway.
   always_comb begin
-    for (int k = 0; k < LOOPS; k++) fetch_nxt[k] = fetch_r[k];
+    for (int k = 0; k < LOOPS; k++) fetch_nxt[k] = fetch_view[k];
     if (i_f1_step) begin
-      fetch_nxt[INNER] =
-          advance(fetch_r[INNER], step(fetch_r[INNER]), f1_eval.inner_hit, f1_eval.inner_back);
-      fetch_nxt[OUTER] =
-          advance(fetch_r[OUTER], step(fetch_r[OUTER]), f1_eval.outer_hit, f1_eval.outer_back);
+      fetch_nxt[INNER] = advance(fetch_view[INNER], step(fetch_view[INNER]), f1_eval.inner_hit,
+                                 f1_eval.inner_back);
+      fetch_nxt[OUTER] = advance(fetch_view[OUTER], step(fetch_view[OUTER]), f1_eval.outer_hit,
+                                 f1_eval.outer_back);
     end
-    if (i_issue && i_setup_valid) fetch_nxt[i_setup_lid] = issue_nxt[i_setup_lid];
+    if (i_issue && i_setup_valid) begin
+      fetch_nxt[i_setup_lid] = setup(i_setup_start, i_setup_end, i_setup_count);
+    end
     for (int k = 0; k < LOOPS; k++) fetch_nxt[k] = write_csr(fetch_nxt[k], i_csr_wr, k);
-    if (i_sync || i_restore) begin
-      for (int k = 0; k < LOOPS; k++) fetch_nxt[k] = issue_nxt[k];
-    end
   end
 
   // Commit pipeline
@@ -274,8 +325,10 @@ module mvd_loop_ctl
         commit_r[k] <= LOOP_RESET;
       end
       for (int a = 0; a < COMMIT_AGE; a++) delta_r[a] <= '0;
+      follow_r <= 1'b0;
     end else begin
       fetch_r    <= fetch_nxt;
+      follow_r   <= i_sync || i_restore;
       issue_r    <= issue_nxt;
       commit_r   <= commit_nxt;
       delta_r[0] <= delta_nxt;
@@ -327,7 +380,7 @@ module mvd_loop_ctl
 
   a_no_underflow_f1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_f1_step && f1_eval.inner_back |-> fetch_r[INNER].count > LOOP_COUNT_W'(1));
+      i_f1_step && f1_eval.inner_back |-> fetch_view[INNER].count > LOOP_COUNT_W'(1));
 
   a_no_underflow_di :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -338,6 +391,11 @@ module mvd_loop_ctl
       (!di_eval.inner_back || issue_view[INNER].active)
       && (!di_eval.outer_back || issue_view[OUTER].active));
 
+  a_di_next_pc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_di_next_pc == next_pc(
+      issue_view, di_eval.inner_back, di_eval.outer_back, i_di_pc
+  ));
+
   a_one_loop_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(di_eval.inner_back && di_eval.outer_back) && !(f1_eval.inner_back && f1_eval.outer_back));
@@ -345,8 +403,8 @@ module mvd_loop_ctl
   for (genvar k = 0; k < LOOPS; k++) begin : g_count_copies
     a_fetch_count_copies :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        fetch_r[k].count_less == fetch_r[k].count - LOOP_COUNT_W'(1)
-        && fetch_r[k].more == (fetch_r[k].count > LOOP_COUNT_W'(1)));
+        fetch_view[k].count_less == fetch_view[k].count - LOOP_COUNT_W'(1)
+        && fetch_view[k].more == (fetch_view[k].count > LOOP_COUNT_W'(1)));
 
     a_issue_count_copies :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
