@@ -3,7 +3,7 @@
 # Unit tests of the RAM wrappers and FIFO
 # -----------------------------------------------------------------------------
 
-UNIT_BENCHES   := ram_sp ram_sp_be ram_1r1w fifo
+UNIT_BENCHES   := ram_sp ram_sp_be ram_sp_mask ram_1r1w fifo
 UNIT_BUILD_DIR  = $(BUILD_DIR)/unit
 UNIT_TB_DIR    := dv/unit/ram
 
