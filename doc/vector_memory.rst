@@ -7,11 +7,30 @@ Meilen-VDSP Vector Memory
 
 The vector memory unit (``mvd_vmem``) holds the VAGU (``mvd_vagu``), two
 halves (``mvd_vmem_half``) and the load and store pipelines of the VL0 and VL1
-slots. Each half has 16 banks of four byte columns, and each byte column is a
-single-port RAM of ``LINES`` words of 9 bits (a data byte and its parity bit).
-A line is ``LANES`` x 4 bytes wide, so it holds one vector register. A half
-serves exactly one access per cycle, and the core, the delayed-store buffer,
-the DMA port and the AXI port share it in that order of priority.
+slots. A line is ``LANES`` x 4 bytes wide, so it holds one vector register.
+Each byte of a line is stored with its parity bit in a byte column of 9 bits.
+A half serves exactly one access per cycle, and the core, the delayed-store
+buffer, the DMA port and the AXI port share it in that order of priority.
+
+Each half holds two banks. Bank 0 holds the even lines and bank 1 the odd
+lines, so line L is word L div 2 of bank L mod 2. A bank word holds the data
+bytes of every column followed by their parity bits, and a write changes only
+the bits of the enabled columns. An access reaches lines L and L + 1 (section
+4), which lie in different banks, so each bank sees one address per access.
+Every bank is a single-port RAM with a bit write mask (``mvd_ram_sp_mask``),
+tiled from the register file macros, of which each access uses either the read
+or the write port. The tiling at the sizes that are built is listed in the
+following table.
+
+=========================  ==================  ===========================  ======
+Configuration              Bank                Macros per bank              Total
+=========================  ==================  ===========================  ======
+16 lanes, 2,048 lines      1,024 x 576 bits    72 ``fakeregfile_128x64``,   288
+                                               8 rows of 9
+4 lanes, 512 lines         256 x 144 bits      6 ``fakeregfile_128x64``,    24
+                                               2 rows of 3
+4 lanes, 64 lines          32 x 144 bits       4 ``fakeregfile_32x46``      16
+=========================  ==================  ===========================  ======
 
 The unit has the parameters of the following table.
 
@@ -139,10 +158,12 @@ are enabled.
 A store uses its age-2 port slot to write the oldest buffered store of its
 half, if any, and so does a cycle in which the core leaves the half idle. A
 load uses its slot to read. A newly committed store removes its bytes from
-older buffer entries, so every byte is held by one entry at most. A load looks
-up the buffer one cycle after its read and takes the buffered bytes in place of
-the RAM bytes. A load therefore sees every store issued 3 or more cycles
-before it. Because a store reaches the buffer two cycles after its own slot,
+older buffer entries, so every byte is held by one entry at most. A load takes
+the buffered bytes in place of the RAM bytes as the buffer stands one cycle
+after its read, including a store that enters the buffer in the read cycle.
+The byte matches are formed in the read cycle against the entries of the next
+cycle and held in registers. A load therefore sees every store issued 3 or
+more cycles before it. Because a store reaches the buffer two cycles after its own slot,
 at most three committed stores can wait behind a run of loads. Four entries
 are built, and an assertion flags a push into a full buffer.
 
@@ -156,6 +177,9 @@ its drain cycle. A core load checks the bytes inside its access size that come
 from the RAM, whatever the predicate. Bytes merged from the buffer are not
 checked. A failing load raises VMEM_PARITY at age 3 with TVAL holding its
 18-bit effective address, and VL0 is reported before VL1 of the same packet.
+The bytes to check are registered at age 2, so each half forms one fault bit
+from the RAM data by the byte parity and an OR of its columns, and the trap
+only selects between the two halves.
 An external read checks all bytes of the line and returns the result in
 ``o_vmem_rerror``.
 
@@ -192,8 +216,9 @@ lines. Loads issued one or two cycles after a store of the same bytes are
 outside the in-flight rule, and those bytes are not compared. The proof
 checks unaligned loads and stores against one freely chosen byte address at 4
 lanes with 4 lines per half, with address registers set by CSR writes,
-post-modify off and the external ports idle. The proof is bounded, and its
-depth is given in the proof script.
+post-modify off and the external ports idle. It reads a flop copy of the bank
+RAM, because the proof front end does not take the assertions of the
+wrapper. The proof is bounded, and its depth is given in the proof script.
 
 The results are listed in the following table.
 
@@ -204,4 +229,6 @@ unit testbench, both sizes      ``make sim TEST=vmem_unit_vlt``
 proof harness under random      ``make sim TEST=vmem_formal_vlt``
 stimulus
 bounded proof                   ``make prove``
+bank RAM wrapper at the three   ``make sim TEST=unit_ram_sp_mask``
+bank sizes and in flops
 ==============================  ============================================
