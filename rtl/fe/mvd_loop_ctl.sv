@@ -227,7 +227,10 @@ module mvd_loop_ctl
 
   always_comb begin
     logic  [LOOPS-1:0] at_stop;
+    // Only the branch-back bits select the next PC
+    /* verilator lint_off UNUSEDSIGNAL */
     eval_t             eval;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     for (int k = 0; k < LOOPS; k++) at_stop[k] = (i_di_pc == issue_r[k].stop);
     eval            = evaluate(issue_r, at_stop);
