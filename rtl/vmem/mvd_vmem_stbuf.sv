@@ -160,8 +160,8 @@ module mvd_vmem_stbuf #(
     end
   end
 
-  // Hits steer data only and are read only after a lookup, so they need no
-  // reset
+  // Hits are loaded in every cycle and read only together with the check and
+  // load bits of the half, which are reset, so they need no reset
   always_ff @(posedge i_clk) begin
     look_hit_r <= look_hit_nxt;
   end
