@@ -174,6 +174,13 @@ for each AXI side. There are 16 credits. A credit is taken when the burst is
 scheduled and returned with the last R beat or with the B response, so at most
 16 AXI bursts are ever in flight.
 
+A burst from AXI to AXI needs two credits at once. Beside channels with one AXI
+side, which take every credit as soon as it returns, such a channel would wait
+for as long as those channels run. When it is held back by the credits alone,
+the credits are therefore held for it until it has two, and other channels take
+only the credits beyond these two (section 7.3). Every active channel then gets
+its round-robin turn whatever its endpoints.
+
 5 Engines
 =========
 
@@ -222,8 +229,11 @@ RAM port. The turn passes to the other port each time one of them is served
 while both wait on that half.
 
 The DMA ports of each memory are granted only in cycles that the core and its
-delayed-store buffers leave idle, ahead of the AXI subordinate. The engine
-never changes the core's timing.
+delayed-store buffers leave idle. The DMA shares these cycles with the AXI
+subordinate port of ``mvd_top``. It is served first, except while a request of
+the subordinate port that has already been refused in a free cycle of its half
+waits for its grant (Meilen-VDSP Interface, section 4.1, and section 7.1), so
+that the subordinate port is never held off for more than one free cycle. The engine never changes the core's timing.
 
 5.4 Throughput
 --------------
@@ -357,12 +367,29 @@ RVALID with its beat, ID and RRESP     the AXI subordinate, for an address alrea
 BVALID with its ID and BRESP           the AXI subordinate, for a burst whose last beat has
                                        been handshaken
 VMEM grant                             given in cycle *t* to the request presented in *t* when
-                                       the VMEM leaves its DMA port free in *t* (Meilen-VDSP
-                                       Vector Memory datasheet, section 6)
+                                       the VMEM leaves the half of the request free in *t*
+                                       (Meilen-VDSP Vector Memory datasheet, section 6) and the
+                                       subordinate port does not hold the VMEM in *t*
 DMEM grants                            given in *t* to each presented request whose half is left
-                                       free in *t* and whose turn it is (Meilen-VDSP Scalar Unit
-                                       datasheet, section 7.2)
+                                       free in *t* (Meilen-VDSP Scalar Unit datasheet, section
+                                       7.2), which the subordinate port does not hold back in *t*,
+                                       and whose turn it is (section 7.7)
 =====================================  ===========================================================
+
+The AXI subordinate port of ``mvd_top`` (the subordinate port) holds a memory
+in cycle *t* when its request to that memory was presented and not granted in an earlier cycle in which the half of the
+request was free, and it is still waiting for its grant in *t*. The waiting
+request is then granted in the first cycle from *t* in which its half is free,
+and the DMA loses the following cycles to it.
+
+* VMEM: no DMA request is granted in a cycle in which the subordinate port
+  holds the VMEM, whatever its half.
+* DMEM: in a cycle in which the subordinate port holds the DMEM, a DMA request
+  to the half of the waiting request is not granted, and when the waiting
+  request is a read, no DMA read is granted either. A DMA request held back
+  this way counts as not presented in that cycle for the turn of section 7.7.
+
+Without traffic on the subordinate port it never holds a memory.
 
 RREADY and BREADY are high in every cycle from the second cycle after reset,
 so an R beat or a B response is taken in the cycle in which it is presented.
@@ -396,10 +423,44 @@ offers in that cycle itself.
 
 In each cycle the scheduler takes at most one burst. An offered burst fits
 when its source buffer has a free slot, the queue of its source engine is not
-full, and the credits are at least the number of its AXI sides. Of the
-channels whose burst fits, the first at or above the round-robin pointer is
-taken, and otherwise the lowest. The pointer is reset to channel 0 and is set
-to the channel above the taken one in every cycle with a burst taken.
+full, and it has enough credits. Of the channels whose burst fits, the first at
+or above the round-robin pointer is taken, and otherwise the lowest. The
+pointer is reset to channel 0 and is set to the channel above the taken one in
+every cycle with a burst taken.
+
+The credits are held for at most one channel at a time, the holder, whose
+bursts go from AXI to AXI. The credits needed in a cycle are listed in the
+following table, where the credits are the count at the start of the cycle.
+
+====================================  ==========================================
+Burst                                 Enough credits when the credits are
+====================================  ==========================================
+no AXI side                           any number
+the holder's                          2 or more
+one or two AXI sides, no holder       at least its AXI sides
+one or two AXI sides, other channel   at least its AXI sides plus 2
+than the holder
+====================================  ==========================================
+
+A hold starts at the end of a cycle in which no holder exists, the credits are
+fewer than 2, the AXI read buffer has a free slot, the AR queue is not full and
+at least one channel offers a burst from AXI to AXI. The holder is the first of
+these channels at or above the round-robin pointer of that cycle, and otherwise
+the lowest. The hold ends at the end of the cycle in which the holder's burst is
+taken or in which the holder offers no burst, so a new hold can start at the
+end of the following cycle at the earliest. Reset ends the hold.
+
+The holder loses no credit to another channel, because a burst of another
+channel that has an AXI side leaves at least 2 credits behind. Once the hold
+has started, the holder therefore has its two credits after at most two
+credits have been returned, and no burst of another channel with an AXI side is
+taken before that. From then on, the holder's burst is taken in the first cycle
+in which it fits and no fitting channel lies between the pointer and the
+holder. This happens within any eight consecutive cycles in which the holder's
+burst fits, because each of these cycles takes a burst between the pointer and
+the holder and moves the pointer past it. A channel with one AXI side waits for
+its credit in round-robin order with the others, because a returned credit
+goes to the first fitting channel from the pointer.
 
 The buffer, queue and credit counts change as listed in the following table.
 Each count is updated at the end of the cycle named, so a change in *t* is seen
@@ -502,8 +563,14 @@ On the VMEM port the reader and the writer take turns. A request that was
 presented and not granted in *t* - 1 is presented again in *t* ahead of the
 other one. Otherwise, when both request, the request whose turn it is goes
 first. The turn starts with the reader after reset and passes to the other
-port after every grant, whether or not the other port requested. The DMEM read port serves the
-reader and the write port the writer.
+port after every grant, whether or not the other port requested.
+
+The DMEM read port serves the reader and the write port the writer. When both
+present a request to one half, the half goes to the port whose turn it is, and
+the turn passes to the other port in every cycle in which one of them is
+granted while both present a request to that half. The turn starts with the
+read port after reset. A request that the subordinate port holds back in a
+cycle (section 7.1) is not presented in that cycle for this rule.
 
 7.8 Errors, Discards and STOP
 -----------------------------

@@ -679,9 +679,11 @@ the following table with their outcome.
 Case                                             Outcome
 ===============================================  ==============================================
 core and AXI subordinate on one memory port      the core is served, the AXI request waits
-                                                 for a grant with no time limit
+                                                 while the core uses the port
 delayed-store buffer and AXI subordinate         the buffer is served first
-DMA and AXI subordinate on one memory port       the DMA is served first
+DMA and AXI subordinate on one memory port       the DMA is served first, and an AXI request
+                                                 refused in a free cycle of its half is served
+                                                 first in the next one
 DMA read and DMA write on one DMEM half          the two alternate, while in different halves
                                                  both are served in one cycle
 AXI read and AXI write on one memory port        the two alternate
@@ -740,6 +742,35 @@ Because the core always has priority, a program that uses a memory port in
 every cycle stalls the AXI subordinate for as long as it runs. The template
 memory counts as busy in a cycle in which V0 and V1 both read a template. The
 testbench loads and reads the memories while the core is halted.
+
+The DMA and the AXI subordinate share the cycles that the core leaves free in
+the DMEM and the VMEM. A half of either memory is free in a cycle in which no
+core access uses it and its delayed-store buffer is empty. The DMA is served
+first (Meilen-VDSP Scalar Unit datasheet, section 7.2, and Vector Memory
+datasheet, section 6), except in the cycles that the subordinate holds. An AXI
+request that is presented in a free cycle
+of its half and not granted makes the subordinate hold that memory from the
+next cycle until the request is granted. While the subordinate holds a memory,
+the DMA requests that the following table names are not granted, and the
+waiting request is granted in the first cycle in which its half is free.
+
+======  ===========================================================================
+Memory  DMA requests held back while the subordinate holds the memory
+======  ===========================================================================
+VMEM    every DMA request, because the two share one external access a cycle
+DMEM    DMA requests to the half of the waiting request, and the DMA read when the
+        waiting request is a read, because read data share one bus
+======  ===========================================================================
+
+An AXI request to the DMEM or the VMEM is therefore granted no later than the
+second free cycle of its half, counted from the cycle in which it is first
+presented, and it loses at most one free cycle to the DMA. Each AXI beat to
+these memories makes one request, and the read side and the write side of
+the subordinate take a contended port in turn (section 3.3), so a beat waits
+for at most one request of the other side and its own request. The IMEM has no
+DMA port, and there the prefetch engine is served ahead of the subordinate
+without a limit, so an AXI request to an IMEM block waits while a prefetch runs
+in it.
 
 4.2 Reset
 ---------
