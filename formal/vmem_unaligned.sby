@@ -11,7 +11,7 @@ timeout 3600
 bmc: abc bmc3
 
 [script]
-read_slang -D FORMAL --top mvd_vmem_formal mvd_pkg.sv mvd_ram_sp_formal.sv mvd_parity.sv mvd_vmem_rotate.sv mvd_vmem_stbuf.sv mvd_vmem_half.sv mvd_vagu.sv mvd_vmem.sv mvd_vmem_formal.sv
+read_slang -D FORMAL --top mvd_vmem_formal mvd_pkg.sv mvd_ram_sp_formal.sv mvd_parity.sv mvd_vmem_rotate.sv mvd_vmem_stbuf.sv mvd_vmem_half.sv mvd_vagu.sv mvd_mem_share.sv mvd_vmem.sv mvd_vmem_formal.sv
 prep -top mvd_vmem_formal
 
 [files]
@@ -22,5 +22,6 @@ mvd_ram_sp_formal.sv
 ../rtl/vmem/mvd_vmem_stbuf.sv
 ../rtl/vmem/mvd_vmem_half.sv
 ../rtl/vmem/mvd_vagu.sv
+../rtl/common/mvd_mem_share.sv
 ../rtl/vmem/mvd_vmem.sv
 mvd_vmem_formal.sv

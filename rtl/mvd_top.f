@@ -11,6 +11,7 @@ common/mvd_ram_1r1w_tile.sv
 common/mvd_ram_1r1w.sv
 common/mvd_ram_sp_be.sv
 common/mvd_fifo.sv
+common/mvd_mem_share.sv
 fe/mvd_csr.sv
 fe/mvd_decode.sv
 fe/mvd_dispatch.sv

@@ -10,7 +10,8 @@
 //
 // The DMA reads and writes through ports of its own, so a DMA read and a DMA
 // write in different halves are served in one cycle. Where they meet on one
-// half they take turns.
+// half they take turns. An AXI request that lost a free cycle to the DMA holds
+// back the DMA ports it would meet until its grant.
 module mvd_dmem
   import mvd_pkg::*;
 #(
@@ -93,6 +94,9 @@ module mvd_dmem
   logic                        axi_half;
   logic                        turn_write_r;
   logic                        dma_contest;
+  logic                        axi_hold;
+  logic                        dma_rd_held;
+  logic                        dma_wr_held;
 
   // RAM ports
   logic                        ram_en       [HALVES];
@@ -140,6 +144,19 @@ module mvd_dmem
   assign axi_half    = i_axi_req.line[DMEM_LINE_IDX_W-1];
   assign dma_contest = (dma_rd_want & dma_wr_want) != '0;
 
+  mvd_mem_share u_share (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_sub_valid(i_axi_req.valid),
+      .i_sub_free (ext_free[axi_half]),
+      .i_sub_grant(o_axi_grant),
+      .o_sub_hold (axi_hold)
+  );
+
+  // A held-back DMA port counts as not requesting, also for the turn
+  assign dma_rd_held = axi_hold && (!i_axi_req.write || axi_half == dma_rd_half);
+  assign dma_wr_held = axi_hold && axi_half == dma_wr_half;
+
   // The DMA choice of a half depends on the requests and the turn only, so
   // it settles beside the core and store buffer terms
   always_comb begin
@@ -147,8 +164,8 @@ module mvd_dmem
       core_use[h] = i_ld_valid && (i_ld_addr[HALF_BIT] == 1'(h));
       drain_use[h] = !core_use[h] && (sb_count_r[h] != '0);
       ext_free[h] = i_rst_n && !core_use[h] && (sb_count_r[h] == '0);
-      dma_rd_want[h] = i_dma_req[DMA_READ].valid && (dma_rd_half == 1'(h));
-      dma_wr_want[h] = i_dma_req[DMA_WRITE].valid && (dma_wr_half == 1'(h));
+      dma_rd_want[h] = i_dma_req[DMA_READ].valid && !dma_rd_held && (dma_rd_half == 1'(h));
+      dma_wr_want[h] = i_dma_req[DMA_WRITE].valid && !dma_wr_held && (dma_wr_half == 1'(h));
       dma_want[h] = dma_rd_want[h] || dma_wr_want[h];
       dma_read[h] = dma_rd_want[h] && !(dma_wr_want[h] && turn_write_r);
       dma_use[h] = ext_free[h] && dma_want[h];
@@ -409,8 +426,12 @@ module mvd_dmem
   assert property (o_axi_grant |-> !dma_want[axi_half]);
 
   a_dma_both_served :
-  assert property (i_dma_req[DMA_READ].valid && i_dma_req[DMA_WRITE].valid && !dma_contest &&
-                   ext_free == '1 |-> o_dma_grant == 2'b11);
+  assert property (dma_rd_want != '0 && dma_wr_want != '0 && !dma_contest && ext_free == '1 |->
+                   o_dma_grant == 2'b11);
+
+  a_dma_held_back :
+  assert property (axi_hold && ext_free[axi_half] |-> o_axi_grant &&
+                   !(o_dma_grant[DMA_READ] && !i_axi_req.write));
 
   a_dma_turn_kept :
   assert property (dma_contest && ext_free[dma_rd_half] |->

@@ -349,16 +349,28 @@ module mvd_vmem
   logic                   ext_read_dma_r;
   logic                   ext_read_axi_r;
   logic                   ext_half_r;
+  logic                   axi_hold;
   // The valid bit of the selected request is replaced by the grant
   /* verilator lint_off UNUSEDSIGNAL */
   vmem_req_t              ext_req;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign dma_half         = i_vmem_dma_req.line[REQ_LINE_W-1];
-  assign axi_half         = i_vmem_axi_req.line[REQ_LINE_W-1];
+  assign dma_half = i_vmem_dma_req.line[REQ_LINE_W-1];
+  assign axi_half = i_vmem_axi_req.line[REQ_LINE_W-1];
+
+  // An AXI request that lost a free cycle to the DMA holds the port until its
+  // grant, so the DMA waits meanwhile
+  mvd_mem_share u_share (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_sub_valid(i_vmem_axi_req.valid),
+      .i_sub_free (ext_free[axi_half]),
+      .i_sub_grant(o_vmem_axi_grant),
+      .o_sub_hold (axi_hold)
+  );
 
   // One external access per cycle, because both share the read data bus
-  assign o_vmem_dma_grant = i_vmem_dma_req.valid && ext_free[dma_half];
+  assign o_vmem_dma_grant = i_vmem_dma_req.valid && ext_free[dma_half] && !axi_hold;
   assign o_vmem_axi_grant = i_vmem_axi_req.valid && ext_free[axi_half] && !o_vmem_dma_grant;
   assign ext_req          = o_vmem_dma_grant ? i_vmem_dma_req : i_vmem_axi_req;
 

@@ -169,6 +169,8 @@ module tb_scalar;
   int                        cover_dma_turn;
   int                        arbitration_errors;
   logic                      turn_write;
+  logic                      axi_refused;
+  int                        cover_axi_hold;
   int                        cover_conflict;
 
   typedef enum int {
@@ -922,32 +924,45 @@ module tb_scalar;
 
   // Reference of the port order of each half: core load, store buffer, DMA,
   // AXI. The DMA read and write take turns on one half, and an AXI read waits
-  // while the DMA reads, because both return on one bus. The core load and
-  // the store buffer level are taken from the unit's own nets.
+  // while the DMA reads, because both return on one bus. An AXI request that
+  // was refused in a free cycle of its half holds back the DMA ports it would
+  // meet until its grant. The core load and the store buffer level are taken
+  // from the unit's own nets.
   always @(negedge clk) begin
     logic [1:0] expect_dma;
     logic       expect_axi;
     logic       contest;
     logic [1:0] busy;
+    logic [1:0] dma_valid;
+    logic       hold;
     if (!rst_n) begin
-      turn_write = 1'b0;
+      turn_write  = 1'b0;
+      axi_refused = 1'b0;
     end else begin
       for (int h = 0; h < 2; h++) begin
         busy[h] = (u_dut.u_dmem.i_ld_valid && u_dut.u_dmem.i_ld_addr[15] == 1'(h)) ||
             u_dut.u_dmem.sb_count_r[h] != 0;
       end
-      contest = dma_req[DMA_READ].valid && dma_req[DMA_WRITE].valid &&
+      hold = axi_refused && axi_req.valid;
+      for (int port = 0; port < 2; port++) begin
+        dma_valid[port] = dma_req[port].valid && !(hold && (dma_req[port].line[10] ==
+            axi_req.line[10] || (port == DMA_READ && !axi_req.write)));
+      end
+      contest = dma_valid[DMA_READ] && dma_valid[DMA_WRITE] &&
           dma_req[DMA_READ].line[10] == dma_req[DMA_WRITE].line[10];
       expect_dma = '0;
       for (int port = 0; port < 2; port++) begin
-        if (dma_req[port].valid && !busy[dma_req[port].line[10]]) begin
+        if (dma_valid[port] && !busy[dma_req[port].line[10]]) begin
           expect_dma[port] = !contest || (turn_write == (port == DMA_WRITE));
         end
       end
       expect_axi = axi_req.valid && !busy[axi_req.line[10]] &&
-          !(dma_req[DMA_READ].valid && dma_req[DMA_READ].line[10] == axi_req.line[10]) &&
-          !(dma_req[DMA_WRITE].valid && dma_req[DMA_WRITE].line[10] == axi_req.line[10]) &&
+          !(dma_valid[DMA_READ] && dma_req[DMA_READ].line[10] == axi_req.line[10]) &&
+          !(dma_valid[DMA_WRITE] && dma_req[DMA_WRITE].line[10] == axi_req.line[10]) &&
           !(expect_dma[DMA_READ] && !axi_req.write);
+      if (hold && !busy[axi_req.line[10]]) cover_axi_hold++;
+      if (axi_req.valid && !busy[axi_req.line[10]] && !expect_axi) axi_refused = 1'b1;
+      if (expect_axi) axi_refused = 1'b0;
       checks++;
       if (dma_grant !== expect_dma || axi_grant !== expect_axi) begin
         arbitration_errors++;
@@ -994,6 +1009,7 @@ module tb_scalar;
     cover_two_grants   = 0;
     cover_dma_pair     = 0;
     cover_dma_turn     = 0;
+    cover_axi_hold     = 0;
     arbitration_errors = 0;
     turn_write         = 1'b0;
     cover_conflict     = 0;
@@ -1156,10 +1172,12 @@ module tb_scalar;
              cover_merge, cover_sb_max, cover_ext_wait, cover_two_grants);
     $display("  both DMA ports granted %0d, DMA turns on one half %0d, arbitration errors %0d",
              cover_dma_pair, cover_dma_turn, arbitration_errors);
-    $display("  same-cycle write conflicts %0d", cover_conflict);
+    $display("  same-cycle write conflicts %0d, AXI requests served after a refusal %0d",
+             cover_conflict, cover_axi_hold);
     foreach (stats_ops[name]) $display("  %s %0d", name, stats_ops[name]);
     if (errors == 0 && traps_seen > 0 && checks > 0 && cover_merge > 0 && cover_sb_max > 1 &&
-        cover_ext_wait > 0 && cover_two_grants > 0 && cover_dma_pair > 0 && cover_dma_turn > 0) begin
+        cover_ext_wait > 0 && cover_two_grants > 0 && cover_dma_pair > 0 && cover_dma_turn > 0 &&
+        cover_axi_hold > 0) begin
       $display("TEST PASSED: tb_scalar, %0d checks", checks);
     end else begin
       $fatal(1, "TEST FAILED: tb_scalar, %0d errors in %0d checks", errors, checks);

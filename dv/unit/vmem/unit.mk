@@ -7,7 +7,8 @@ VMEM_BUILD_DIR  = $(BUILD_DIR)/unit/vmem
 VMEM_TB_DIR    := dv/unit/vmem
 
 VMEM_RTL = $(RTL_DIR)/pkg/mvd_pkg.sv $(RTL_DIR)/common/mvd_ram_pkg.sv $(RTL_DIR)/common/mvd_ram_sp.sv \
-  $(RTL_DIR)/common/mvd_ram_sp_tile.sv $(sort $(wildcard $(RTL_DIR)/vmem/*.sv))
+  $(RTL_DIR)/common/mvd_ram_sp_tile.sv $(RTL_DIR)/common/mvd_mem_share.sv \
+  $(sort $(wildcard $(RTL_DIR)/vmem/*.sv))
 
 # Bench name, top module and testbench files
 VMEM_BENCHES := unit formal

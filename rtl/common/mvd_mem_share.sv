@@ -1,0 +1,56 @@
+// -----------------------------------------------------------------------------
+// mvd_mem_share.sv
+// Free memory cycles shared by the DMA and the AXI subordinate
+// -----------------------------------------------------------------------------
+
+// The DMA is served first on a memory, but a subordinate request that lost a
+// free cycle of its half holds the memory until its grant. The memory holds
+// back the DMA requests that would meet it while o_sub_hold is high.
+module mvd_mem_share (
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_sub_valid,
+    input  logic i_sub_free,
+    input  logic i_sub_grant,
+    output logic o_sub_hold
+);
+
+  logic refused_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) refused_r <= 1'b0;
+    else if (i_sub_grant) refused_r <= 1'b0;
+    else if (i_sub_valid && i_sub_free) refused_r <= 1'b1;
+  end
+
+  assign o_sub_hold = refused_r && i_sub_valid;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  default disable iff (!i_rst_n);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+`ifndef FORMAL
+  a_inputs_known :
+  assert property (!$isunknown({i_sub_valid, i_sub_grant}));
+
+  a_free_known :
+  assert property (i_sub_valid |-> !$isunknown(i_sub_free));
+`endif
+
+  a_grant_on_request :
+  assert property (i_sub_grant |-> i_sub_valid);
+
+  // The subordinate keeps a refused request until its grant
+  a_refused_request_kept :
+  assert property (refused_r |-> i_sub_valid);
+
+  // At most one free cycle of its half is lost to the DMA
+  a_hold_served :
+  assert property (o_sub_hold && i_sub_free |-> i_sub_grant);
+
+endmodule
