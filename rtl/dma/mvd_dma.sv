@@ -64,6 +64,7 @@ module mvd_dma
   localparam int VMEM_PORT_W = 1 + (VMEM_ADDR_W - 6) + 512 + 64;
   localparam int READER = 0;
   localparam int WRITER = 1;
+  localparam int HOLD_CREDITS = 2;
 
   // Channels
   dma_desc_t                           desc            [DMA_CHANNELS];
@@ -91,6 +92,14 @@ module mvd_dma
   logic                                sched_src_axi;
   logic          [       CREDIT_W-1:0] credits_r;
   logic          [       CREDIT_W-1:0] credit_need     [DMA_CHANNELS];
+  logic          [       CREDIT_W-1:0] credit_floor    [DMA_CHANNELS];
+  logic          [   DMA_CHANNELS-1:0] credit_ok;
+  logic          [   DMA_CHANNELS-1:0] axi_to_axi;
+  logic          [   DMA_CHANNELS-1:0] hold_pick;
+  logic                                hold_r;
+  logic          [   DMA_CHANNELS-1:0] hold_ch_r;
+  logic                                hold_start;
+  logic                                hold_end;
   logic          [       CREDIT_W-1:0] credit_take;
   logic          [       CREDIT_W-1:0] credit_give;
 
@@ -254,29 +263,40 @@ module mvd_dma
 
     assign credit_need[ch] = CREDIT_W'(ch_burst[ch].src_ep == DMA_EP_AXI) +
         CREDIT_W'(ch_burst[ch].dst_ep == DMA_EP_AXI);
+    assign axi_to_axi[ch] = ch_req[ch] && ch_burst[ch].src_ep == DMA_EP_AXI &&
+        ch_burst[ch].dst_ep == DMA_EP_AXI;
+
+    // Another channel leaves the holder's two credits in place
+    assign credit_floor[ch] = (hold_r && !hold_ch_r[ch]) ? CREDIT_W'(HOLD_CREDITS) : '0;
+    assign credit_ok[ch] = credit_need[ch] == '0 || credits_r >= credit_need[ch] + credit_floor[ch];
 
     assign eligible[ch] = ch_req[ch] &&
         (ch_burst[ch].src_ep == DMA_EP_AXI ? rb_free && ar_space : lb_free && lrd_space) &&
-        (credits_r >= credit_need[ch]);
+        credit_ok[ch];
   end
 
   // ===========================================================================
   // Scheduler
   // ===========================================================================
 
-  // Round robin from the channel after the last one served, one burst a
-  // cycle. The first eligible channel at or above the pointer wins, else the
-  // first eligible channel at all. The grant is one-hot, so that each
-  // channel's update waits on its own bit and not on an encoded number.
-  always_comb begin
+  // First requester at or above the pointer, else the lowest, one-hot
+  function automatic logic [DMA_CHANNELS-1:0] round_robin(logic [DMA_CHANNELS-1:0] request,
+                                                          logic [DMA_CHANNELS-1:0] mask);
     logic [DMA_CHANNELS-1:0] upper;
     logic                    upper_any;
-    upper     = eligible & rr_mask_r;
-    upper_any = upper != '0;
-    ch_grant  = '0;
+    upper       = request & mask;
+    upper_any   = upper != '0;
+    round_robin = '0;
     for (int ch = DMA_CHANNELS - 1; ch >= 0; ch--) begin
-      if (upper_any ? upper[ch] : eligible[ch]) ch_grant = DMA_CHANNELS'(1) << ch;
+      if (upper_any ? upper[ch] : request[ch]) round_robin = DMA_CHANNELS'(1) << ch;
     end
+  endfunction
+
+  // Round robin from the channel after the last one served, one burst a
+  // cycle. The grant is one-hot, so that each channel's update waits on its
+  // own bit and not on an encoded number.
+  always_comb begin
+    ch_grant    = round_robin(eligible, rr_mask_r);
     sched_valid = eligible != '0;
     sched_ch    = '0;
     for (int ch = 0; ch < DMA_CHANNELS; ch++) begin
@@ -296,6 +316,26 @@ module mvd_dma
     end else begin
       if (sched_valid) rr_mask_r <= ~((ch_grant << 1) - 1'b1);
       credits_r <= credits_r - credit_take + credit_give;
+    end
+  end
+
+  // Credit hold. A burst from AXI to AXI needs both credits at once, so the
+  // credits are kept for the first such channel from the pointer once it is
+  // held back by the credits alone. Only registered state gates the grant.
+  assign hold_pick = round_robin(axi_to_axi, rr_mask_r);
+  assign hold_start = !hold_r && axi_to_axi != '0 && rb_free && ar_space &&
+      credits_r < CREDIT_W'(HOLD_CREDITS);
+  assign hold_end = hold_r && ((hold_ch_r & ch_grant) != '0 || (hold_ch_r & ch_req) == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r    <= 1'b0;
+      hold_ch_r <= '0;
+    end else if (hold_start) begin
+      hold_r    <= 1'b1;
+      hold_ch_r <= hold_pick;
+    end else if (hold_end) begin
+      hold_r <= 1'b0;
     end
   end
 
@@ -620,6 +660,17 @@ module mvd_dma
 
   a_one_grant :
   assert property ($onehot0(ch_grant));
+
+  a_hold_one_channel :
+  assert property (hold_r |-> $onehot(hold_ch_r));
+
+  a_hold_axi_to_axi :
+  assert property (hold_r && (hold_ch_r & ch_req) != '0 |-> (hold_ch_r & axi_to_axi) != '0);
+
+  // No other channel takes a credit that the holder needs
+  a_hold_keeps_credits :
+  assert property (hold_r && (hold_ch_r & ch_grant) == '0 && credit_take != '0 |->
+                   credits_r - credit_take >= CREDIT_W'(HOLD_CREDITS));
 
   a_manager_known :
   assert property (!$isunknown({o_m_awvalid, o_m_wvalid, o_m_arvalid, o_m_bready, o_m_rready}));

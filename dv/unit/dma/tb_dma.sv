@@ -1143,6 +1143,109 @@ module tb_dma;
     end
   endtask
 
+  // A channel from AXI to AXI beside seven one-sided channels that keep the
+  // credits in use. The credits are held for it, so it gets its turns and
+  // ends long before the one-sided channels, which move four times as much.
+  logic                      share_on;
+  logic                      share_seen;
+  int                        share_since   [DMA_CHANNELS];
+  int                        share_most;
+  int                        share_fit_run;
+  int                        share_holds;
+  longint                    share_end     [DMA_CHANNELS];
+  logic   [DMA_CHANNELS-1:0] share_busy_r;
+
+  initial share_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && share_on) begin
+      // The holder is taken within eight consecutive cycles in which it fits
+      if (dut.hold_r && (dut.hold_ch_r & dut.eligible) != '0 &&
+          (dut.hold_ch_r & dut.ch_grant) == '0) begin
+        share_fit_run++;
+        check(share_fit_run < 8, $sformatf(
+              "cycle %0d: the credit holder fitted for %0d cycles and was not taken",
+              cycle,
+              share_fit_run
+              ));
+      end else begin
+        share_fit_run = 0;
+      end
+      if (dut.hold_r && !$past(dut.hold_r)) share_holds++;
+
+      if (dut.ch_grant[0]) begin
+        for (int ch = 1; ch < DMA_CHANNELS; ch++) begin
+          if (share_seen && share_since[ch] > share_most) share_most = share_since[ch];
+          share_since[ch] = 0;
+        end
+        share_seen = 1'b1;
+      end
+      for (int ch = 1; ch < DMA_CHANNELS; ch++) begin
+        if (dut.ch_grant[ch]) share_since[ch]++;
+      end
+
+      for (int ch = 0; ch < DMA_CHANNELS; ch++) begin
+        if (share_busy_r[ch] && !dut.busy[ch]) share_end[ch] = cycle;
+      end
+      share_busy_r = dut.busy;
+    end
+  end
+
+  task automatic test_credit_share();
+    desc_t  list        [$];
+    longint start_cycle;
+    set_timing(100, 100, 40, 100);
+    u_axi.min_latency = 20;
+    list.push_back(make(0, EP_AXI, 32'hC000_0000, EP_AXI, 32'hC100_0000, 512, 16, 1));
+    for (int ch = 1; ch < 4; ch++) begin
+      list.push_back(make(
+                     ch,
+                     EP_AXI,
+                     32'hC200_0000 + 32'(ch * 32'h10_0000),
+                     EP_VMEM,
+                     32'((ch - 1) * 32'h8000),
+                     512,
+                     64,
+                     1
+                     ));
+    end
+    for (int ch = 4; ch < DMA_CHANNELS; ch++) begin
+      list.push_back(make(
+                     ch,
+                     EP_VMEM,
+                     32'h2_0000 + 32'((ch - 4) * 32'h8000),
+                     EP_AXI,
+                     32'hC800_0000 + 32'(ch * 32'h10_0000),
+                     512,
+                     64,
+                     1
+                     ));
+    end
+    share_seen    = 1'b0;
+    share_most    = 0;
+    share_fit_run = 0;
+    share_holds   = 0;
+    share_busy_r  = '0;
+    foreach (share_since[ch]) share_since[ch] = 0;
+    foreach (share_end[ch]) share_end[ch] = 0;
+    start_cycle = cycle;
+    share_on    = 1'b1;
+    run(list, "credit share", 1'b0);
+    share_on = 1'b0;
+    $display("credit share: AXI to AXI ended after %0d cycles, one-sided channels after %0d to %0d",
+             share_end[0] - start_cycle, share_end[1] - start_cycle, share_end[7] - start_cycle);
+    $display("credit share: %0d holds, at most %0d bursts of one channel between two of AXI to AXI",
+             share_holds, share_most);
+    check(share_holds > 0, "the credits were never held");
+    for (int ch = 1; ch < DMA_CHANNELS; ch++) begin
+      check(share_end[0] < share_end[ch], $sformatf(
+            "AXI to AXI ended after the one-sided channel %0d", ch));
+    end
+    check(share_most <= 2, $sformatf(
+          "%0d bursts of one channel between two of the AXI to AXI channel", share_most));
+    u_axi.min_latency = 0;
+  endtask
+
   // Reset in the middle of traffic, then an access in the first cycle
   task automatic test_reset();
     desc_t        list        [$];
@@ -1243,6 +1346,7 @@ module tb_dma;
     set_timing(90, 90, 3, 90);
     test_random(4);
     test_inflight();
+    test_credit_share();
     test_rate();
     test_rate_dmem(1'b0);
     test_rate_dmem(1'b1);
