@@ -101,8 +101,13 @@ module mvd_dma_axi_rd
     else if (i_m_arready) arvalid_r <= 1'b0;
   end
 
+  // The payload is reset too, so that no port is unknown after reset
   always_ff @(posedge i_clk) begin
-    if (ar_load) begin
+    if (!i_rst_n) begin
+      arid_r   <= '0;
+      araddr_r <= '0;
+      arlen_r  <= '0;
+    end else if (ar_load) begin
       arid_r   <= AXI_M_ID_W'(queue_addr.ch);
       araddr_r <= queue_addr.addr;
       arlen_r  <= 8'(queue_addr.beats - 1'b1);

@@ -158,8 +158,13 @@ module mvd_dma_axi_wr
     else if (i_m_awready) awvalid_r <= 1'b0;
   end
 
+  // The payloads are reset too, so that no port is unknown after reset
   always_ff @(posedge i_clk) begin
-    if (take && !take_discard) begin
+    if (!i_rst_n) begin
+      awid_r   <= '0;
+      awaddr_r <= '0;
+      awlen_r  <= '0;
+    end else if (take && !take_discard) begin
       awid_r   <= AXI_M_ID_W'(pick_info.ch);
       awaddr_r <= pick_info.dst_addr;
       awlen_r  <= 8'(pick_info.beats - 1'b1);
@@ -244,7 +249,8 @@ module mvd_dma_axi_wr
   end
 
   always_ff @(posedge i_clk) begin
-    if (w_load) {wlast_r, wdata_r} <= skid_data;
+    if (!i_rst_n) {wlast_r, wdata_r} <= '0;
+    else if (w_load) {wlast_r, wdata_r} <= skid_data;
   end
 
   assign o_m_wdata  = wdata_r;

@@ -227,11 +227,13 @@ module mvd_axi_sub_rd
       .o_data (rd_rsp_head)
   );
 
+  // The FIFO entries are not reset, so the payload is zero while no beat is
+  // offered, which keeps every port known after reset
   assign rd_rsp_pop = o_s_rvalid && i_s_rready;
-  assign o_s_rid    = rd_rsp_head.id;
-  assign o_s_rdata  = rd_rsp_head.data;
-  assign o_s_rresp  = rd_rsp_head.resp;
-  assign o_s_rlast  = rd_rsp_head.last;
+  assign o_s_rid    = o_s_rvalid ? rd_rsp_head.id : '0;
+  assign o_s_rdata  = o_s_rvalid ? rd_rsp_head.data : '0;
+  assign o_s_rresp  = o_s_rvalid ? rd_rsp_head.resp : '0;
+  assign o_s_rlast  = o_s_rvalid && rd_rsp_head.last;
 
   // ===========================================================================
   // Assertions

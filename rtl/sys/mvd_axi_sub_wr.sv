@@ -161,8 +161,9 @@ module mvd_axi_sub_wr
       .o_data (b_head)
   );
 
-  assign o_s_bid   = b_head.id;
-  assign o_s_bresp = b_head.resp;
+  // Zero while no response is offered, because the FIFO entries are not reset
+  assign o_s_bid   = o_s_bvalid ? b_head.id : '0;
+  assign o_s_bresp = o_s_bvalid ? b_head.resp : '0;
 
   // ===========================================================================
   // Assertions

@@ -247,6 +247,70 @@ module tb_top_smoke;
   endtask
 
   // ===========================================================================
+  // Known outputs
+  // ===========================================================================
+
+  // Every output is 0 or 1 from the first clock edge in reset onwards,
+  // whatever the valid bits say
+  logic reset_seen;
+  int   unknown_reports;
+
+  initial begin
+    reset_seen      = 1'b0;
+    unknown_reports = 0;
+  end
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  function automatic void check_known(string name, logic [AXI_M_DATA_W-1:0] value);
+    checks++;
+    if ($isunknown(value)) begin
+      errors++;
+      if (unknown_reports < 20) $display("ERROR cycle %0d: %s unknown", cycle, name);
+      unknown_reports++;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (reset_seen) begin
+      check_known("o_halted", halted);
+      check_known("o_irq", irq);
+      check_known("o_prdata", prdata);
+      check_known("o_pready", pready);
+      check_known("o_pslverr", pslverr);
+      check_known("o_s_awready", awready);
+      check_known("o_s_wready", wready);
+      check_known("o_s_bid", bid);
+      check_known("o_s_bresp", bresp);
+      check_known("o_s_bvalid", bvalid);
+      check_known("o_s_arready", arready);
+      check_known("o_s_rid", rid);
+      check_known("o_s_rdata", rdata);
+      check_known("o_s_rresp", rresp);
+      check_known("o_s_rlast", rlast);
+      check_known("o_s_rvalid", rvalid);
+      check_known("o_m_awid", m_awid);
+      check_known("o_m_awaddr", m_awaddr);
+      check_known("o_m_awlen", m_awlen);
+      check_known("o_m_awsize", m_awsize);
+      check_known("o_m_awburst", m_awburst);
+      check_known("o_m_awvalid", m_awvalid);
+      check_known("o_m_wdata", m_wdata);
+      check_known("o_m_wstrb", m_wstrb);
+      check_known("o_m_wlast", m_wlast);
+      check_known("o_m_wvalid", m_wvalid);
+      check_known("o_m_bready", m_bready);
+      check_known("o_m_arid", m_arid);
+      check_known("o_m_araddr", m_araddr);
+      check_known("o_m_arlen", m_arlen);
+      check_known("o_m_arsize", m_arsize);
+      check_known("o_m_arburst", m_arburst);
+      check_known("o_m_arvalid", m_arvalid);
+      check_known("o_m_rready", m_rready);
+    end
+  end
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
