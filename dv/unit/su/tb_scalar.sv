@@ -170,6 +170,7 @@ module tb_scalar;
   int                        arbitration_errors;
   logic                      turn_write;
   logic                      axi_refused;
+  int                        axi_lost;
   int                        cover_axi_hold;
   int                        cover_conflict;
 
@@ -938,6 +939,7 @@ module tb_scalar;
     if (!rst_n) begin
       turn_write  = 1'b0;
       axi_refused = 1'b0;
+      axi_lost    = 0;
     end else begin
       for (int h = 0; h < 2; h++) begin
         busy[h] = (u_dut.u_dmem.i_ld_valid && u_dut.u_dmem.i_ld_addr[15] == 1'(h)) ||
@@ -961,8 +963,17 @@ module tb_scalar;
           !(dma_valid[DMA_WRITE] && dma_req[DMA_WRITE].line[10] == axi_req.line[10]) &&
           !(expect_dma[DMA_READ] && !axi_req.write);
       if (hold && !busy[axi_req.line[10]]) cover_axi_hold++;
+      if (axi_req.valid && !busy[axi_req.line[10]] && !axi_grant) axi_lost++;
       if (axi_req.valid && !busy[axi_req.line[10]] && !expect_axi) axi_refused = 1'b1;
       if (expect_axi) axi_refused = 1'b0;
+
+      // The interface's bound: an AXI request loses at most one free cycle
+      checks++;
+      if (axi_lost > 1) begin
+        arbitration_errors++;
+        fail($sformatf("an AXI request lost %0d free cycles of its half", axi_lost));
+      end
+      if (axi_grant) axi_lost = 0;
       checks++;
       if (dma_grant !== expect_dma || axi_grant !== expect_axi) begin
         arbitration_errors++;
