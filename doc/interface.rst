@@ -10,8 +10,9 @@ subordinate for control, a 64-bit AXI4 subordinate into the core memories and a
 256-bit AXI4 manager for the DMA. Every input is sampled and every output
 changes on the rising edge of ``i_clk``. Every output is 0 or 1 in every cycle
 after the first rising edge of ``i_clk`` with ``i_rst_n`` low, including the
-payload of a channel whose valid is low. That payload carries no meaning. The
-parameter ``LANES`` is 16 in the product.
+payload of a channel whose valid is low. That payload carries no meaning. Data
+read from a memory byte that has not been written since power-up is undefined,
+and the simulation models of the RAMs give it as unknown. The parameter ``LANES`` is 16 in the product.
 
 1.1 Clock, Reset and Status
 ---------------------------
