@@ -708,6 +708,9 @@ timing                             the cycles of section 7 for a transfer from A
 random                             ten rounds of eight channels at once, random endpoints and
                                    strides, two timing settings
 in flight                          long AXI latency, the limit of 16 reached
+credit share                       AXI to AXI beside three channels from AXI to the VMEM and
+                                   four from the VMEM to AXI, AXI latency 20 to 40 cycles,
+                                   the hold of section 7.3 and its eight-cycle bound
 full rate                          AXI to VMEM and VMEM to AXI at once, beats per cycle
 DMEM rate                          AXI to DMEM and DMEM to AXI at once, in different halves and
                                    in one half, beats per cycle
@@ -738,6 +741,22 @@ different halves
 AXI to DMEM with DMEM to AXI at once,       0.996 beats a cycle in total, DMEM to AXI at
 one half                                    0.510
 AXI bursts in flight, long latency          16
+==========================================  ===============================================
+
+The credit share case moves 16 bursts from AXI to AXI and 64 bursts on each
+one-sided channel. The bench checks that the channel from AXI to AXI ends
+first, that the holder is never left fitting for eight cycles, and that no
+other channel has more than two bursts taken between two bursts of the channel
+from AXI to AXI. The results of ``make test-unit_dma_s1`` and
+``test-unit_dma_s2`` are listed in the following table.
+
+==========================================  ===============================================
+Figure                                      Result
+==========================================  ===============================================
+end of the channel from AXI to AXI          727 and 728 cycles after the starts
+end of the one-sided channels               3,338 to 4,634 cycles after the starts
+bursts of one channel between two of the    at most 1
+channel from AXI to AXI
 ==========================================  ===============================================
 
 In the one-half case AXI reads run ahead into the read buffer, so the rate of
@@ -771,18 +790,20 @@ port. The result is listed in the following table.
 ==========================================  ===============================================
 Figure                                      Result
 ==========================================  ===============================================
-cells, registers                            46,353, 9,760
-area, of which 16 RAM macros                10,552.2 um2, 4,036.1 um2
-slack, with the estimate of the layout      +2 ps, met
-slack, ideal clocks, before any repair      +67 ps
-worst paths, with the estimate              CSR read data from the CSR number (port to
-                                            port) and the DMEM write request from reset
-worst paths, ideal clocks                   CSR read data from the CSR number (port to
-                                            port), then the next burst length of a channel
-                                            from the local reader's queue level (+96 ps)
+cells, registers                            48,009, 9,769
+area, of which 16 RAM macros                10,647.4 um2, 4,036.1 um2
+slack, with the estimate of the layout      +4 ps, met
+slack, ideal clocks, before any repair      +53 ps
+worst paths, with the estimate              the next burst length of a channel from the
+                                            state of another channel, through the
+                                            scheduler's grant, and CSR read data from the
+                                            CSR number (port to port)
 ==========================================  ===============================================
 
 Each channel computes the length, row end and frame end of its next burst one
 cycle ahead and registers them, so the address steps start from flops. This
-adds no cycle to the timing of section 7. Synthesis trades spare time for area,
+adds no cycle to the timing of section 7. The credit hold of section 7.3 gates
+the grant with registered state only, and the conditions that start a hold
+feed its register, so the hold adds no logic level between the queue levels
+and the grant. Synthesis trades spare time for area,
 so the reported slack stays small on every path.
