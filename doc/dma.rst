@@ -296,7 +296,7 @@ STOP of a channel that has already ended has no effect.
 A program learns that a channel has ended by reading its STATUS or SUMMARY, or
 by taking interrupt line 29 or 30, and the SoC learns it from ``o_irq``. The
 cycle in which a transfer ends depends on the memory cycles that the core
-leaves idle and on the AXI latency, so a program waits in a loop or in a
+and the AXI subordinate port leave idle and on the AXI latency, so a program waits in a loop or in a
 handler and never for a fixed number of cycles. Section 7 gives that cycle
 from the AXI responses and the free memory cycles. What each observation
 guarantees is listed in the following table.

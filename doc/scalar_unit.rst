@@ -185,7 +185,7 @@ Priority  User             Condition
 1         core load        load of age 2 to this half
 2         store buffer     buffer of this half not empty
 3         DMA              read or write request to this half, buffer of this half
-                           empty
+                           empty, not held back by a waiting AXI request
 4         AXI              request to this half, buffer empty, no DMA request to
                            this half, and no DMA read granted in the same cycle
 ========  ===============  ========================================================
@@ -201,7 +201,11 @@ with the read port after reset.
 
 The DMA and AXI ports can be granted in one cycle on different halves, provided
 at most one of them reads, because read data shares one bus. A DMA read is
-served ahead of an AXI read in that case. No external request is granted while
+served ahead of an AXI read in that case. An AXI request that is refused in a
+cycle in which its half is free holds back, until its grant, the DMA requests
+to its half and, when it reads, the DMA read, so it is granted in the next
+cycle in which its half is free (Meilen-VDSP Interface, section 4.1). A DMA
+request held back this way does not count as a request for the turn. No external request is granted while
 ``i_rst_n`` is low.
 
 7.3 Delayed-store buffer
