@@ -12,7 +12,8 @@ changes on the rising edge of ``i_clk``. Every output is 0 or 1 in every cycle
 after the first rising edge of ``i_clk`` with ``i_rst_n`` low, including the
 payload of a channel whose valid is low. That payload carries no meaning. Data
 read from a memory byte that has not been written since power-up is undefined,
-and the simulation models of the RAMs give it as unknown. The parameter ``LANES`` is 16 in the product.
+also in a payload register that keeps it after its transfer, and the
+simulation models of the RAMs give it as unknown. The parameter ``LANES`` is 16 in the product.
 
 1.1 Clock, Reset and Status
 ---------------------------
