@@ -723,7 +723,11 @@ The concurrent assertions of the RTL check the AXI handshakes (valid held until
 ready with a stable payload), the 4 KiB rule, the count of AXI bursts in flight,
 requests on the VMEM port and on each DMEM port held until their grant, grants
 only to valid requests, no request while in reset, buffer slot use, every
-slot free while no channel is busy, and the queues. The testbench checks the AXI protocol again on the memory side, and
+slot free while no channel is busy, the queues, a single holder of the
+credits that offers bursts from AXI to AXI, and no credit of the holder's two
+taken by another channel. In the DMEM and the VMEM, an assertion checks that a
+waiting AXI request is granted in the first free cycle of its half. The
+testbench checks the AXI protocol again on the memory side, and
 checks that every rising DONE or ERROR comes with its event and every event
 with a rising flag.
 
