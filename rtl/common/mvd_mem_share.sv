@@ -29,28 +29,25 @@ module mvd_mem_share (
   // Assertions
   // ---------------------------------------------------------------------------
 
-  default disable iff (!i_rst_n);
-
-  default clocking @(posedge i_clk);
-  endclocking
-
-`ifndef FORMAL
-  a_inputs_known :
-  assert property (!$isunknown({i_sub_valid, i_sub_grant}));
-
-  a_free_known :
-  assert property (i_sub_valid |-> !$isunknown(i_sub_free));
-`endif
-
+  // Clocked in each property and free of implications, because the proofs
+  // read this module too
   a_grant_on_request :
-  assert property (i_sub_grant |-> i_sub_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_sub_grant || i_sub_valid);
 
   // The subordinate keeps a refused request until its grant
   a_refused_request_kept :
-  assert property (refused_r |-> i_sub_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !refused_r || i_sub_valid);
 
   // At most one free cycle of its half is lost to the DMA
   a_hold_served :
-  assert property (o_sub_hold && i_sub_free |-> i_sub_grant);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_sub_hold && i_sub_free) || i_sub_grant);
+
+`ifndef FORMAL
+  a_inputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_sub_valid, i_sub_grant}));
+
+  a_free_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_sub_valid || !$isunknown(i_sub_free));
+`endif
 
 endmodule
