@@ -751,14 +751,14 @@ The credit share case moves 16 bursts from AXI to AXI and 64 bursts on each
 one-sided channel. The bench checks that the channel from AXI to AXI ends
 first, that the holder is never left fitting for eight cycles, and that no
 other channel has more than two bursts taken between two bursts of the channel
-from AXI to AXI. The results of ``make test-unit_dma_s1`` and
-``test-unit_dma_s2`` are listed in the following table.
+from AXI to AXI. The results of ``make test-unit_dma_s1``, ``test-unit_dma_s2``
+and ``test-unit_dma_vl`` are listed in the following table.
 
 ==========================================  ===============================================
 Figure                                      Result
 ==========================================  ===============================================
-end of the channel from AXI to AXI          727 and 728 cycles after the starts
-end of the one-sided channels               3,338 to 4,634 cycles after the starts
+end of the channel from AXI to AXI          722 to 728 cycles after the starts
+end of the one-sided channels               3,325 to 4,634 cycles after the starts
 bursts of one channel between two of the    at most 1
 channel from AXI to AXI
 ==========================================  ===============================================
