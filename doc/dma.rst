@@ -457,8 +457,9 @@ credits have been returned, and no burst of another channel with an AXI side is
 taken before that. From then on, the holder's burst is taken in the first cycle
 in which it fits and no fitting channel lies between the pointer and the
 holder. This happens within any eight consecutive cycles in which the holder's
-burst fits, because each of these cycles takes a burst between the pointer and
-the holder and moves the pointer past it. A channel with one AXI side waits for
+burst fits, because each of these cycles takes either the holder's burst or a
+burst of a channel between the pointer and the holder, which moves the pointer
+past that channel. A channel with one AXI side waits for
 its credit in round-robin order with the others, because a returned credit
 goes to the first fitting channel from the pointer.
 
