@@ -167,10 +167,12 @@ burst is INCR with 32-byte beats, and every write beat has all 32 strobes set.
 A burst from AXI to AXI is one read burst and one write burst of the same
 length and AXI ID.
 
-A channel offers its next burst in every cycle, and the scheduler takes the
-first offering channel after the one last served whose burst fits: a free slot
-in its source buffer, room in the queue of its source engine, and an AXI credit
-for each AXI side. There are 16 credits. A credit is taken when the burst is
+A channel offers its next burst in every cycle, and the scheduler takes one
+burst a cycle whose burst fits: a free slot in its source buffer, room in the
+queue of its source engine, and an AXI credit for each AXI side. Bursts read
+from AXI and bursts read from a local memory compete for different buffers and
+queues, so each of the two source classes has its own round-robin pointer, and
+the classes take turns when both have a fitting burst. There are 16 credits. A credit is taken when the burst is
 scheduled and returned with the last R beat or with the B response, so at most
 16 AXI bursts are ever in flight.
 
@@ -179,7 +181,7 @@ side, which take every credit as soon as it returns, such a channel would wait
 for as long as those channels run. When it is held back by the credits alone,
 the credits are therefore held for it until it has two, and other channels take
 only the credits beyond these two (section 7.3). Every active channel then gets
-its round-robin turn whatever its endpoints.
+its round-robin turn in its source class whatever its endpoints.
 
 5 Engines
 =========
@@ -230,10 +232,11 @@ while both wait on that half.
 
 The DMA ports of each memory are granted only in cycles that the core and its
 delayed-store buffers leave idle. The DMA shares these cycles with the AXI
-subordinate port of ``mvd_top``. It is served first, except while a request of
-the subordinate port that has already been refused in a free cycle of its half
-waits for its grant (Meilen-VDSP Interface, section 4.1, and section 7.1), so
-that the subordinate port is never held off for more than one free cycle. The engine never changes the core's timing.
+subordinate port of ``mvd_top``. It is served first, except in the next free
+cycle of the half of a subordinate request that has already been refused in a
+free cycle (Meilen-VDSP Interface, section 4.1, and section 7.1), so that the
+subordinate port is never held off for more than one free cycle. The engine
+never changes the core's timing.
 
 5.4 Throughput
 --------------
@@ -377,10 +380,10 @@ DMEM grants                            given in *t* to each presented request wh
 =====================================  ===========================================================
 
 The AXI subordinate port of ``mvd_top`` (the subordinate port) holds a memory
-in cycle *t* when its request to that memory was presented and not granted in an earlier cycle in which the half of the
-request was free, and it is still waiting for its grant in *t*. The waiting
-request is then granted in the first cycle from *t* in which its half is free,
-and the DMA loses the following cycles to it.
+in cycle *t* when its request to that memory was presented and not granted in
+an earlier cycle in which the half of the request was free, it is still
+waiting for its grant in *t*, and the half of the request is free in *t*. The
+waiting request is granted in that cycle, and the DMA loses it as follows.
 
 * VMEM: no DMA request is granted in a cycle in which the subordinate port
   holds the VMEM, whatever its half.
@@ -388,6 +391,9 @@ and the DMA loses the following cycles to it.
   to the half of the waiting request is not granted, and when the waiting
   request is a read, no DMA read is granted either. A DMA request held back
   this way counts as not presented in that cycle for the turn of section 7.7.
+
+In a cycle in which the half of the waiting request is not free, the request
+holds nothing, and the DMA is served as if it did not wait.
 
 Without traffic on the subordinate port it never holds a memory.
 
@@ -423,10 +429,16 @@ offers in that cycle itself.
 
 In each cycle the scheduler takes at most one burst. An offered burst fits
 when its source buffer has a free slot, the queue of its source engine is not
-full, and it has enough credits. Of the channels whose burst fits, the first at
-or above the round-robin pointer is taken, and otherwise the lowest. The
-pointer is reset to channel 0 and is set to the channel above the taken one in
-every cycle with a burst taken.
+full, and it has enough credits. A burst belongs to the AXI class when its
+source is AXI and to the local class otherwise. Each class has a round-robin
+pointer, which is reset to channel 0 and is set to the channel above the taken
+one in every cycle in which a burst of its class is taken. The candidate of a
+class is the first channel at or above its pointer whose burst of that class
+fits, and otherwise the lowest such channel. When only one class has a
+candidate, that candidate is taken. When both have one, the candidate of the
+class whose turn it is is taken. The turn starts with the AXI class after
+reset and passes to the other class in every cycle in which both classes have
+a candidate.
 
 The credits are held for at most one channel at a time, the holder, whose
 bursts go from AXI to AXI. The credits needed in a cycle are listed in the
@@ -445,8 +457,8 @@ than the holder
 A hold starts at the end of a cycle in which no holder exists, the credits are
 fewer than 2, the AXI read buffer has a free slot, the AR queue is not full and
 at least one channel offers a burst from AXI to AXI. The holder is the first of
-these channels at or above the round-robin pointer of that cycle, and otherwise
-the lowest. The hold ends at the end of the cycle in which the holder's burst is
+these channels at or above the pointer of the AXI class in that cycle, and
+otherwise the lowest. The hold ends at the end of the cycle in which the holder's burst is
 taken or in which the holder offers no burst, so a new hold can start at the
 end of the following cycle at the earliest. Reset ends the hold.
 
@@ -454,14 +466,27 @@ The holder loses no credit to another channel, because a burst of another
 channel that has an AXI side leaves at least 2 credits behind. Once the hold
 has started, the holder therefore has its two credits after at most two
 credits have been returned, and no burst of another channel with an AXI side is
-taken before that. From then on, the holder's burst is taken in the first cycle
-in which it fits and no fitting channel lies between the pointer and the
-holder. This happens within any eight consecutive cycles in which the holder's
-burst fits, because each of these cycles takes either the holder's burst or a
-burst of a channel between the pointer and the holder, which moves the pointer
-past that channel. A channel with one AXI side waits for
-its credit in round-robin order with the others, because a returned credit
-goes to the first fitting channel from the pointer.
+taken before that.
+
+The bounds of the following table follow from these rules. A pointer moves
+past every channel between it and the taken one, so a channel that fits in a
+cycle in which its class is taken is passed over only by channels that lie
+between the pointer and it.
+
+==============================================  ====================================================
+Condition                                       Bound
+==============================================  ====================================================
+a channel fits in every cycle in which a burst  between two of its bursts, every other channel of its
+of its class is taken                           class has at most one burst taken
+a channel fits in 16 consecutive cycles         it is taken in one of them, because its class is
+                                                taken in at least 8 of them
+the holder waits for its credits                no burst of another channel with an AXI side is
+                                                taken, and at most two credits are returned
+==============================================  ====================================================
+
+A channel with one AXI side waits for its credit in round-robin order with the
+others of its class, because a returned credit goes to the candidate of the
+class that is taken.
 
 The buffer, queue and credit counts change as listed in the following table.
 Each count is updated at the end of the cycle named, so a change in *t* is seen
@@ -711,7 +736,7 @@ random                             ten rounds of eight channels at once, random 
 in flight                          long AXI latency, the limit of 16 reached
 credit share                       AXI to AXI beside three channels from AXI to the VMEM and
                                    four from the VMEM to AXI, AXI latency 20 to 40 cycles,
-                                   the hold of section 7.3 and its eight-cycle bound
+                                   the hold of section 7.3 and its 16-cycle bound
 full rate                          AXI to VMEM and VMEM to AXI at once, beats per cycle
 DMEM rate                          AXI to DMEM and DMEM to AXI at once, in different halves and
                                    in one half, beats per cycle
@@ -750,7 +775,7 @@ AXI bursts in flight, long latency          16
 
 The credit share case moves 16 bursts from AXI to AXI and 64 bursts on each
 one-sided channel. The bench checks that the channel from AXI to AXI ends
-first, that the holder is never left fitting for eight cycles, and that no
+first, that the holder is never left fitting for 16 cycles, and that no
 other channel has more than two bursts taken between two bursts of the channel
 from AXI to AXI. The results of ``make test-unit_dma_s1``, ``test-unit_dma_s2``
 and ``test-unit_dma_vl`` are listed in the following table.

@@ -10,10 +10,20 @@ subordinate for control, a 64-bit AXI4 subordinate into the core memories and a
 256-bit AXI4 manager for the DMA. Every input is sampled and every output
 changes on the rising edge of ``i_clk``. Every output is 0 or 1 in every cycle
 after the first rising edge of ``i_clk`` with ``i_rst_n`` low, including the
-payload of a channel whose valid is low. That payload carries no meaning. Data
-read from a memory byte that has not been written since power-up is undefined,
-also in a payload register that keeps it after its transfer, and the
-simulation models of the RAMs give it as unknown. The parameter ``LANES`` is 16 in the product.
+payload of a channel whose valid is low, which carries no meaning. The two
+exceptions are listed in the following table. They carry memory bytes, and a
+byte that has not been written since power-up has an undefined value, which
+the simulation models of the RAMs give as unknown.
+
+==================  ==============================================================
+Output              Bits undefined for unwritten memory bytes
+==================  ==============================================================
+``o_s_rdata``       in a cycle with ``o_s_rvalid`` high, and zero while it is low
+``o_m_wdata``       from the first cycle with ``o_m_wvalid`` high after reset, in
+                    that beat and while the W register keeps it
+==================  ==============================================================
+
+The parameter ``LANES`` is 16 in the product.
 
 1.1 Clock, Reset and Status
 ---------------------------
@@ -753,13 +763,14 @@ core access uses it and its delayed-store buffer is empty. The DMA is served
 first (Meilen-VDSP Scalar Unit datasheet, section 7.2, and Vector Memory
 datasheet, section 6), except in the cycles that the subordinate holds. An AXI
 request that is presented in a free cycle
-of its half and not granted makes the subordinate hold that memory from the
-next cycle until the request is granted. While the subordinate holds a memory,
-the DMA requests that the following table names are not granted, and the
-waiting request is granted in the first cycle in which its half is free.
+of its half and not granted makes the subordinate hold that memory in the next
+cycle in which that half is free. The waiting request is granted in that
+cycle, and the DMA requests that the following table names are not granted in
+it. In the cycles between, in which the half of the waiting request is not
+free, the DMA is served as if the request did not wait.
 
 ======  ===========================================================================
-Memory  DMA requests held back while the subordinate holds the memory
+Memory  DMA requests held back in a cycle in which the subordinate holds the memory
 ======  ===========================================================================
 VMEM    every DMA request, because the two share one external access a cycle
 DMEM    DMA requests to the half of the waiting request, and the DMA read when the

@@ -187,7 +187,8 @@ Priority  User             Condition
 3         DMA              read or write request to this half, buffer of this half
                            empty, not held back by a waiting AXI request
 4         AXI              request to this half, buffer empty, no DMA request to
-                           this half, and no DMA read granted in the same cycle
+                           this half that is not held back, and no DMA read
+                           granted in the same cycle
 ========  ===============  ========================================================
 
 A store does not use the port at age 2, so its slot is free for the store buffer.
@@ -202,10 +203,11 @@ with the read port after reset.
 The DMA and AXI ports can be granted in one cycle on different halves, provided
 at most one of them reads, because read data shares one bus. A DMA read is
 served ahead of an AXI read in that case. An AXI request that is refused in a
-cycle in which its half is free holds back, until its grant, the DMA requests
-to its half and, when it reads, the DMA read, so it is granted in the next
-cycle in which its half is free (Meilen-VDSP Interface, section 4.1). A DMA
-request held back this way does not count as a request for the turn. No external request is granted while
+cycle in which its half is free is granted in the next cycle in which its half
+is free. In that cycle it holds back the DMA requests to its half and, when it
+reads, the DMA read (Meilen-VDSP Interface, section 4.1). A DMA request held
+back this way does not count as a request, neither in the table nor for the
+turn. No external request is granted while
 ``i_rst_n`` is low.
 
 7.3 Delayed-store buffer

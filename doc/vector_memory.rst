@@ -165,9 +165,9 @@ An external read checks all bytes of the line and returns the result in
 An external request is granted only in a cycle in which its half has no core
 access and an empty store buffer. The DMA port comes before the AXI port, and
 only one of them is granted per cycle because they share the read data bus. An
-AXI request that is refused in a cycle in which its half is free holds the
-port until its grant, so no DMA request is granted meanwhile (Meilen-VDSP
-Interface, section 4.1). A
+AXI request that is refused in a cycle in which its half is free takes the
+port in the next cycle in which its half is free, and no DMA request is
+granted in that cycle (Meilen-VDSP Interface, section 4.1). A
 read returns VMEM_RD_LATENCY cycles after its grant. The request line field
 carries the half in bit 11 and the line in bits [10:0], of which the low
 log2(LINES) bits are used. A request must be held unchanged until it is
