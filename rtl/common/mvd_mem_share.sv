@@ -4,8 +4,9 @@
 // -----------------------------------------------------------------------------
 
 // The DMA is served first on a memory, but a subordinate request that lost a
-// free cycle of its half holds the memory until its grant. The memory holds
-// back the DMA requests that would meet it while o_sub_hold is high.
+// free cycle of its half takes the next free cycle of its half. The memory
+// holds back the DMA requests that would meet it while o_sub_hold is high.
+// The hold waits for the free cycle, so a busy half costs the DMA nothing.
 module mvd_mem_share (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -23,7 +24,7 @@ module mvd_mem_share (
     else if (i_sub_valid && i_sub_free) refused_r <= 1'b1;
   end
 
-  assign o_sub_hold = refused_r && i_sub_valid;
+  assign o_sub_hold = refused_r && i_sub_valid && i_sub_free;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -40,7 +41,7 @@ module mvd_mem_share (
 
   // At most one free cycle of its half is lost to the DMA
   a_hold_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_sub_hold && i_sub_free) || i_sub_grant);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_sub_hold || i_sub_grant);
 
 `ifndef FORMAL
   a_inputs_known :

@@ -157,8 +157,8 @@ module mvd_dmem
   assign dma_rd_held = axi_hold && (!i_axi_req.write || axi_half == dma_rd_half);
   assign dma_wr_held = axi_hold && axi_half == dma_wr_half;
 
-  // The DMA choice of a half depends on the requests and the turn only, so
-  // it settles beside the core and store buffer terms
+  // The DMA choice of a half depends on the requests, the turn and the free
+  // term of the waiting AXI request's half
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
       core_use[h] = i_ld_valid && (i_ld_addr[HALF_BIT] == 1'(h));
@@ -430,8 +430,7 @@ module mvd_dmem
                    o_dma_grant == 2'b11);
 
   a_dma_held_back :
-  assert property (axi_hold && ext_free[axi_half] |-> o_axi_grant &&
-                   !(o_dma_grant[DMA_READ] && !i_axi_req.write));
+  assert property (axi_hold |-> o_axi_grant && !(o_dma_grant[DMA_READ] && !i_axi_req.write));
 
   a_dma_turn_kept :
   assert property (dma_contest && ext_free[dma_rd_half] |->

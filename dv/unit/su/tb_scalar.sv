@@ -927,8 +927,8 @@ module tb_scalar;
   // AXI. The DMA read and write take turns on one half, and an AXI read waits
   // while the DMA reads, because both return on one bus. An AXI request that
   // was refused in a free cycle of its half holds back the DMA ports it would
-  // meet until its grant. The core load and the store buffer level are taken
-  // from the unit's own nets.
+  // meet in the next free cycle of its half. The core load and the store
+  // buffer level are taken from the unit's own nets.
   always @(negedge clk) begin
     logic [1:0] expect_dma;
     logic       expect_axi;
@@ -945,7 +945,7 @@ module tb_scalar;
         busy[h] = (u_dut.u_dmem.i_ld_valid && u_dut.u_dmem.i_ld_addr[15] == 1'(h)) ||
             u_dut.u_dmem.sb_count_r[h] != 0;
       end
-      hold = axi_refused && axi_req.valid;
+      hold = axi_refused && axi_req.valid && !busy[axi_req.line[10]];
       for (int port = 0; port < 2; port++) begin
         dma_valid[port] = dma_req[port].valid && !(hold && (dma_req[port].line[10] ==
             axi_req.line[10] || (port == DMA_READ && !axi_req.write)));
