@@ -85,7 +85,19 @@ module mvd_dma
 
   // Scheduler
   logic          [   DMA_CHANNELS-1:0] eligible;
-  logic          [   DMA_CHANNELS-1:0] rr_mask_r;
+  logic          [   DMA_CHANNELS-1:0] offer_ok;
+  logic          [   DMA_CHANNELS-1:0] src_axi;
+  logic          [   DMA_CHANNELS-1:0] axi_pick;
+  logic          [   DMA_CHANNELS-1:0] local_pick;
+  logic                                axi_fit;
+  logic                                local_fit;
+  logic                                axi_any;
+  logic                                local_any;
+  logic                                take_axi;
+  logic                                take_local;
+  logic          [   DMA_CHANNELS-1:0] rr_axi_mask_r;
+  logic          [   DMA_CHANNELS-1:0] rr_local_mask_r;
+  logic                                turn_axi_r;
   logic                                sched_valid;
   logic          [       DMA_CH_W-1:0] sched_ch;
   dma_burst_t                          sched_burst;
@@ -270,9 +282,9 @@ module mvd_dma
     assign credit_floor[ch] = (hold_r && !hold_ch_r[ch]) ? CREDIT_W'(HOLD_CREDITS) : '0;
     assign credit_ok[ch] = credit_need[ch] == '0 || credits_r >= credit_need[ch] + credit_floor[ch];
 
-    assign eligible[ch] = ch_req[ch] &&
-        (ch_burst[ch].src_ep == DMA_EP_AXI ? rb_free && ar_space : lb_free && lrd_space) &&
-        credit_ok[ch];
+    assign src_axi[ch] = ch_burst[ch].src_ep == DMA_EP_AXI;
+    assign offer_ok[ch] = ch_req[ch] && credit_ok[ch];
+    assign eligible[ch] = offer_ok[ch] && (src_axi[ch] ? axi_fit : local_fit);
   end
 
   // ===========================================================================
@@ -292,12 +304,23 @@ module mvd_dma
     end
   endfunction
 
-  // Round robin from the channel after the last one served, one burst a
-  // cycle. The grant is one-hot, so that each channel's update waits on its
-  // own bit and not on an encoded number.
+  // One pointer per source class, because the two classes fill different
+  // buffers and queues. The buffer and queue levels are the same for every
+  // channel of a class, so each class picks from registered terms alone and
+  // the levels only choose between the classes. The grant is one-hot, so that
+  // each channel's update waits on its own bit and not on an encoded number.
+  assign axi_fit   = rb_free && ar_space;
+  assign local_fit = lb_free && lrd_space;
+
   always_comb begin
-    ch_grant    = round_robin(eligible, rr_mask_r);
-    sched_valid = eligible != '0;
+    axi_pick    = round_robin(offer_ok & src_axi, rr_axi_mask_r);
+    local_pick  = round_robin(offer_ok & ~src_axi, rr_local_mask_r);
+    axi_any     = axi_fit && (offer_ok & src_axi) != '0;
+    local_any   = local_fit && (offer_ok & ~src_axi) != '0;
+    take_axi    = axi_any && (!local_any || turn_axi_r);
+    take_local  = local_any && !take_axi;
+    ch_grant    = take_axi ? axi_pick : (take_local ? local_pick : '0);
+    sched_valid = take_axi || take_local;
     sched_ch    = '0;
     for (int ch = 0; ch < DMA_CHANNELS; ch++) begin
       if (ch_grant[ch]) sched_ch = sched_ch | DMA_CH_W'(ch);
@@ -311,10 +334,14 @@ module mvd_dma
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_mask_r <= '1;
-      credits_r <= CREDIT_W'(DMA_INFLIGHT_MAX);
+      rr_axi_mask_r   <= '1;
+      rr_local_mask_r <= '1;
+      turn_axi_r      <= 1'b1;
+      credits_r       <= CREDIT_W'(DMA_INFLIGHT_MAX);
     end else begin
-      if (sched_valid) rr_mask_r <= ~((ch_grant << 1) - 1'b1);
+      if (take_axi) rr_axi_mask_r <= ~((ch_grant << 1) - 1'b1);
+      if (take_local) rr_local_mask_r <= ~((ch_grant << 1) - 1'b1);
+      if (axi_any && local_any) turn_axi_r <= !turn_axi_r;
       credits_r <= credits_r - credit_take + credit_give;
     end
   end
@@ -322,7 +349,7 @@ module mvd_dma
   // Credit hold. A burst from AXI to AXI needs both credits at once, so the
   // credits are kept for the first such channel from the pointer once it is
   // held back by the credits alone. Only registered state gates the grant.
-  assign hold_pick = round_robin(axi_to_axi, rr_mask_r);
+  assign hold_pick = round_robin(axi_to_axi, rr_axi_mask_r);
   assign hold_start = !hold_r && axi_to_axi != '0 && rb_free && ar_space &&
       credits_r < CREDIT_W'(HOLD_CREDITS);
   assign hold_end = hold_r && ((hold_ch_r & ch_grant) != '0 || (hold_ch_r & ch_req) == '0);
@@ -660,6 +687,12 @@ module mvd_dma
 
   a_one_grant :
   assert property ($onehot0(ch_grant));
+
+  a_grant_fits :
+  assert property ((ch_grant & ~eligible) == '0 && sched_valid == (ch_grant != '0));
+
+  a_grant_when_any_fits :
+  assert property (eligible != '0 |-> sched_valid);
 
   a_hold_one_channel :
   assert property (hold_r |-> $onehot(hold_ch_r));

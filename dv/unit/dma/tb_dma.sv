@@ -1143,9 +1143,10 @@ module tb_dma;
     end
   endtask
 
-  // A channel from AXI to AXI beside seven one-sided channels that keep the
-  // credits in use. The credits are held for it, so it gets its turns and
-  // ends long before the one-sided channels, which move four times as much.
+  // A channel from AXI to AXI, share_ch, beside one-sided channels. The
+  // monitor counts the bursts of every other channel of the AXI source class
+  // between two of its own, and checks the bound of the credit hold.
+  int                        share_ch;
   logic                      share_on;
   logic                      share_seen;
   int                        share_since   [DMA_CHANNELS];
@@ -1153,17 +1154,18 @@ module tb_dma;
   int                        share_fit_run;
   int                        share_holds;
   longint                    share_end     [DMA_CHANNELS];
+  longint                    share_last    [DMA_CHANNELS];
   logic   [DMA_CHANNELS-1:0] share_busy_r;
 
   initial share_on = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && share_on) begin
-      // The holder is taken within eight consecutive cycles in which it fits
+      // The holder is taken within 16 consecutive cycles in which it fits
       if (dut.hold_r && (dut.hold_ch_r & dut.eligible) != '0 &&
           (dut.hold_ch_r & dut.ch_grant) == '0) begin
         share_fit_run++;
-        check(share_fit_run < 8, $sformatf(
+        check(share_fit_run < 16, $sformatf(
               "cycle %0d: the credit holder fitted for %0d cycles and was not taken",
               cycle,
               share_fit_run
@@ -1173,15 +1175,16 @@ module tb_dma;
       end
       if (dut.hold_r && !$past(dut.hold_r)) share_holds++;
 
-      if (dut.ch_grant[0]) begin
-        for (int ch = 1; ch < DMA_CHANNELS; ch++) begin
+      if (dut.ch_grant[share_ch]) begin
+        for (int ch = 0; ch < DMA_CHANNELS; ch++) begin
           if (share_seen && share_since[ch] > share_most) share_most = share_since[ch];
           share_since[ch] = 0;
         end
         share_seen = 1'b1;
       end
-      for (int ch = 1; ch < DMA_CHANNELS; ch++) begin
-        if (dut.ch_grant[ch]) share_since[ch]++;
+      for (int ch = 0; ch < DMA_CHANNELS; ch++) begin
+        if (ch != share_ch && dut.ch_grant[ch] && dut.src_axi[ch]) share_since[ch]++;
+        if (dut.ch_grant[ch]) share_last[ch] = cycle;
       end
 
       for (int ch = 0; ch < DMA_CHANNELS; ch++) begin
@@ -1221,15 +1224,8 @@ module tb_dma;
                      1
                      ));
     end
-    share_seen    = 1'b0;
-    share_most    = 0;
-    share_fit_run = 0;
-    share_holds   = 0;
-    share_busy_r  = '0;
-    foreach (share_since[ch]) share_since[ch] = 0;
-    foreach (share_end[ch]) share_end[ch] = 0;
+    share_start(0);
     start_cycle = cycle;
-    share_on    = 1'b1;
     run(list, "credit share", 1'b0);
     share_on = 1'b0;
     $display("credit share: AXI to AXI ended after %0d cycles, one-sided channels after %0d to %0d",
@@ -1244,6 +1240,43 @@ module tb_dma;
     check(share_most <= 2, $sformatf(
           "%0d bursts of one channel between two of the AXI to AXI channel", share_most));
     u_axi.min_latency = 0;
+  endtask
+
+  task automatic share_start(int ch);
+    share_ch      = ch;
+    share_seen    = 1'b0;
+    share_most    = 0;
+    share_fit_run = 0;
+    share_holds   = 0;
+    share_busy_r  = '0;
+    foreach (share_since[other]) share_since[other] = 0;
+    foreach (share_end[other]) share_end[other] = 0;
+    foreach (share_last[other]) share_last[other] = 0;
+    share_on = 1'b1;
+  endtask
+
+  // One-beat copies inside the DMEM on channel 0, AXI to VMEM on channel 1
+  // and AXI to AXI on channel 7, with ARREADY high in one cycle in ten. The
+  // two AXI readers fit only after an AR handshake, so each class keeps its
+  // own pointer, and channel 7 alternates with channel 1.
+  task automatic test_class_share();
+    desc_t  list        [$];
+    longint start_cycle;
+    set_timing(10, 100, 4, 100);
+    list.push_back(make(0, EP_DMEM, 32'h0000_0000, EP_DMEM, 32'h0000_8000, 32, 512, 1));
+    list.push_back(make(1, EP_AXI, 32'hD000_0000, EP_VMEM, 32'h0001_0000, 512, 64, 1));
+    list.push_back(make(7, EP_AXI, 32'hD100_0000, EP_AXI, 32'hD200_0000, 512, 16, 1));
+    share_start(7);
+    start_cycle = cycle;
+    run(list, "class share", 1'b0);
+    share_on = 1'b0;
+    $display("class share: last bursts taken %0d cycles after the starts on channel 7, %0d on %s",
+             share_last[7] - start_cycle, share_last[1] - start_cycle, "channel 1");
+    $display("class share: at most %0d bursts of channel 1 between two of channel 7", share_most);
+    check(share_last[7] < share_last[1],
+          "the last burst of AXI to AXI was taken after AXI to VMEM");
+    check(share_most <= 1, $sformatf("%0d bursts of channel 1 between two of channel 7", share_most
+          ));
   endtask
 
   // Reset in the middle of traffic, then an access in the first cycle
@@ -1347,6 +1380,7 @@ module tb_dma;
     test_random(4);
     test_inflight();
     test_credit_share();
+    test_class_share();
     test_rate();
     test_rate_dmem(1'b0);
     test_rate_dmem(1'b1);
