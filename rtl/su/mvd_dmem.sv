@@ -157,13 +157,19 @@ module mvd_dmem
   assign dma_rd_held = axi_hold && (!i_axi_req.write || axi_half == dma_rd_half);
   assign dma_wr_held = axi_hold && axi_half == dma_wr_half;
 
+  // Port use of the core and the store buffers
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) begin
+      core_use[h]  = i_ld_valid && (i_ld_addr[HALF_BIT] == 1'(h));
+      drain_use[h] = !core_use[h] && (sb_count_r[h] != '0);
+      ext_free[h]  = i_rst_n && !core_use[h] && (sb_count_r[h] == '0);
+    end
+  end
+
   // The DMA choice of a half depends on the requests, the turn and the free
   // term of the waiting AXI request's half
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
-      core_use[h] = i_ld_valid && (i_ld_addr[HALF_BIT] == 1'(h));
-      drain_use[h] = !core_use[h] && (sb_count_r[h] != '0);
-      ext_free[h] = i_rst_n && !core_use[h] && (sb_count_r[h] == '0);
       dma_rd_want[h] = i_dma_req[DMA_READ].valid && !dma_rd_held && (dma_rd_half == 1'(h));
       dma_wr_want[h] = i_dma_req[DMA_WRITE].valid && !dma_wr_held && (dma_wr_half == 1'(h));
       dma_want[h] = dma_rd_want[h] || dma_wr_want[h];
