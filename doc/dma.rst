@@ -737,6 +737,9 @@ in flight                          long AXI latency, the limit of 16 reached
 credit share                       AXI to AXI beside three channels from AXI to the VMEM and
                                    four from the VMEM to AXI, AXI latency 20 to 40 cycles,
                                    the hold of section 7.3 and its 16-cycle bound
+class share                        one-beat copies inside the DMEM, AXI to VMEM and AXI to
+                                   AXI, ARREADY high in one cycle in ten, the pointers of
+                                   the source classes
 full rate                          AXI to VMEM and VMEM to AXI at once, beats per cycle
 DMEM rate                          AXI to DMEM and DMEM to AXI at once, in different halves and
                                    in one half, beats per cycle
@@ -783,10 +786,25 @@ and ``test-unit_dma_vl`` are listed in the following table.
 ==========================================  ===============================================
 Figure                                      Result
 ==========================================  ===============================================
-end of the channel from AXI to AXI          722 to 728 cycles after the starts
-end of the one-sided channels               3,325 to 4,634 cycles after the starts
+end of the channel from AXI to AXI          663 to 714 cycles after the starts
+end of the one-sided channels               3,354 to 4,634 cycles after the starts
 bursts of one channel between two of the    at most 1
 channel from AXI to AXI
+==========================================  ===============================================
+
+The class share case moves 16 bursts from AXI to AXI on channel 7, 64 from AXI
+to the VMEM on channel 1 and 512 one-beat bursts inside the DMEM on channel 0.
+The bench checks that channel 1 has at most one burst taken between two of
+channel 7 and that the last burst of channel 7 is taken before that of channel
+1. Its results in the same three runs are listed in the following table.
+
+==========================================  ===============================================
+Figure                                      Result
+==========================================  ===============================================
+last burst of channel 7 taken               363 to 417 cycles after the starts
+last burst of channel 1 taken               1,279 to 1,376 cycles after the starts
+bursts of channel 1 between two of          at most 1
+channel 7
 ==========================================  ===============================================
 
 In the one-half case AXI reads run ahead into the read buffer, so the rate of
@@ -820,20 +838,19 @@ port. The result is listed in the following table.
 ==========================================  ===============================================
 Figure                                      Result
 ==========================================  ===============================================
-cells, registers                            48,009, 9,769
-area, of which 16 RAM macros                10,647.4 um2, 4,036.1 um2
-slack, with the estimate of the layout      +4 ps, met
-slack, ideal clocks, before any repair      +53 ps
-worst paths, with the estimate              the next burst length of a channel from the
-                                            state of another channel, through the
-                                            scheduler's grant, and CSR read data from the
-                                            CSR number (port to port)
+cells, registers                            46,747, 9,778
+area, of which 16 RAM macros                10,615.5 um2, 4,036.1 um2
+slack, with the estimate of the layout      +7 ps, met
+slack, ideal clocks, before any repair      +34 ps
+worst paths, with the estimate              CSR read data from the CSR write port, and the
+                                            APB response (both port to port)
 ==========================================  ===============================================
 
 Each channel computes the length, row end and frame end of its next burst one
 cycle ahead and registers them, so the address steps start from flops. This
-adds no cycle to the timing of section 7. The credit hold of section 7.3 gates
-the grant with registered state only, and the conditions that start a hold
-feed its register, so the hold adds no logic level between the queue levels
-and the grant. Synthesis trades spare time for area,
+adds no cycle to the timing of section 7. Each source class of section 7.3
+picks its candidate from registered state only (offers, credits and the hold),
+because the buffer and queue levels are the same for every channel of a class.
+The levels then only choose between the two candidates, and the conditions
+that start a hold feed its register. Synthesis trades spare time for area,
 so the reported slack stays small on every path.
