@@ -167,12 +167,21 @@ burst is INCR with 32-byte beats, and every write beat has all 32 strobes set.
 A burst from AXI to AXI is one read burst and one write burst of the same
 length and AXI ID.
 
-A channel offers its next burst in every cycle, and the scheduler takes the
-first offering channel after the one last served whose burst fits: a free slot
-in its source buffer, room in the queue of its source engine, and an AXI credit
-for each AXI side. There are 16 credits. A credit is taken when the burst is
+A channel offers its next burst in every cycle, and the scheduler takes one
+burst a cycle whose burst fits: a free slot in its source buffer, room in the
+queue of its source engine, and an AXI credit for each AXI side. Bursts read
+from AXI and bursts read from a local memory compete for different buffers and
+queues, so each of the two source classes has its own round-robin pointer, and
+the classes take turns when both have a fitting burst. There are 16 credits. A credit is taken when the burst is
 scheduled and returned with the last R beat or with the B response, so at most
 16 AXI bursts are ever in flight.
+
+A burst from AXI to AXI needs two credits at once. Beside channels with one AXI
+side, which take every credit as soon as it returns, such a channel would wait
+for as long as those channels run. When it is held back by the credits alone,
+the credits are therefore held for it until it has two, and other channels take
+only the credits beyond these two (section 7.3). Every active channel then gets
+its round-robin turn in its source class whatever its endpoints.
 
 5 Engines
 =========
@@ -222,7 +231,11 @@ RAM port. The turn passes to the other port each time one of them is served
 while both wait on that half.
 
 The DMA ports of each memory are granted only in cycles that the core and its
-delayed-store buffers leave idle, ahead of the AXI subordinate. The engine
+delayed-store buffers leave idle. The DMA shares these cycles with the AXI
+subordinate port of ``mvd_top``. It is served first, except in the next free
+cycle of the half of a subordinate request that has already been refused in a
+free cycle (Meilen-VDSP Interface, section 4.1, and section 7.1), so that the
+subordinate port is never held off for more than one free cycle. The engine
 never changes the core's timing.
 
 5.4 Throughput
@@ -286,7 +299,7 @@ STOP of a channel that has already ended has no effect.
 A program learns that a channel has ended by reading its STATUS or SUMMARY, or
 by taking interrupt line 29 or 30, and the SoC learns it from ``o_irq``. The
 cycle in which a transfer ends depends on the memory cycles that the core
-leaves idle and on the AXI latency, so a program waits in a loop or in a
+and the AXI subordinate port leave idle and on the AXI latency, so a program waits in a loop or in a
 handler and never for a fixed number of cycles. Section 7 gives that cycle
 from the AXI responses and the free memory cycles. What each observation
 guarantees is listed in the following table.
@@ -357,12 +370,32 @@ RVALID with its beat, ID and RRESP     the AXI subordinate, for an address alrea
 BVALID with its ID and BRESP           the AXI subordinate, for a burst whose last beat has
                                        been handshaken
 VMEM grant                             given in cycle *t* to the request presented in *t* when
-                                       the VMEM leaves its DMA port free in *t* (Meilen-VDSP
-                                       Vector Memory datasheet, section 6)
+                                       the VMEM leaves the half of the request free in *t*
+                                       (Meilen-VDSP Vector Memory datasheet, section 6) and the
+                                       subordinate port does not hold the VMEM in *t*
 DMEM grants                            given in *t* to each presented request whose half is left
-                                       free in *t* and whose turn it is (Meilen-VDSP Scalar Unit
-                                       datasheet, section 7.2)
+                                       free in *t* (Meilen-VDSP Scalar Unit datasheet, section
+                                       7.2), which the subordinate port does not hold back in *t*,
+                                       and whose turn it is (section 7.7)
 =====================================  ===========================================================
+
+The AXI subordinate port of ``mvd_top`` (the subordinate port) holds a memory
+in cycle *t* when its request to that memory was presented and not granted in
+an earlier cycle in which the half of the request was free, it is still
+waiting for its grant in *t*, and the half of the request is free in *t*. The
+waiting request is granted in that cycle, and the DMA loses it as follows.
+
+* VMEM: no DMA request is granted in a cycle in which the subordinate port
+  holds the VMEM, whatever its half.
+* DMEM: in a cycle in which the subordinate port holds the DMEM, a DMA request
+  to the half of the waiting request is not granted, and when the waiting
+  request is a read, no DMA read is granted either. A DMA request held back
+  this way counts as not presented in that cycle for the turn of section 7.7.
+
+In a cycle in which the half of the waiting request is not free, the request
+holds nothing, and the DMA is served as if it did not wait.
+
+Without traffic on the subordinate port it never holds a memory.
 
 RREADY and BREADY are high in every cycle from the second cycle after reset,
 so an R beat or a B response is taken in the cycle in which it is presented.
@@ -396,10 +429,64 @@ offers in that cycle itself.
 
 In each cycle the scheduler takes at most one burst. An offered burst fits
 when its source buffer has a free slot, the queue of its source engine is not
-full, and the credits are at least the number of its AXI sides. Of the
-channels whose burst fits, the first at or above the round-robin pointer is
-taken, and otherwise the lowest. The pointer is reset to channel 0 and is set
-to the channel above the taken one in every cycle with a burst taken.
+full, and it has enough credits. A burst belongs to the AXI class when its
+source is AXI and to the local class otherwise. Each class has a round-robin
+pointer, which is reset to channel 0 and is set to the channel above the taken
+one in every cycle in which a burst of its class is taken. The candidate of a
+class is the first channel at or above its pointer whose burst of that class
+fits, and otherwise the lowest such channel. When only one class has a
+candidate, that candidate is taken. When both have one, the candidate of the
+class whose turn it is is taken. The turn starts with the AXI class after
+reset and passes to the other class in every cycle in which both classes have
+a candidate.
+
+The credits are held for at most one channel at a time, the holder, whose
+bursts go from AXI to AXI. The credits needed in a cycle are listed in the
+following table, where the credits are the count at the start of the cycle.
+
+====================================  ==========================================
+Burst                                 Enough credits when the credits are
+====================================  ==========================================
+no AXI side                           any number
+the holder's                          2 or more
+one or two AXI sides, no holder       at least its AXI sides
+one or two AXI sides, other channel   at least its AXI sides plus 2
+than the holder
+====================================  ==========================================
+
+A hold starts at the end of a cycle in which no holder exists, the credits are
+fewer than 2, the AXI read buffer has a free slot, the AR queue is not full and
+at least one channel offers a burst from AXI to AXI. The holder is the first of
+these channels at or above the pointer of the AXI class in that cycle, and
+otherwise the lowest. The hold ends at the end of the cycle in which the holder's burst is
+taken or in which the holder offers no burst, so a new hold can start at the
+end of the following cycle at the earliest. Reset ends the hold.
+
+The holder loses no credit to another channel, because a burst of another
+channel that has an AXI side leaves at least 2 credits behind. Once the hold
+has started, the holder therefore has its two credits after at most two
+credits have been returned, and no burst of another channel with an AXI side is
+taken before that.
+
+The bounds of the following table follow from these rules. A pointer moves
+past every channel between it and the taken one, so a channel that fits in a
+cycle in which its class is taken is passed over only by channels that lie
+between the pointer and it.
+
+==============================================  ====================================================
+Condition                                       Bound
+==============================================  ====================================================
+a channel fits in every cycle in which a burst  between two of its bursts, every other channel of its
+of its class is taken                           class has at most one burst taken
+a channel fits in 16 consecutive cycles         it is taken in one of them, because its class is
+                                                taken in at least 8 of them
+the holder waits for its credits                no burst of another channel with an AXI side is
+                                                taken, and at most two credits are returned
+==============================================  ====================================================
+
+A channel with one AXI side waits for its credit in round-robin order with the
+others of its class, because a returned credit goes to the candidate of the
+class that is taken.
 
 The buffer, queue and credit counts change as listed in the following table.
 Each count is updated at the end of the cycle named, so a change in *t* is seen
@@ -502,8 +589,14 @@ On the VMEM port the reader and the writer take turns. A request that was
 presented and not granted in *t* - 1 is presented again in *t* ahead of the
 other one. Otherwise, when both request, the request whose turn it is goes
 first. The turn starts with the reader after reset and passes to the other
-port after every grant, whether or not the other port requested. The DMEM read port serves the
-reader and the write port the writer.
+port after every grant, whether or not the other port requested.
+
+The DMEM read port serves the reader and the write port the writer. When both
+present a request to one half, the half goes to the port whose turn it is, and
+the turn passes to the other port in every cycle in which one of them is
+granted while both present a request to that half. The turn starts with the
+read port after reset. A request that the subordinate port holds back in a
+cycle (section 7.1) is not presented in that cycle for this rule.
 
 7.8 Errors, Discards and STOP
 -----------------------------
@@ -641,6 +734,12 @@ timing                             the cycles of section 7 for a transfer from A
 random                             ten rounds of eight channels at once, random endpoints and
                                    strides, two timing settings
 in flight                          long AXI latency, the limit of 16 reached
+credit share                       AXI to AXI beside three channels from AXI to the VMEM and
+                                   four from the VMEM to AXI, AXI latency 20 to 40 cycles,
+                                   the hold of section 7.3 and its 16-cycle bound
+class share                        one-beat copies inside the DMEM, AXI to VMEM and AXI to
+                                   AXI, ARREADY high in one cycle in ten, the pointers of
+                                   the source classes
 full rate                          AXI to VMEM and VMEM to AXI at once, beats per cycle
 DMEM rate                          AXI to DMEM and DMEM to AXI at once, in different halves and
                                    in one half, beats per cycle
@@ -653,7 +752,11 @@ The concurrent assertions of the RTL check the AXI handshakes (valid held until
 ready with a stable payload), the 4 KiB rule, the count of AXI bursts in flight,
 requests on the VMEM port and on each DMEM port held until their grant, grants
 only to valid requests, no request while in reset, buffer slot use, every
-slot free while no channel is busy, and the queues. The testbench checks the AXI protocol again on the memory side, and
+slot free while no channel is busy, the queues, a single holder of the
+credits that offers bursts from AXI to AXI, and no credit of the holder's two
+taken by another channel. In the DMEM and the VMEM, an assertion checks that a
+waiting AXI request is granted in the first free cycle of its half. The
+testbench checks the AXI protocol again on the memory side, and
 checks that every rising DONE or ERROR comes with its event and every event
 with a rising flag.
 
@@ -671,6 +774,37 @@ different halves
 AXI to DMEM with DMEM to AXI at once,       0.996 beats a cycle in total, DMEM to AXI at
 one half                                    0.510
 AXI bursts in flight, long latency          16
+==========================================  ===============================================
+
+The credit share case moves 16 bursts from AXI to AXI and 64 bursts on each
+one-sided channel. The bench checks that the channel from AXI to AXI ends
+first, that the holder is never left fitting for 16 cycles, and that no
+other channel has more than two bursts taken between two bursts of the channel
+from AXI to AXI. The results of ``make test-unit_dma_s1``, ``test-unit_dma_s2``
+and ``test-unit_dma_vl`` are listed in the following table.
+
+==========================================  ===============================================
+Figure                                      Result
+==========================================  ===============================================
+end of the channel from AXI to AXI          663 to 714 cycles after the starts
+end of the one-sided channels               3,354 to 4,634 cycles after the starts
+bursts of one channel between two of the    at most 1
+channel from AXI to AXI
+==========================================  ===============================================
+
+The class share case moves 16 bursts from AXI to AXI on channel 7, 64 from AXI
+to the VMEM on channel 1 and 512 one-beat bursts inside the DMEM on channel 0.
+The bench checks that channel 1 has at most one burst taken between two of
+channel 7 and that the last burst of channel 7 is taken before that of channel
+1. Its results in the same three runs are listed in the following table.
+
+==========================================  ===============================================
+Figure                                      Result
+==========================================  ===============================================
+last burst of channel 7 taken               363 to 417 cycles after the starts
+last burst of channel 1 taken               1,279 to 1,376 cycles after the starts
+bursts of channel 1 between two of          at most 1
+channel 7
 ==========================================  ===============================================
 
 In the one-half case AXI reads run ahead into the read buffer, so the rate of
@@ -704,18 +838,19 @@ port. The result is listed in the following table.
 ==========================================  ===============================================
 Figure                                      Result
 ==========================================  ===============================================
-cells, registers                            46,353, 9,760
-area, of which 16 RAM macros                10,552.2 um2, 4,036.1 um2
-slack, with the estimate of the layout      +2 ps, met
-slack, ideal clocks, before any repair      +67 ps
-worst paths, with the estimate              CSR read data from the CSR number (port to
-                                            port) and the DMEM write request from reset
-worst paths, ideal clocks                   CSR read data from the CSR number (port to
-                                            port), then the next burst length of a channel
-                                            from the local reader's queue level (+96 ps)
+cells, registers                            46,747, 9,778
+area, of which 16 RAM macros                10,615.5 um2, 4,036.1 um2
+slack, with the estimate of the layout      +7 ps, met
+slack, ideal clocks, before any repair      +34 ps
+worst paths, with the estimate              CSR read data from the CSR write port, and the
+                                            APB response (both port to port)
 ==========================================  ===============================================
 
 Each channel computes the length, row end and frame end of its next burst one
 cycle ahead and registers them, so the address steps start from flops. This
-adds no cycle to the timing of section 7. Synthesis trades spare time for area,
+adds no cycle to the timing of section 7. Each source class of section 7.3
+picks its candidate from registered state only (offers, credits and the hold),
+because the buffer and queue levels are the same for every channel of a class.
+The levels then only choose between the two candidates, and the conditions
+that start a hold feed its register. Synthesis trades spare time for area,
 so the reported slack stays small on every path.
