@@ -120,7 +120,7 @@ other port. An AXI write to the IMEM does not update the I-Buff.
 Requests come from three sources, served in this order in one cycle:
 
 * dispatch: an ``ibpf`` in its issue cycle, or a held ``start_l`` (section 2.2),
-* the sequencer: a resumed kernel that is not resident (section 6.3),
+* the sequencer: a resumed kernel that is neither resident nor queued (section 6.3),
 * the trigger unit: ``trig_prefetch``, unless the kernel is resident or queued.
 
 A request is accepted in the cycle in which it is presented if the queue held
@@ -133,9 +133,10 @@ again in later cycles, except that a trigger prefetch is a single pulse.
 A request takes a place in the queue from its acceptance to the IMEM read of its
 last packet. It counts as queued for longer, from its acceptance to the end of
 cycle *g* + 2 of its last packet, when its descriptor enters the resident table
-or is refused (section 3.4). This holds for every source. An ``ibpf`` always
-copies its kernel, even when it is resident, so that a kernel can be refreshed
-after an AXI write to the IMEM.
+or is refused (section 3.4). This holds for every source. A trigger prefetch
+that is dropped at the head (section 3.3) counts as queued up to the end of its
+drop cycle. An ``ibpf`` always copies its kernel, even when it is resident, so
+that a kernel can be refreshed after an AXI write to the IMEM.
 
 3.3 Copy timing
 ---------------
@@ -151,12 +152,23 @@ every cycle of straight-line issue, the cycle of a redirect target and the
 first cycle of a hold. While DI holds its packet, F1 keeps its own packet in a
 register and reads no further block until DI issues.
 
-A trigger prefetch that overlaps the running kernel waits at the head of the
-queue until that kernel has ended, and it blocks the requests behind it. A
-trigger prefetch at the head that overlaps the suspended kernel is dropped in
-that cycle, because the kernel's own request after ``rti`` would queue behind
-it and neither could move again. Its entry is then late when it falls due,
-unless the kernel has been made resident again.
+A trigger prefetch at the head of the queue that overlaps the running kernel
+waits there until that kernel has ended, and it blocks the requests behind it.
+It is dropped instead in every cycle in which it is at the head, has read no
+packet and overlaps one of the following kernels:
+
+* the suspended kernel,
+* the running kernel while it waits for its copy after ``rti`` (section 6.3),
+* the kernel of a ``start_l`` that holds in DI while that kernel is not
+  resident (section 2.2).
+
+Each of these kernels needs a copy of its own, which would queue behind the
+waiting prefetch, and neither could move again. A prefetch dropped in cycle *c*
+reads no packet in *c* and leaves the queue at the end of *c*, so the request
+behind it is at the head in *c* + 1. Its trigger entry is late when it falls
+due, unless the kernel has been made resident again. A prefetch that has read
+a packet is never dropped. The invariant that no request waits at the head on a
+kernel that waits for its copy is given in section 3.5.
 
 3.4 Resident table
 ------------------
@@ -165,12 +177,17 @@ The table holds up to four descriptors, oldest first. A descriptor enters the
 table at the end of cycle *g* + 2 of its last packet, so it is resident from
 *g* + 3. It is refused instead when another request that overlaps it counts as
 queued in cycle *g* + 2 (section 3.2) or is accepted in that cycle. Such a
-request can be waiting, being copied, or have all of its packets read with one
-still on its way into the I-Buff. A refused kernel becomes resident only through
-a later copy of its own. When a descriptor enters with four held, the oldest
-leaves, and a refused descriptor removes no entry. When a request is accepted,
-every table entry that it overlaps leaves at the end of that cycle. Two kernels
-overlap when they share an I-Buff entry, counted modulo 128.
+request can be waiting, being copied, dropped at the head in that cycle, or have
+all of its packets read with one still on its way into the I-Buff. A refused
+kernel becomes resident only through a later copy of its own. When a request is
+accepted, every table entry that it overlaps leaves at the end of that cycle.
+Two kernels overlap when they share an I-Buff entry, counted modulo 128.
+
+In cycle *g* + 2 the entries that leave by overlap with a request accepted in
+that cycle are removed first. The entering descriptor then takes a free place,
+and only when the four remaining entries fill the table does the oldest of them
+leave. An entry that leaves by overlap in the landing cycle therefore makes room,
+and the oldest entry stays. A refused descriptor removes no entry.
 
 As an example, a kernel K (start 0x106, 3 packets) is read in cycles 2 to 4,
 and an ``ibpf`` of (0x106, 1 packet) is accepted in cycle 4 and read in cycle 5.
@@ -181,6 +198,40 @@ queued, so K is refused and is not resident in cycle 7 or later. The descriptor
 A kernel is resident when a table entry holds exactly its descriptor, start
 and count. A held ``start_l`` whose last packet is read in cycle *g* therefore
 issues in *g* + 3 at the earliest, and its first packet in *g* + 5.
+
+3.5 Progress
+------------
+
+No request waits at the head of the queue on a kernel that itself waits for a
+copy. The head waits only on the running kernel while that kernel does not wait
+for its copy (section 3.3), and such a kernel ends without help from the engine.
+
+A stall cycle is a cycle in which the engine presents a read and fetch reads the
+IMEM block of that packet, so the read is not granted. Every other cycle is a
+free cycle. In a free cycle with a request at the head that does not wait, the
+engine reads a packet or drops the head. A kernel waits for its copy in the
+cycles listed in the following table.
+
+=================  ==============================================================
+Kernel             Waits for its copy
+=================  ==============================================================
+held ``start_l``   the ``start_l`` holds in DI and its kernel is not resident,
+                   while the sequencer is idle and no trigger start claims it
+resumed kernel     from *t* + 1 of the ``rti`` (section 6.3) to the cycle before
+                   the first cycle in which the kernel is resident
+=================  ==============================================================
+
+With *Q* = 4 places in the queue and *M* = 128 packets in the largest request,
+such a kernel waits in at most *B* = (*Q* + 2) *M* + *Q* + 6 = 778 free cycles.
+The bound holds when trap control blocks no issue in these cycles (no interrupt,
+debug halt or trap), no ``ibpf`` is accepted while the kernel's own request
+waits for a place, and no trigger prefetch that overlaps the kernel is accepted.
+It allows for *Q* requests queued and one ``start_l`` request ahead of the
+kernel's own, a first copy of the kernel that is refused and a second one, *Q*
+dropped heads, and 3 cycles without a read for each copy of the kernel. A held
+``start_l`` issues in the first cycle in which its kernel is resident, and its
+first packet issues 2 cycles later. A resumed kernel issues its next packet 2
+cycles after that cycle, unless the packet holds on an empty pop.
 
 4 Sequencer
 ===========
@@ -327,10 +378,14 @@ pending.
 
 ``rti`` restores MODE from ESTATUS in its issue cycle *t*. With ESTATUS.MODE
 loose and the ESEQ valid bit set, the sequencer resumes the ESEQ kernel at the
-ESEQ packet, keeping SLP0 and SLP1 as the suspension left them. A resident
-kernel issues its resume packet in *t* + 3, together with the SU's first packet
-after ``rti``. Otherwise the sequencer requests the kernel from *t* + 1 and
-issues the resume packet 2 cycles after the kernel becomes resident. With
+ESEQ packet, keeping SLP0 and SLP1 as the suspension left them. A kernel that
+is resident in *t* + 1 issues its resume packet in *t* + 3, together with the
+SU's first packet after ``rti``. Otherwise the sequencer presents a request for
+the kernel in *t* + 1 and in every later cycle in which the kernel is neither
+resident nor queued, as a held ``start_l`` does. A copy that is refused (section
+3.4) is therefore requested again in cycle *g* + 3 of its last packet. The resume
+packet issues 2 cycles after the first cycle in which the kernel is resident,
+which is *g* + 5 for a copy whose last packet is read in *g*. With
 ESTATUS.MODE loose and the valid bit clear, a suspended kernel is dropped. With
 ESTATUS.MODE tight, as after a nested entry from a handler, a suspended kernel
 stays suspended. A trap that cancels the ``rti`` leaves the kernel suspended.
@@ -457,3 +512,6 @@ The following behaviour is known and not yet covered by the design:
 * An ``ibpf`` that finds four requests queued is dropped without a trap.
 * A trigger prefetch that overlaps the running kernel blocks the requests
   behind it until that kernel ends.
+* The bound of section 3.5 does not hold for a program that keeps the queue
+  filled with ``ibpf`` requests, or arms triggers over a kernel that waits for
+  its copy, because every such request can delay or refuse that kernel again.

@@ -339,7 +339,10 @@ once the handler's own vector operations drain, and ``start_l`` or ``vrel`` is a
 decode trap. A handler saves EPC, ESTATUS and ESEQ before it sets IE, after which
 a higher-priority line can preempt it. ``rti`` restores PC, STATUS and the
 suspended kernel, which resumes at its saved packet. If the kernel is no longer
-resident, the sequencer prefetches it again and holds until it arrives.
+resident, the sequencer prefetches it again and holds until it arrives, and it
+requests the kernel once more if that copy is refused. A trigger prefetch that
+would overwrite a kernel waiting for its copy is dropped, so its entry is late
+unless the kernel is made resident again.
 
 An ``rti`` must issue with STATUS.IE clear, so a handler that has set IE clears
 it again before its ``rti``. This is because a line taken between the issue and
