@@ -277,13 +277,16 @@ module mvd_couple
   // I-Buff and prefetch
   // ===========================================================================
 
+  logic start_l_absent;
   logic start_l_request;
+  logic head_waits;
   logic unused_accept;
 
   // A held start_l asks for its kernel in every cycle in which the kernel is
   // neither resident nor on its way
-  assign start_l_request = i_di_clean && i_op_start_l && !resident[LOOKUP_DISPATCH]
-      && !queued[LOOKUP_DISPATCH] && !o_coupling_trap && !o_overwrite_trap && !o_handler_trap;
+  assign start_l_absent = i_di_clean && i_op_start_l && !resident[LOOKUP_DISPATCH]
+      && !o_coupling_trap && !o_overwrite_trap && !o_handler_trap;
+  assign start_l_request = start_l_absent && !queued[LOOKUP_DISPATCH];
 
   assign req_valid[PF_DISPATCH] = (i_su_issue && i_op_ibpf) || start_l_request;
   assign req_kernel[PF_DISPATCH] = i_di_kernel;
@@ -323,7 +326,11 @@ module mvd_couple
       .o_req_accept    (req_accept),
       .i_busy_valid    (busy_valid),
       .i_busy_suspended(suspended),
+      .i_busy_refill   (seq_refill),
       .i_busy_kernel   (seq_kernel),
+      .i_held_valid    (start_l_absent),
+      .i_held_kernel   (i_di_kernel),
+      .o_head_waits    (head_waits),
       .i_lookup        (lookup),
       .o_resident      (resident),
       .o_queued        (queued),
@@ -404,6 +411,36 @@ module mvd_couple
   ) && (!i_di_clean || !$isunknown(
       {o_hold, o_coupling_trap, o_overwrite_trap, o_handler_trap}
   )));
+
+  // No request waits at the head on a kernel that waits for its copy
+  a_head_waits_on_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_waits |-> running && !seq_refill);
+
+  // Progress of a kernel that waits for its copy
+  localparam int PROGRESS_BOUND = (PREFETCH_QUEUE + 2) * IBUF_PACKETS + PREFETCH_QUEUE + 6;
+  localparam int PROGRESS_W = $clog2(PROGRESS_BOUND + 1);
+
+  logic [PROGRESS_W-1:0] copy_wait_r;
+  logic                  copy_waiting;
+  logic                  copy_free;
+  logic                  copy_restart;
+
+  assign copy_waiting = (start_l_absent && seq_free) || seq_refill;
+  assign copy_free = !(o_imem_valid && !i_imem_grant);
+
+  // The bound holds while trap control blocks no issue and no ibpf or trigger
+  // prefetch is accepted
+  assign copy_restart = !copy_waiting || i_block
+      || (i_su_issue && i_op_ibpf && req_accept[PF_DISPATCH]) || req_accept[PF_TRIGGER];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || copy_restart) copy_wait_r <= '0;
+    else if (copy_free) copy_wait_r <= copy_wait_r + PROGRESS_W'(1);
+  end
+
+  a_copy_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !copy_restart && copy_free |-> copy_wait_r < PROGRESS_W'(PROGRESS_BOUND));
 
 `endif
 

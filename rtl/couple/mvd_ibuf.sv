@@ -17,7 +17,13 @@ module mvd_ibuf
     // Running or suspended kernel, which a trigger prefetch waits for
     input logic   i_busy_valid,
     input logic   i_busy_suspended,
+    input logic   i_busy_refill,
     input kdesc_t i_busy_kernel,
+
+    // Kernel of a held start_l that is not resident
+    input  logic   i_held_valid,
+    input  kdesc_t i_held_kernel,
+    output logic   o_head_waits,
 
     // Residency lookups
     input  kdesc_t i_lookup  [IBUF_LOOKUPS],
@@ -95,11 +101,18 @@ module mvd_ibuf
       queue_r[0].kernel, i_busy_kernel
   );
 
-  // The kernel's own request after rti would queue behind a waiting trigger
-  // prefetch, so one that overlaps the suspended kernel is dropped instead
-  assign head_drop = head_valid && head_waits && i_busy_suspended;
+  // A kernel that needs a copy of its own would queue it behind a waiting
+  // trigger prefetch, so a prefetch over such a kernel is dropped instead.
+  // This covers the suspended kernel, a resumed kernel still waiting for its
+  // copy, and the kernel of a held start_l.
+  assign head_drop = head_valid && queue_r[0].trigger && !head_started_r
+      && ((head_waits && (i_busy_suspended || i_busy_refill))
+      || (i_held_valid && kernel_overlap(
+      queue_r[0].kernel, i_held_kernel
+  )));
 
-  assign o_imem_valid = head_valid && !head_waits;
+  assign o_imem_valid = head_valid && !head_waits && !head_drop;
+  assign o_head_waits = head_valid && head_waits && !head_drop;
   assign o_imem_pc = head_pc;
   assign last_grant = i_imem_grant && head_left == KERNEL_SIZE_W'(1);
   assign dequeue = last_grant || head_drop;
@@ -370,9 +383,6 @@ module mvd_ibuf
       (!table_valid_r[1] || table_valid_r[0]) && (!table_valid_r[2] || table_valid_r[1])
       && (!table_valid_r[3] || table_valid_r[2]));
 
-  a_drop_not_started :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_drop |-> !head_started_r);
-
   a_head_left_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> head_left != '0);
 
@@ -381,7 +391,15 @@ module mvd_ibuf
 
   a_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_imem_grant, i_imem_rvalid, i_rd_en, i_busy_valid, i_busy_suspended}
+      {
+        i_imem_grant,
+        i_imem_rvalid,
+        i_rd_en,
+        i_busy_valid,
+        i_busy_suspended,
+        i_busy_refill,
+        i_held_valid
+      }
   ));
 
 `endif

@@ -501,6 +501,12 @@ module mvd_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r != SEQ_RUN |-> !sf1_valid_r && !sf2_valid_r && !sdi_valid_r);
 
+  // A resumed kernel that becomes resident issues its packet 2 cycles later
+  a_resume_after_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      go_resident && !clear ##1 !clear |=> sdi_valid_r
+      && (issue || o_pop_hold || o_dec_trap_valid || i_block));
+
   a_issue_or_trap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && o_dec_trap_valid));
 
