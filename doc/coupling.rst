@@ -157,18 +157,23 @@ waits there until that kernel has ended, and it blocks the requests behind it.
 It is dropped instead in every cycle in which it is at the head, has read no
 packet and overlaps one of the following kernels:
 
-* the suspended kernel,
-* the running kernel while it waits for its copy after ``rti`` (section 6.3),
+* the suspended kernel, which is suspended up to and including the issue
+  cycle *t* of the ``rti`` that resumes it,
+* the running kernel while it waits for its copy after ``rti``, from *t* + 1
+  (section 6.3), also in cycles in which trap control blocks issue,
 * the kernel of a ``start_l`` that holds in DI while that kernel is not
-  resident (section 2.2).
+  resident (section 2.2), only in cycles in which trap control does not block
+  issue.
 
 Each of these kernels needs a copy of its own, which would queue behind the
-waiting prefetch, and neither could move again. A prefetch dropped in cycle *c*
-reads no packet in *c* and leaves the queue at the end of *c*, so the request
-behind it is at the head in *c* + 1. Its trigger entry is late when it falls
-due, unless the kernel has been made resident again. A prefetch that has read
-a packet is never dropped. The invariant that no request waits at the head on a
-kernel that waits for its copy is given in section 3.5.
+waiting prefetch, and neither could move again. A request accepted in cycle *c*
+is at the head from *c* + 1 at the earliest, so a prefetch accepted into an
+empty queue in *c* can be dropped in *c* + 1 and not in *c*. A prefetch dropped
+in cycle *c* reads no packet in *c* and leaves the queue at the end of *c*, so
+the request behind it is at the head in *c* + 1. Its trigger entry is late when
+it falls due, unless the kernel has been made resident again. A prefetch that
+has read a packet is never dropped. The invariant that no request waits at the
+head on a kernel that waits for its copy is given in section 3.5.
 
 3.4 Resident table
 ------------------
@@ -186,8 +191,8 @@ Two kernels overlap when they share an I-Buff entry, counted modulo 128.
 In cycle *g* + 2 the entries that leave by overlap with a request accepted in
 that cycle are removed first. The entering descriptor then takes a free place,
 and only when the four remaining entries fill the table does the oldest of them
-leave. An entry that leaves by overlap in the landing cycle therefore makes room,
-and the oldest entry stays. A refused descriptor removes no entry.
+leave. An entry that leaves by overlap in the landing cycle therefore makes
+room, and the oldest entry stays. A refused descriptor removes no entry.
 
 As an example, a kernel K (start 0x106, 3 packets) is read in cycles 2 to 4,
 and an ``ibpf`` of (0x106, 1 packet) is accepted in cycle 4 and read in cycle 5.
@@ -224,10 +229,9 @@ resumed kernel     from *t* + 1 of the ``rti`` (section 6.3) to the cycle before
 With *Q* = 4 places in the queue and *M* = 128 packets in the largest request,
 such a kernel waits in at most *B* = (*Q* + 2) *M* + *Q* + 6 = 778 free cycles.
 The bound holds when trap control blocks no issue in these cycles (no interrupt,
-debug halt or trap), no ``ibpf`` is accepted while the kernel's own request
-waits for a place, and no trigger prefetch that overlaps the kernel is accepted.
-It allows for *Q* requests queued and one ``start_l`` request ahead of the
-kernel's own, a first copy of the kernel that is refused and a second one, *Q*
+debug halt or trap) and no ``ibpf`` or trigger prefetch is accepted in them. It
+allows for the *Q* requests queued when the wait begins, one ``start_l``
+request, a first copy of the kernel that is refused and a second one, *Q*
 dropped heads, and 3 cycles without a read for each copy of the kernel. A held
 ``start_l`` issues in the first cycle in which its kernel is resident, and its
 first packet issues 2 cycles later. A resumed kernel issues its next packet 2
@@ -378,14 +382,16 @@ pending.
 
 ``rti`` restores MODE from ESTATUS in its issue cycle *t*. With ESTATUS.MODE
 loose and the ESEQ valid bit set, the sequencer resumes the ESEQ kernel at the
-ESEQ packet, keeping SLP0 and SLP1 as the suspension left them. A kernel that
-is resident in *t* + 1 issues its resume packet in *t* + 3, together with the
-SU's first packet after ``rti``. Otherwise the sequencer presents a request for
-the kernel in *t* + 1 and in every later cycle in which the kernel is neither
-resident nor queued, as a held ``start_l`` does. A copy that is refused (section
-3.4) is therefore requested again in cycle *g* + 3 of its last packet. The resume
-packet issues 2 cycles after the first cycle in which the kernel is resident,
-which is *g* + 5 for a copy whose last packet is read in *g*. With
+ESEQ packet, keeping SLP0 and SLP1 as the suspension left them. A kernel that is
+resident in *t* + 1 issues its resume packet in *t* + 3, together with the SU's
+first packet after ``rti``. Otherwise the sequencer presents a request for the
+kernel in *t* + 1 and in every later cycle in which the kernel is neither
+resident nor queued, as a held ``start_l`` does. Unlike the ``start_l``, it does
+so also in cycles in which trap control blocks issue, up to the end of *T* + 3
+of an interrupt entry that suspends the kernel again. A copy that is refused
+(section 3.4) is therefore requested again in cycle *g* + 3 of its last packet.
+The resume packet issues 2 cycles after the first cycle in which the kernel is
+resident, which is *g* + 5 for a copy whose last packet is read in *g*. With
 ESTATUS.MODE loose and the valid bit clear, a suspended kernel is dropped. With
 ESTATUS.MODE tight, as after a nested entry from a handler, a suspended kernel
 stays suspended. A trap that cancels the ``rti`` leaves the kernel suspended.
@@ -512,6 +518,6 @@ The following behaviour is known and not yet covered by the design:
 * An ``ibpf`` that finds four requests queued is dropped without a trap.
 * A trigger prefetch that overlaps the running kernel blocks the requests
   behind it until that kernel ends.
-* The bound of section 3.5 does not hold for a program that keeps the queue
-  filled with ``ibpf`` requests, or arms triggers over a kernel that waits for
-  its copy, because every such request can delay or refuse that kernel again.
+* The bound of section 3.5 does not hold for a program that issues ``ibpf`` or
+  arms triggers while a resumed kernel waits for its copy, because every such
+  request can be copied ahead of that kernel or refuse its copy.
