@@ -627,6 +627,8 @@ module mvd_couple_formal
   logic trigger_when_idle;
   logic start_latency;
   logic handler_latency;
+  logic head_stuck;
+  logic head_on_running;
 
   assign su_in_order = !issue || di_pc == su_expect_r;
   assign kernel_in_order = !trace_seq.valid || (kernel_state_r == K_RUN
@@ -645,6 +647,12 @@ module mvd_couple_formal
   // and issues then unless it is a start_l or wait that holds
   assign handler_latency = !entry_age_r[2] || (di_valid && di_pc == PC_W'(HANDLER_PC) && !block
       && (issue || su_kind inside {KIND_START_L, KIND_WAIT}));
+
+  // Coupling datasheet, section 3.5: a request at the head that neither reads
+  // nor is dropped waits only on a running kernel that has its copy
+  assign head_stuck = u_couple.u_ibuf.queue_count_r != '0 && !pf_valid
+      && !u_couple.u_ibuf.head_drop;
+  assign head_on_running = !head_stuck || (seq_busy && !u_couple.seq_refill);
 
   a_su_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) su_in_order);
@@ -672,5 +680,8 @@ module mvd_couple_formal
 
   a_handler_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) handler_latency);
+
+  a_head_on_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_on_running);
 
 endmodule
