@@ -227,15 +227,17 @@ resumed kernel     from *t* + 1 of the ``rti`` (section 6.3) to the cycle before
 =================  ==============================================================
 
 With *Q* = 4 places in the queue and *M* = 128 packets in the largest request,
-such a kernel waits in at most *B* = (*Q* + 2) *M* + *Q* + 6 = 778 free cycles.
-The bound holds when trap control blocks no issue in these cycles (no interrupt,
-debug halt or trap) and no ``ibpf`` or trigger prefetch is accepted in them. It
-allows for the *Q* requests queued when the wait begins, one ``start_l``
-request, a first copy of the kernel that is refused and a second one, *Q*
-dropped heads, and 3 cycles without a read for each copy of the kernel. A held
-``start_l`` issues in the first cycle in which its kernel is resident, and its
-first packet issues 2 cycles later. A resumed kernel issues its next packet 2
-cycles after that cycle, unless the packet holds on an empty pop.
+such a kernel waits in at most *B* = (*Q* + 2) *M* + *Q* + 6 = 778 free cycles
+of one unbroken stretch of its wait. A stretch ends in every cycle in which trap
+control blocks issue (an interrupt, debug halt or trap), an ``ibpf`` or trigger
+prefetch is accepted, or a trigger start claims the sequencer, and the count
+begins again at zero in the next cycle of the wait. The bound allows for the *Q*
+requests queued when the stretch begins, one ``start_l`` request, a first copy
+of the kernel that is refused and a second one, *Q* dropped heads, and 3 cycles
+without a read for each copy of the kernel. A held ``start_l`` issues in the
+first cycle in which its kernel is resident, and its first packet issues 2
+cycles later. A resumed kernel issues its next packet 2 cycles after that cycle,
+unless the packet holds on an empty pop.
 
 4 Sequencer
 ===========
@@ -502,12 +504,41 @@ couple_resume)                   packet and every kernel packet issues once and 
                                  (prefetch addresses and residency every cycle, kernel order,
                                  queue words, suspend and resume), three seeds
 ``test-unit_fe``                 front end with the coupling control in tight mode
+``make prove`` (couple_copy)     unbounded proof on the I-Buff alone, with free request sources and
+                                 sequencer state: no request at the head waits on a kernel that
+                                 waits for its copy (section 3.5)
+``make prove``                   bounded proof, depth 33, same harness: a held ``start_l`` or a
+(couple_copy_wait)               resumed kernel waits for its copy in at most *B* free cycles
+``make prove``                   bounded proof, depth 34, on the coupling control alone under free
+(couple_progress)                dispatch, trap control, fetch and triggers: the same bound, and a
+                                 held ``start_l`` or resumed kernel that has its copy issues
+``make prove`` (couple_copy_     cover: waits of 8 free cycles (I-Buff harness) and of 4 free
+cover, couple_progress_cover)    cycles (coupling harness) are reached for both kinds of kernel
+``mvd_couple`` assertions        in every simulation: the head of the queue waits only on a
+                                 running kernel that has its copy (``a_head_waits_on_running``),
+                                 and a stretch of a wait lasts at most *B* = 778 free cycles
+                                 (``a_copy_progress``)
+``mvd_seq`` assertion            in every simulation: a resumed kernel issues its packet 2 cycles
+                                 after it becomes resident (``a_resume_after_copy``)
 ===============================  ==================================================================
 
 ``couple_order`` covers every program of a 16-packet IMEM whose packet kinds
 the solver chooses, and ``couple_resume`` a program of fixed shape that reaches a
 kernel's suspension and resume. Their assumptions, depths and the two issues
 that they found are given in the Verification document, section Proofs.
+``couple_order`` also checks the invariant of the head of the queue over any
+program to its depth of 11.
+
+The harnesses of ``couple_copy`` and ``couple_progress`` take kernels of 1 or 2
+packets that start in the first eight I-Buff entries, so that requests overlap
+often, and they check *B* with *M* = 2, which is 22 free cycles. The bound for
+*M* = 128 is checked only by ``a_copy_progress`` in simulation. The coupling
+harness leaves out traps, nested interrupts and debug halts, and it reads every
+kernel packet as a NOP packet. At the depths given, a wait that begins over a
+full queue can run past the bound in the I-Buff harness for both kinds of
+kernel, and in the coupling harness for a held ``start_l``. A resumed kernel of
+the coupling harness needs about 15 cycles for its claim, suspension and ``rti``
+before its wait begins, so that proof covers only the start of its wait.
 
 10 Known Limitations
 ====================
@@ -518,6 +549,8 @@ The following behaviour is known and not yet covered by the design:
 * An ``ibpf`` that finds four requests queued is dropped without a trap.
 * A trigger prefetch that overlaps the running kernel blocks the requests
   behind it until that kernel ends.
-* The bound of section 3.5 does not hold for a program that issues ``ibpf`` or
-  arms triggers while a resumed kernel waits for its copy, because every such
-  request can be copied ahead of that kernel or refuse its copy.
+* The bound of section 3.5 limits one stretch of a wait for a copy, not the
+  whole wait. Trigger starts, ``ibpf`` requests and trigger prefetches,
+  including those of triggers armed over the APB, can delay a held ``start_l``
+  or a resumed kernel without bound, because every such request can be copied
+  ahead of the kernel or refuse its copy.

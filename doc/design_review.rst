@@ -261,17 +261,21 @@ the following table.
 ===  ==============================================  ========  ==================================================  ==================================
 #    Failing case                                    Severity  Fix or outcome                                      Coverage
 ===  ==============================================  ========  ==================================================  ==================================
-1    A handler arms a trigger whose kernel T         high      Open: whether a trigger prefetch at the head that   none yet
-     overlaps the suspended kernel R while other               overlaps a resumed kernel still waiting for its
-     requests are queued, so T's acceptance removes            copy is dropped as for a suspended kernel, and
-     R from the table and T is not yet at the head             whether the sequencer requests its kernel again
-     at the ``rti``. R's own request queues behind             after the copy is refused (the Coupling Control,
-     T. Likewise, T accepted after R's request                 sections 3.2, 3.3 and 6.3).
-     after ``rti`` is still queued when R lands, so
-     R is refused. In both cases T reaches the head
-     while R is running and waiting for its copy,
-     waits there until R ends, and R never becomes
-     resident. Nothing traps.
+1    A handler arms a trigger whose kernel T         high      Fixed: a trigger prefetch at the head that has      ``couple_trig_pf_before_rti``,
+     overlaps the suspended kernel R while other               read no packet is dropped while it overlaps the     ``couple_trig_pf_after_rti``,
+     requests are queued, so T's acceptance removes            suspended kernel, a resumed kernel waiting for its  ``couple_trig_pf_startl``,
+     R from the table and T is not yet at the head             copy or the kernel of a held ``start_l``, and a     ``couple_trig_pf_irq``,
+     at the ``rti``. R's own request queues behind             resumed kernel requests its kernel again after      ``couple_trig_pf_drop_landing``,
+     T. Likewise, T accepted after R's request                 every refused copy (the Coupling Control, sections  ``couple_trig_pf_drop_rti``,
+     after ``rti`` is still queued when R lands, so            3.3 and 6.3). Section 3.5 states the invariant and  ``rand_couple_100`` to
+     R is refused. In both cases T reaches the head            the bound of the wait for a copy.                   ``rand_couple_109``,
+     while R is running and waiting for its copy,                                                                  ``rand_couple_115``, ``_119``,
+     waits there until R ends, and R never becomes                                                                 ``_125``, ``_128``, ``_130``,
+     resident. Nothing traps.                                                                                      ``_132``, ``_133``, ``_135``;
+                                                                                                                   proofs ``couple_copy``,
+                                                                                                                   ``couple_copy_wait``,
+                                                                                                                   ``couple_progress``,
+                                                                                                                   ``couple_order``
 2    A handler clears IE with a ``csrw`` in cycle    medium    The Programming Model, section 6.2, now says that   none yet
      *c* and issues ``rti`` in *c* + 1. In program             the ``csrw`` that clears IE takes effect at its
      order IE is clear, but a line requested from              commit point and must issue 4 or more cycles
@@ -290,9 +294,9 @@ the following table.
      that with four held the oldest leaves, so the             no entry.
      oldest could leave although the kernel is
      refused.
-5    The table holds four descriptors when a kernel  low       Open: whether an entry that leaves by overlap in    none yet
-     lands in *g* + 2 and a request accepted in the            the landing cycle makes room for the entering
-     same cycle overlaps another entry, which                  descriptor.
+5    The table holds four descriptors when a kernel  low       Section 3.4 now says that the removals by overlap   ``couple_resident_full_overlap``
+     lands in *g* + 2 and a request accepted in the            count first, so such an entry makes room and the
+     same cycle overlaps another entry, which                  oldest stays. The RTL already behaved so.
      leaves at the end of that cycle. Whether the
      oldest entry also leaves, which decides its
      residency from *g* + 3, is not stated.

@@ -340,7 +340,7 @@ decode trap. A handler saves EPC, ESTATUS and ESEQ before it sets IE, after whic
 a higher-priority line can preempt it. ``rti`` restores PC, STATUS and the
 suspended kernel, which resumes at its saved packet. If the kernel is no longer
 resident, the sequencer prefetches it again and holds until it arrives, and it
-requests the kernel once more if that copy is refused. A trigger prefetch that
+requests the kernel again after every copy that is refused. A trigger prefetch that
 would overwrite a kernel waiting for its copy is dropped, so its entry is late
 unless the kernel is made resident again.
 
