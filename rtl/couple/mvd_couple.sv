@@ -284,9 +284,13 @@ module mvd_couple
 
   // A held start_l asks for its kernel in every cycle in which the kernel is
   // neither resident nor on its way
+  assign start_l_request = i_di_clean && i_op_start_l && !resident[LOOKUP_DISPATCH]
+      && !queued[LOOKUP_DISPATCH] && !o_coupling_trap && !o_overwrite_trap && !o_handler_trap;
+
+  // A trigger prefetch over the kernel of a held start_l is dropped while the
+  // kernel is not resident
   assign start_l_absent = i_di_clean && i_op_start_l && !resident[LOOKUP_DISPATCH]
       && !o_coupling_trap && !o_overwrite_trap && !o_handler_trap;
-  assign start_l_request = start_l_absent && !queued[LOOKUP_DISPATCH];
 
   assign req_valid[PF_DISPATCH] = (i_su_issue && i_op_ibpf) || start_l_request;
   assign req_kernel[PF_DISPATCH] = i_di_kernel;
