@@ -32,12 +32,22 @@ KERNEL_REGION = 0x200
 KERNEL_LOAD_TARGETS = ["v%d" % index for index in range(5, 9)]
 LOAD_LATENCY = 6
 
+# From this seed on, handlers arm triggers over the kernels' I-Buff entries.
+# Trigger kernel i lies 128 packets above kernel i and shares its first
+# entries, and the trigger kernels write registers of their own.
+HANDLER_TRIGGER_SEED = 100
+TRIGGER_BASE = KERNEL_BASE + 0x100
+TRIGGER_HANDLER = 0x780
+TRIGGER_TARGETS = ["v5", "v6", "v30", "v31"]
+FAR_TIME = 0x100000
+
 
 class Generator:
-    def __init__(self, seed, lanes=16, kernel_memory=False):
+    def __init__(self, seed, lanes=16, kernel_memory=False, handler_triggers=False):
         self.rng = random.Random(seed)
         self.lanes = lanes
         self.kernel_memory = kernel_memory
+        self.handler_triggers = handler_triggers
         self.accesses = []
         self.target = {"kernel": 0, "tight": 0}
         self.pool = "tight"
@@ -137,6 +147,68 @@ class Generator:
                           or "nop")
         return result
 
+    # Trigger kernel i starts 0 to 3 packets into the entries of kernel i, which
+    # holds 4 or more packets, so the two always overlap. It ends before the
+    # entries of kernel i + 1.
+    def trigger_kernels(self):
+        rng = self.rng
+        lines = []
+        for index in range(4):
+            name = "kt_%d" % index
+            start = TRIGGER_BASE + KERNEL_SPACING * index + rng.randint(0, 3)
+            lines += [".org 0x%03x" % start, ".kernel " + name]
+            for position in range(rng.randint(3, 8)):
+                target = TRIGGER_TARGETS[position % len(TRIGGER_TARGETS)]
+                lines.append("    valu.%s.w %s, %s, %s" % (rng.choice(["add", "xor", "max"]), target,
+                                                        rng.choice(SOURCES), rng.choice(SOURCES)))
+            lines.append(".endkernel")
+        return lines
+
+    def trigger_time(self, estimate):
+        rng = self.rng
+        if rng.random() < 0.5:
+            return FAR_TIME + rng.randrange(FAR_TIME)
+        return rng.randint(estimate // 2, 2 * estimate)
+
+    # The handler finds the suspended kernel in ESEQ bits [29:24], which are
+    # 0x20 plus its index, and arms the trigger kernel over it in one of two
+    # orders. Queued behind others, the prefetch can reach the head after the
+    # rti. Armed again just before the rti, it is accepted after the resumed
+    # kernel's own request, which it then refuses on landing.
+    def trigger_handler(self, estimate):
+        rng = self.rng
+        lines = [".org 0x%03x" % TRIGGER_HANDLER, "handler_arm:",
+                 "    csrr r41, ESEQ", "    srli r41, r41, 24",
+                 "    cmpi.eq p1, r41, 0x20 || cmpi.eq p2, r41, 0x21",
+                 "    cmpi.eq p3, r41, 0x22 || cmpi.eq p4, r41, 0x23"]
+        for index in range(4):
+            lines.append("    (p%d) br arm_%d" % (index + 1, index))
+        others = list(range(4))
+        rng.shuffle(others)
+        for entry, index in enumerate(others[:rng.randint(1, 3)]):
+            lines.append("    trig.arm q%d, %d, kt_%d" % (entry, self.trigger_time(estimate), index))
+        lines.append("    rti")
+
+        for index in range(4):
+            lines.append("arm_%d:" % index)
+            others = [other for other in range(4) if other != index]
+            rng.shuffle(others)
+            if rng.random() < 0.5:
+                ahead = others[:rng.randint(1, 3)]
+                for entry, other in enumerate(ahead):
+                    lines.append("    trig.arm q%d, %d, kt_%d"
+                                 % (entry, self.trigger_time(estimate), other))
+                lines.append("    trig.arm q%d, %d, kt_%d"
+                             % (len(ahead), self.trigger_time(estimate), index))
+                lines += ["    nop"] * rng.randint(0, 10)
+            else:
+                lines.append("    trig.arm q0, %d, kt_%d" % (self.trigger_time(estimate), index))
+                lines += ["    nop"] * rng.randint(6, 10)
+                lines.append("    trig.arm q1, %d, kt_%d" % (self.trigger_time(estimate), index))
+                lines += ["    nop"] * rng.randint(0, 2)
+            lines.append("    rti")
+        return lines
+
     # -------------------------------------------------------------------------
     # Blocks
     # -------------------------------------------------------------------------
@@ -206,6 +278,9 @@ class Generator:
                 head.append("    vmov.w %s, r0" % vector)
         for index in range(0, len(TARGETS), 2):
             head.append("    vmov.w %s, r0 || vmov.w %s, r0" % (TARGETS[index], TARGETS[index + 1]))
+        if self.handler_triggers:
+            for index in range(0, len(TRIGGER_TARGETS), 2):
+                head.append("    vmov.w %s, r0 || vmov.w %s, r0" % tuple(TRIGGER_TARGETS[index:index + 2]))
         head += ["    nop"] * 3
         for name, _, _ in self.kernels:
             if rng.random() < 0.5:
@@ -232,19 +307,31 @@ class Generator:
         if self.kernel_memory:
             for index, vector in enumerate(KERNEL_LOAD_TARGETS):
                 self.emit("vst.w [va0+%d], %s" % (256 + 64 * index, vector))
+        elif self.handler_triggers:
+            for index, vector in enumerate(TRIGGER_TARGETS):
+                self.emit("vst.w [va0+%d], %s" % (256 + 64 * index, vector))
         for index, register in enumerate(SCRATCH + ["r40"]):
             self.emit("stw %s, [r6+%d]" % (register, 4 * index))
         self.emit("halt")
 
         # Interrupt handlers count their entries
+        estimate = 40 * blocks
+        arming = set()
+        if self.handler_triggers:
+            arming = set(rng.sample(range(LINES), rng.randint(LINES // 2, LINES)))
         for line in range(LINES):
-            self.lines += [".org 0x%03x" % (IVEC + 4 * line), "    addi r40, r40, 1", "    rti"]
+            leave = "    br handler_arm" if line in arming else "    rti"
+            self.lines += [".org 0x%03x" % (IVEC + 4 * line), "    addi r40, r40, 1", leave]
         for _, _, lines in self.kernels:
             self.lines += lines
+        if self.handler_triggers:
+            self.lines += self.trigger_kernels() + self.trigger_handler(estimate)
 
-        estimate = 40 * blocks
+        # Handlers that arm fill the prefetch queue, so they wait for the ibpf
+        # of the head
+        earliest = 100 if self.handler_triggers else 20
         for _ in range(rng.randint(3, 8)):
-            cycle = rng.randint(20, estimate)
+            cycle = rng.randint(earliest, estimate)
             line = rng.randrange(LINES)
             self.lines.append(".stim %d irq %d 1" % (cycle, line))
             self.lines.append(".stim %d irq %d 0" % (cycle + rng.randint(1, 5), line))
@@ -263,7 +350,9 @@ def main():
     parser.add_argument("--lanes", type=int, default=16, choices=[4, 16])
     args = parser.parse_args()
     with open(args.output, "w") as out:
-        out.write(Generator(args.seed, args.lanes).build())
+        generator = Generator(args.seed, args.lanes,
+                              handler_triggers=args.seed >= HANDLER_TRIGGER_SEED)
+        out.write(generator.build())
     return 0
 
 
