@@ -473,6 +473,7 @@ bool Model::stream_blocked() const {
 
 void Model::try_issue() {
   seq_busy_at_start_ = seq_.busy && !seq_.suspended;
+  startl_waits_copy_ = false;
   su_issued_ = false;
   bool su_held = false;
   int reason = 0;
@@ -482,6 +483,7 @@ void Model::try_issue() {
   bool blocked = stream_blocked();
   if (!blocked && cycle_ >= next_issue_) su_issue(su_held, reason);
   if (fatal_) return;
+  sequencer_refill();
   if (!blocked) sequencer_issue();
 
   // Neither side can move again

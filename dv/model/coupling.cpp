@@ -127,15 +127,22 @@ void Model::prefetch_step() {
   }
   writing_.swap(still);
 
-  // A trigger prefetch waits at the head while it overlaps the running
-  // kernel, and is dropped while it overlaps the suspended one
+  // A trigger prefetch at the head that overlaps a kernel waiting for a copy
+  // of its own is dropped, because that copy would queue behind it. It still
+  // counted as queued for the landings above.
   bool head_waits = false;
   if (!prefetch_.empty()) {
     const PrefetchJob &head = prefetch_.front();
-    head_waits = head.trigger && (seq_.busy || seq_.suspended) && overlaps(head.kernel, seq_.kernel);
-    if (head_waits && seq_.suspended) {
+    bool live = (seq_.busy || seq_.suspended) && overlaps(head.kernel, seq_.kernel);
+    bool resume_waits = seq_.busy && !seq_.suspended && seq_.refetch && cycle_ > seq_.claim &&
+                        !resident(seq_.kernel);
+    bool drop = live && (seq_.suspended || resume_waits);
+    drop |= startl_waits_copy_ && overlaps(head.kernel, startl_kernel_);
+    if (head.trigger && head.copied == 0 && drop) {
       prefetch_.pop_front();
       prefetch_free_ = cycle_ + 1;
+    } else {
+      head_waits = head.trigger && live;
     }
   }
 
@@ -276,6 +283,8 @@ bool Model::su_hold(const uint32_t *slots, int &reason) {
 
   if (ctl_true && op == 0x0A) {
     Kernel kernel = kernel_of(ctl);
+    startl_waits_copy_ = !resident(kernel);
+    startl_kernel_ = kernel;
     if (!resident(kernel) && !queued(kernel)) request_prefetch(kernel);
     if (seq_busy_at_start_ || seq_.busy || !resident(kernel)) {
       reason = 2;
@@ -331,22 +340,28 @@ void Model::exec_kernel_ctl(uint32_t word) {
   emit(std::move(write));
 }
 
+// Residency is first judged in the cycle after rti, so a request accepted in
+// the rti cycle that removes the kernel sends it to a copy. The request is
+// presented again in every cycle in which the kernel is neither resident nor
+// queued, also while trap control blocks issue, and the kernel issues 2 cycles
+// after it becomes resident. The model marks a kernel suspended in the first
+// cycle of an interrupt request, while it still waits up to the entry.
+void Model::sequencer_refill() {
+  bool entering = entry_.active && entry_.suspended_kernel && cycle_ <= entry_.cycle + 2;
+  if (!seq_.busy || (seq_.suspended && !entering) || !seq_.refetch || cycle_ <= seq_.claim)
+    return;
+  if (!resident(seq_.kernel)) {
+    if (!queued(seq_.kernel)) request_prefetch(seq_.kernel);
+    counters_.now[CNT_HOLD_REFILL] = 1;
+    return;
+  }
+  seq_.refetch = false;
+  seq_.next_issue = std::max(seq_.next_issue, cycle_ + 2);
+}
+
 void Model::sequencer_issue() {
   seq_held_on_pop_ = false;
-  if (!seq_.busy || seq_.suspended) return;
-
-  // A resumed kernel that is not resident is requested from the cycle after
-  // rti and issues 2 cycles after it arrives
-  if (seq_.refetch) {
-    if (cycle_ <= seq_.claim) return;
-    if (!resident(seq_.kernel)) {
-      if (!queued(seq_.kernel)) request_prefetch(seq_.kernel);
-      counters_.now[CNT_HOLD_REFILL] = 1;
-      return;
-    }
-    seq_.refetch = false;
-    seq_.next_issue = std::max(seq_.next_issue, cycle_ + 2);
-  }
+  if (!seq_.busy || seq_.suspended || seq_.refetch) return;
   if (cycle_ < seq_.next_issue) return;
 
   uint32_t pc = seq_.pc & PC_MASK;
@@ -494,7 +509,7 @@ void Model::exec_rti() {
     if (kernel.count == 0) kernel.count = IBUF_PACKETS;
     start_kernel(kernel, issue_ + 3);
     seq_.pc = eseq & PC_MASK;
-    seq_.refetch = !resident(kernel);
+    seq_.refetch = true;
   } else {
     seq_.suspended = false;
     seq_.busy = false;

@@ -435,6 +435,7 @@ class Model {
 
   // Per-cycle steps
   void prefetch_step();
+  void sequencer_refill();
   void sequencer_issue();
   void irq_sample();
   void irq_decide();
@@ -486,6 +487,9 @@ class Model {
   bool seq_busy_at_start_ = false;
   bool seq_suspended_at_start_ = false;
   bool seq_held_on_pop_ = false;
+  // Kernel of a start_l that holds in DI this cycle while it is not resident
+  bool startl_waits_copy_ = false;
+  Kernel startl_kernel_;
   std::vector<std::pair<int64_t, uint32_t>> su_issues_;
 
   // I-Buff, resident table and prefetch engine
