@@ -72,8 +72,15 @@ Coupling                  ``start_l`` to first packet with the kernel resident, 
                           tight and loose mode, KERNEL_OVERWRITE, HANDLER_COUPLING,
                           LOOSE_VECTOR), the software pipeline, a kernel refused while an
                           overlapping ``ibpf`` of the same or an aliased address lands
-                          (``couple_resident_landing``, ``couple_resident_alias``), random
-                          programs (``rand_couple``)
+                          (``couple_resident_landing``, ``couple_resident_alias``), a
+                          handler's trigger prefetch over the suspended kernel accepted
+                          before and after the resumed kernel's request
+                          (``couple_trig_pf_before_rti``, ``couple_trig_pf_after_rti``), one
+                          over a held ``start_l``'s kernel (``couple_trig_pf_startl``), a
+                          landing in a full table in the cycle in which an accepted
+                          request removes another entry (``couple_resident_full_overlap``),
+                          random programs (``rand_couple``, whose handlers from seed 100
+                          arm triggers over the suspended kernel)
 Interrupts                entry state, priority, nesting, a line rising from 3 cycles before  built
                           to 3 after ``start_l``, a kernel suspended and resumed,
                           re-prefetch after ``rti``, a handler that saves and refills the

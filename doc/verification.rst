@@ -329,6 +329,18 @@ the count of its ``.kernel`` block. A vector operation may name its form as
 ``.vv``, ``.vs`` or ``.vq``, and the assembler then checks it against the last
 operand, where ``bcq`` stands for the broadcast queue.
 
+The random programs ``rand_couple_<seed>`` mix tight blocks, queue blocks and
+kernels started by ``start_l`` with interrupts at random cycles. From seed 100
+the interrupt handlers also arm triggers over the kernels' I-Buff entries. A
+handler reads the suspended kernel from ESEQ and arms the trigger over it,
+either behind other trigger prefetches so that it reaches the head of the queue
+after the ``rti``, or a second time just before the ``rti`` so that it is
+accepted after the resumed kernel's own request and refuses its copy. Both
+orders hang a design that lets such a prefetch wait at the head, and the
+program then stops at the testbench's cycle watchdog. The interrupts of these
+seeds fall from cycle 100 on, after the ``ibpf`` requests of the program's
+head, so that the handlers' prefetches never meet a full queue there.
+
 4 Latency Trials
 ================
 
