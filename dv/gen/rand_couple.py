@@ -280,7 +280,8 @@ class Generator:
             head.append("    vmov.w %s, r0 || vmov.w %s, r0" % (TARGETS[index], TARGETS[index + 1]))
         if self.handler_triggers:
             for index in range(0, len(TRIGGER_TARGETS), 2):
-                head.append("    vmov.w %s, r0 || vmov.w %s, r0" % tuple(TRIGGER_TARGETS[index:index + 2]))
+                pair = tuple(TRIGGER_TARGETS[index:index + 2])
+                head.append("    vmov.w %s, r0 || vmov.w %s, r0" % pair)
         head += ["    nop"] * 3
         for name, _, _ in self.kernels:
             if rng.random() < 0.5:
@@ -327,8 +328,8 @@ class Generator:
         if self.handler_triggers:
             self.lines += self.trigger_kernels() + self.trigger_handler(estimate)
 
-        # Handlers that arm fill the prefetch queue, so they wait for the ibpf
-        # of the head
+        # Arming handlers fill the prefetch queue, so their interrupts come
+        # after the ibpf requests of the head, which a full queue would drop
         earliest = 100 if self.handler_triggers else 20
         for _ in range(rng.randint(3, 8)):
             cycle = rng.randint(earliest, estimate)
