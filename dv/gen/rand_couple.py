@@ -159,8 +159,9 @@ class Generator:
             lines += [".org 0x%03x" % start, ".kernel " + name]
             for position in range(rng.randint(3, 8)):
                 target = TRIGGER_TARGETS[position % len(TRIGGER_TARGETS)]
-                lines.append("    valu.%s.w %s, %s, %s" % (rng.choice(["add", "xor", "max"]), target,
-                                                        rng.choice(SOURCES), rng.choice(SOURCES)))
+                function = rng.choice(["add", "xor", "max"])
+                lines.append("    valu.%s.w %s, %s, %s" % (function, target, rng.choice(SOURCES),
+                                                        rng.choice(SOURCES)))
             lines.append(".endkernel")
         return lines
 
@@ -186,7 +187,8 @@ class Generator:
         others = list(range(4))
         rng.shuffle(others)
         for entry, index in enumerate(others[:rng.randint(1, 3)]):
-            lines.append("    trig.arm q%d, %d, kt_%d" % (entry, self.trigger_time(estimate), index))
+            lines.append("    trig.arm q%d, %d, kt_%d"
+                         % (entry, self.trigger_time(estimate), index))
         lines.append("    rti")
 
         for index in range(4):
