@@ -54,6 +54,13 @@ bool Model::overwrites_live_kernel(const Kernel &kernel) const {
   return (seq_.busy || seq_.suspended) && overlaps(kernel, seq_.kernel);
 }
 
+// The model marks the kernel suspended in the first cycle of an interrupt
+// request, while the kernel runs or waits for its copy up to the entry at the
+// end of that cycle + 2
+bool Model::kernel_entering() const {
+  return entry_.active && entry_.suspended_kernel && cycle_ <= entry_.cycle + 2;
+}
+
 bool Model::queued(const Kernel &kernel) const {
   for (const PrefetchJob &job : prefetch_)
     if (job.kernel == kernel) return true;
@@ -133,10 +140,11 @@ void Model::prefetch_step() {
   bool head_waits = false;
   if (!prefetch_.empty()) {
     const PrefetchJob &head = prefetch_.front();
-    bool live = (seq_.busy || seq_.suspended) && overlaps(head.kernel, seq_.kernel);
-    bool resume_waits = seq_.busy && !seq_.suspended && seq_.refetch && cycle_ > seq_.claim &&
-                        !resident(seq_.kernel);
-    bool drop = live && (seq_.suspended || resume_waits);
+    bool suspended = seq_.suspended && !kernel_entering();
+    bool running = seq_.busy && !suspended;
+    bool live = (running || suspended) && overlaps(head.kernel, seq_.kernel);
+    bool resume_waits = running && seq_.refetch && cycle_ > seq_.claim && !resident(seq_.kernel);
+    bool drop = live && (suspended || resume_waits);
     drop |= startl_waits_copy_ && overlaps(head.kernel, startl_kernel_);
     if (head.trigger && head.copied == 0 && drop) {
       prefetch_.pop_front();
@@ -344,11 +352,10 @@ void Model::exec_kernel_ctl(uint32_t word) {
 // the rti cycle that removes the kernel sends it to a copy. The request is
 // presented again in every cycle in which the kernel is neither resident nor
 // queued, also while trap control blocks issue, and the kernel issues 2 cycles
-// after it becomes resident. The model marks a kernel suspended in the first
-// cycle of an interrupt request, while it still waits up to the entry.
+// after it becomes resident.
 void Model::sequencer_refill() {
-  bool entering = entry_.active && entry_.suspended_kernel && cycle_ <= entry_.cycle + 2;
-  if (!seq_.busy || (seq_.suspended && !entering) || !seq_.refetch || cycle_ <= seq_.claim)
+  if (!seq_.busy || (seq_.suspended && !kernel_entering()) || !seq_.refetch ||
+      cycle_ <= seq_.claim)
     return;
   if (!resident(seq_.kernel)) {
     if (!queued(seq_.kernel)) request_prefetch(seq_.kernel);

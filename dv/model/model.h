@@ -451,6 +451,7 @@ class Model {
   bool su_hold(const uint32_t *slots, int &reason);
   bool resident(const Kernel &kernel) const;
   bool queued(const Kernel &kernel) const;
+  bool kernel_entering() const;
   void fetch_step();
   void trigger_prefetch_step();
   bool overlaps(const Kernel &first, const Kernel &second) const;
