@@ -1,0 +1,78 @@
+; -----------------------------------------------------------------------------
+; couple_trig_pf_irq.s : waiting trigger prefetch when its kernel is suspended
+; -----------------------------------------------------------------------------
+
+    movi r1, 0x0400 || movi r2, 0x0100
+    csrw IVEC, r1 || movi r3, 1
+    csrw IRQ_ENABLE, r2 || movi r5, 0x0800
+    csrw STATUS, r3 || vmov.w v1, r3
+    csrw VA_ADDR0, r5 || vmov.w v2, r0
+    vmov.w v3, r0 || vmov.w v4, r0
+    vmov.w v5, r0
+    start_l kb_main
+
+; The trigger prefetch removes kb_main from the table and waits at the head
+; while kb_main runs, with kb_long behind it. The interrupt suspends kb_main,
+; the prefetch is dropped and kb_long is copied ahead of kb_main's own request.
+    trig.arm q0, 0x100000, kb_trig
+    nop
+    nop
+    nop
+    nop
+    nop
+    ibpf kb_long
+    wait
+    trig.dis q0
+    csrr r8, TRIG_ARMED
+    stw r8, [r0+0x100]
+    vst.w [va0+0], v2
+    vst.w [va0+64], v5
+    halt
+
+.org 0x100
+.kernel kb_main
+    loop lp0, 20, body, body_end
+body:
+    valu.add.w v2, v2, v1
+    valu.add.w v3, v3, v1
+    valu.add.w v4, v4, v1
+body_end:
+    valu.add.w v5, v5, v1
+.endkernel
+
+.org 0x140
+.kernel kb_long
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+.endkernel
+
+; kb_trig shares I-Buff entries with kb_main
+.org 0x180
+.kernel kb_trig
+    valu.add.w v6, v1, v1
+    valu.add.w v7, v1, v1
+.endkernel
+
+.org 0x420
+    nop
+    rti
+
+.stim 40 irq 8 1
+.stim 41 irq 8 0
+
+.check 0x10100 8
+.check 0x40800 128
