@@ -76,7 +76,9 @@ Coupling                  ``start_l`` to first packet with the kernel resident, 
                           handler's trigger prefetch over the suspended kernel accepted
                           before and after the resumed kernel's request
                           (``couple_trig_pf_before_rti``, ``couple_trig_pf_after_rti``), one
-                          over a held ``start_l``'s kernel (``couple_trig_pf_startl``), a
+                          over a held ``start_l``'s kernel (``couple_trig_pf_startl``), one
+                          waiting over a running kernel that an interrupt suspends
+                          (``couple_trig_pf_irq``), a
                           landing in a full table in the cycle in which an accepted
                           request removes another entry (``couple_resident_full_overlap``),
                           random programs (``rand_couple``, whose handlers from seed 100
