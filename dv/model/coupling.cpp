@@ -136,17 +136,20 @@ void Model::prefetch_step() {
 
   // A trigger prefetch at the head that overlaps a kernel waiting for a copy
   // of its own is dropped, because that copy would queue behind it. It still
-  // counted as queued for the landings above.
+  // counted as queued for the landings above. A request reaches the head in
+  // the cycle after its acceptance at the earliest, and a resumed kernel
+  // counts as suspended up to the issue cycle of its rti.
   bool head_waits = false;
   if (!prefetch_.empty()) {
     const PrefetchJob &head = prefetch_.front();
-    bool suspended = seq_.suspended && !kernel_entering();
+    bool suspended = (seq_.suspended && !kernel_entering()) ||
+                     (seq_.busy && seq_.refetch && cycle_ == seq_.claim);
     bool running = seq_.busy && !suspended;
     bool live = (running || suspended) && overlaps(head.kernel, seq_.kernel);
     bool resume_waits = running && seq_.refetch && cycle_ > seq_.claim && !resident(seq_.kernel);
     bool drop = live && (suspended || resume_waits);
     drop |= startl_waits_copy_ && overlaps(head.kernel, startl_kernel_);
-    if (head.trigger && head.copied == 0 && drop) {
+    if (head.trigger && head.copied == 0 && drop && cycle_ > head.accept) {
       prefetch_.pop_front();
       prefetch_free_ = cycle_ + 1;
     } else {
