@@ -321,20 +321,17 @@ overlap. A debug halt or step between the clear of IE and the ``rti`` lets the
 with IE clear. The figure of 4 cycles agrees with the Front End, section 4.2,
 which forwards a ``csrw`` to IE for interrupt acceptance in its commit cycle.
 
-Findings 1 and 5 are covered by the programs ``couple_trig_pf_before_rti`` and
-``couple_trig_pf_after_rti``, one for each order of finding 1, by
-``couple_trig_pf_startl`` for the prefetch over a held ``start_l``'s kernel, by
-``couple_resident_full_overlap`` for finding 5, and by the random programs
+The programs of findings 1 and 5, and the random programs
 ``rand_couple_<seed>`` from seed 100, whose handlers arm triggers over the
-suspended kernel. These programs were run on the RTL before the fix, in the
-simulator with the testbench's cycle watchdog at 200,000 cycles. Both programs
-of finding 1 hung there and were stopped by the watchdog. In
-``couple_trig_pf_startl`` that RTL copied the trigger's kernel instead of
-dropping it, so the first kernel packet issued in cycle 35 instead of 34. The
-program of finding 5 passed, because that RTL already let the entry removed by
-overlap make room.
-Of the random seeds 100 to 139, the ten of the following table were stopped by
-the watchdog as hangs, and the other 30 ran to their ``halt``. In every hang the
+suspended kernel, were run on the RTL before the fix, in the simulator with the
+testbench's cycle watchdog at 200,000 cycles. Both programs of finding 1,
+``couple_trig_pf_before_rti`` and ``couple_trig_pf_after_rti``, hung there and
+were stopped by the watchdog. In ``couple_trig_pf_startl`` that RTL copied the
+trigger's kernel instead of dropping it, so the first kernel packet issued in
+cycle 35 instead of 34. ``couple_resident_full_overlap`` of finding 5 passed,
+because that RTL already let the entry removed by overlap make room. Of the
+random seeds 100 to 139, the ten of the following table were stopped by the
+watchdog as hangs, and the other 30 ran to their ``halt``. In every hang the
 last packet is the handler's ``rti``, and the resumed kernel then waits for a
 copy that queues behind a trigger prefetch over it.
 
