@@ -320,3 +320,148 @@ overlap. A debug halt or step between the clear of IE and the ``rti`` lets the
 ``csrw`` commit before ``o_halted``, so the ``rti`` issues after RUN or STEP
 with IE clear. The figure of 4 cycles agrees with the Front End, section 4.2,
 which forwards a ``csrw`` to IE for interrupt acceptance in its commit cycle.
+
+7 Review of the Prefetch Drop, DMA Credit and Subordinate Sharing Rules
+=======================================================================
+
+The drop of a trigger prefetch at the head of the prefetch queue, the repeated
+request of a resumed kernel, the full resident table in the landing cycle and
+the progress bound, the credit hold of the DMA scheduler, the sharing of free
+memory cycles between the DMA and the AXI subordinate, the known outputs after
+reset and the new banks of the vector memory had the same review. It read the
+Coupling Control datasheet (sections 2.2, 3, 6.3 and 10, and for context the
+rest of it), the Programming Model (section 6.2 and the cause table of section
+6.1), the Front End datasheet (its decode trap causes), the Trigger and
+Interrupt Unit datasheet (section 4.1), the DMA Engine datasheet (sections 1,
+4.3, 5.3, 6.3, 7 and 10), the Interface (sections 1, 3.3 and 4.1), the Scalar
+Unit datasheet (sections 7.1 and 7.2) and the Vector Memory datasheet (sections
+1, 4, 5, 6 and 8). The RTL, the reference model, the testbenches and the test
+lists were not read. The findings are listed in the following table.
+
+===  ==============================================  ========  ==================================================  ==================================
+#    Failing case                                    Severity  Fix or outcome                                      Coverage
+===  ==============================================  ========  ==================================================  ==================================
+1    A ``start_l`` of kernel S (1 to 126 packets)    low       open                                                none yet
+     holds with the sequencer idle while the first
+     copy of S is read. During that copy a trigger
+     start runs a resident kernel K of one packet,
+     and in its cycles, in which S does not wait,
+     two trigger prefetches are accepted behind S,
+     T1 and then T2. T2 overlaps S. T1 overlaps
+     neither S nor K, and it alternates between two
+     overlapping descriptors from round to round,
+     so the table keeps K. T1 is read from *g* + 1
+     of the last packet of S, so T2 counts as
+     queued in *g* + 2 and S is refused (the
+     Coupling Control, section 3.4). T2 is then
+     dropped at the head and S is requested again
+     behind it. Each round of this costs S about
+     125 free cycles of waiting, so seven rounds
+     exceed *B* = 778, although no issue is blocked
+     and no request is accepted in a cycle in which
+     S waits (section 3.5). The limitation of
+     section 10 names only the resumed kernel.
+2    The Programming Model, section 6.2, says that   low       open                                                none yet
+     the sequencer requests a resumed kernel once
+     more if its copy is refused. The Coupling
+     Control, section 6.3, requests it after every
+     refused copy. Two trigger prefetches armed
+     over the APB while the kernel waits, each
+     accepted behind one of its requests with a
+     third request between the two, refuse two
+     copies, so the kernel is requested three
+     times.
+3    Channel 0 copies DMEM to DMEM in one-beat       medium    open                                                none yet
+     bursts, channel 1 copies AXI to the VMEM and
+     channel 7 AXI to AXI. ARREADY is high in one
+     cycle in ten, so the AR queue is full in the
+     other cycles, and the credits stay above 2, so
+     no hold starts. In the cycle after each AR
+     handshake channels 1 and 7 fit with the
+     pointer at 1, so channel 1 is taken and fills
+     the queue again. In a later cycle only channel
+     0 fits, and its burst sets the pointer back to
+     1. Channel 7 is never taken while channel 1
+     runs. With a hold for channel 7 and 3 or more
+     credits in those cycles the sequence is the
+     same, and the two held credits stay unused.
+     The DMA Engine datasheet, section 4.3, says
+     that every active channel gets its round-robin
+     turn whatever its endpoints, while the bound
+     of section 7.3 counts only consecutive cycles
+     in which the holder fits, which never occur
+     here.
+4    An AXI write to DMEM half 0 is refused in a     medium    open                                                none yet
+     free cycle *f* while the DMA writer is granted
+     that half, and the writer presents its next
+     line write to half 0 from *f* + 1. In the next
+     free cycle of half 0 the DMA row of the table
+     in the Scalar Unit datasheet, section 7.2,
+     excludes the held-back DMA request, and the
+     AXI row excludes the AXI request because a DMA
+     request to this half is present. Read as
+     written, the table grants neither in that
+     cycle or any later one, while the text below
+     it and the Interface, section 4.1, grant the
+     AXI request.
+5    An AXI read of VMEM half 0 is refused in a      medium    open                                                none yet
+     free cycle *f* while the DMA is granted half
+     0. From *f* + 1 a kernel loads from half 0 in
+     every packet for *N* cycles, and the DMA
+     presents a request to half 1, which is free in
+     each of them. Under the hold of the DMA Engine
+     datasheet, section 7.1, the DMA is granted
+     nothing in the *N* cycles, although the AXI
+     request cannot be granted in them either. A
+     waiting AXI read of a busy DMEM half holds
+     back a DMA read of the other half in the same
+     way. One AXI access can thus take every free
+     cycle of the other half from the DMA for as
+     long as the program keeps its own half busy.
+6    A DMA transfer reads VMEM bytes that were       low       open                                                none yet
+     never written and sends them over AXI. If the
+     W register keeps that beat after its
+     handshake, ``o_m_wdata`` is unknown while
+     WVALID is low. The Interface, section 1, says
+     that every output is 0 or 1 in every cycle
+     after the first reset edge, including a
+     payload whose valid is low, and in the next
+     sentence that such data is undefined also in a
+     payload register that keeps it. A testbench
+     that checks every output for known values
+     cannot tell which rule applies, and no output
+     is named as exempt.
+===  ==============================================  ========  ==================================================  ==================================
+
+The following cases were worked through with no finding. A trigger prefetch over
+the suspended kernel is dropped at the head before it reads a packet, whether it
+is accepted in the handler, in the ``rti`` cycle or later. One directly behind
+the resumed kernel's request is dropped in *g* + 1, so it no longer counts as
+queued when that copy lands in *g* + 2. A trigger prefetch of exactly the
+resumed or held kernel keeps that kernel's own request back while it is queued
+and is dropped at the head, and the request is presented in the next cycle. No
+trigger prefetch can have read a packet of a kernel that is later suspended,
+resumed or held by a ``start_l``, because its acceptance removes that kernel
+from the table and refuses every copy of that kernel that lands while the
+prefetch counts as queued. A trigger prefetch accepted after a kernel that is
+resident in *t* + 1 resumes waits at the head on a running kernel that does not
+wait for its copy. A trap that cancels the ``rti`` and an interrupt during the
+copy leave the kernel suspended with its request queued, and that copy lands, or
+is refused by a handler's prefetch and requested again after the next ``rti``.
+The landing cycle has one outcome when a request accepted in it overlaps a table
+entry, the entering kernel or both. For a resumed kernel the bound of 778 free
+cycles holds, because a ``start_l`` ahead of its request cannot overlap it and
+no request behind it can refuse it under the conditions of section 3.5. The
+credit hold keeps the holder's two credits, and a new hold goes to the next
+channel from AXI to AXI at or above the pointer. A waiting AXI request is
+granted in the second free cycle of its half at the latest in both memories,
+also after a DMA read of the other DMEM half took the first, and a beat waits
+for at most four free cycles including the request of the other side. The bank
+tiling of the Vector Memory datasheet, section 1, gives the stated macro counts
+at the three sizes, and an unaligned access reaches lines *L* and *L* + 1 in
+different banks, also where *L* + 1 wraps to 0. The load pipeline keeps the RAM
+address at age 2 and the merge and parity trap at age 3, the ports of section 2
+are unchanged and each half still serves one access per cycle, so no architected
+latency, port or no-stall rule changed. The buffer lookup one cycle ahead sees
+the same entries as before, because no drain can use the port in the read cycle
+of a load.
