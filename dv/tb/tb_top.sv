@@ -1801,4 +1801,78 @@ module tb_top;
     read_back(check_path, image_path);
   endtask
 
+  // ===========================================================================
+  // Output ports known
+  // ===========================================================================
+
+  // Every output of mvd_top must be 0 or 1 from the first cycle after the
+  // first reset on, in reset and out of it. Only the first few failing cycles
+  // are printed, because a stuck unknown fails every cycle.
+  localparam int UNKNOWN_REPORTS = 8;
+
+  logic  reset_ended = 1'b0;
+  int    unknown_cycles = 0;
+  string unknown_names = "";
+
+  always @(posedge clk) if (rst_n) reset_ended <= 1'b1;
+
+  function automatic string unknown_outputs();
+    string names;
+    names = "";
+    if ($isunknown(halted)) names = {names, " o_halted"};
+    if ($isunknown(irq_out)) names = {names, " o_irq"};
+    if ($isunknown(prdata)) names = {names, " o_prdata"};
+    if ($isunknown(pready)) names = {names, " o_pready"};
+    if ($isunknown(pslverr)) names = {names, " o_pslverr"};
+    if ($isunknown(s_awready)) names = {names, " o_s_awready"};
+    if ($isunknown(s_wready)) names = {names, " o_s_wready"};
+    if ($isunknown(s_bid)) names = {names, " o_s_bid"};
+    if ($isunknown(s_bresp)) names = {names, " o_s_bresp"};
+    if ($isunknown(s_bvalid)) names = {names, " o_s_bvalid"};
+    if ($isunknown(s_arready)) names = {names, " o_s_arready"};
+    if ($isunknown(s_rid)) names = {names, " o_s_rid"};
+    if ($isunknown(s_rdata)) names = {names, " o_s_rdata"};
+    if ($isunknown(s_rresp)) names = {names, " o_s_rresp"};
+    if ($isunknown(s_rlast)) names = {names, " o_s_rlast"};
+    if ($isunknown(s_rvalid)) names = {names, " o_s_rvalid"};
+    if ($isunknown(m_awid)) names = {names, " o_m_awid"};
+    if ($isunknown(m_awaddr)) names = {names, " o_m_awaddr"};
+    if ($isunknown(m_awlen)) names = {names, " o_m_awlen"};
+    if ($isunknown(m_awsize)) names = {names, " o_m_awsize"};
+    if ($isunknown(m_awburst)) names = {names, " o_m_awburst"};
+    if ($isunknown(m_awvalid)) names = {names, " o_m_awvalid"};
+    if ($isunknown(m_wdata)) names = {names, " o_m_wdata"};
+    if ($isunknown(m_wstrb)) names = {names, " o_m_wstrb"};
+    if ($isunknown(m_wlast)) names = {names, " o_m_wlast"};
+    if ($isunknown(m_wvalid)) names = {names, " o_m_wvalid"};
+    if ($isunknown(m_bready)) names = {names, " o_m_bready"};
+    if ($isunknown(m_arid)) names = {names, " o_m_arid"};
+    if ($isunknown(m_araddr)) names = {names, " o_m_araddr"};
+    if ($isunknown(m_arlen)) names = {names, " o_m_arlen"};
+    if ($isunknown(m_arsize)) names = {names, " o_m_arsize"};
+    if ($isunknown(m_arburst)) names = {names, " o_m_arburst"};
+    if ($isunknown(m_arvalid)) names = {names, " o_m_arvalid"};
+    if ($isunknown(m_rready)) names = {names, " o_m_rready"};
+    return names;
+  endfunction
+
+  // Named at the edge, ahead of the updates that the edge brings
+  always @(posedge clk) unknown_names = unknown_outputs();
+
+  a_outputs_known :
+  assert property (@(posedge clk) rst_n || reset_ended |-> !$isunknown({
+      halted, irq_out, prdata, pready, pslverr,
+      s_awready, s_wready, s_bid, s_bresp, s_bvalid,
+      s_arready, s_rid, s_rdata, s_rresp, s_rlast, s_rvalid,
+      m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awvalid,
+      m_wdata, m_wstrb, m_wlast, m_wvalid, m_bready,
+      m_arid, m_araddr, m_arlen, m_arsize, m_arburst, m_arvalid, m_rready
+  }))
+  else begin
+    unknown_cycles++;
+    error_count++;
+    if (unknown_cycles <= UNKNOWN_REPORTS)
+      $error("output unknown in the cycle before cycle %0d:%s", cycle, unknown_names);
+  end
+
 endmodule
