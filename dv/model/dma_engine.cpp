@@ -543,23 +543,44 @@ void DmaEngine::step(int64_t t, const bool *vmem_free, const bool *dmem_free,
   // Scheduler
   // ---------------------------------------------------------------------------
 
+  auto offers = [&](const EngineChannel &channel) {
+    if (!channel.busy || !channel.valid || t < channel.start + 2) return false;
+    if (channel.next >= channel.plan.size()) return false;
+    if (channel.error_reach != DMA_NEVER && channel.error_reach < t) return false;
+    if (channel.stop != DMA_NEVER && channel.stop < t) return false;
+    return true;
+  };
+  auto axi_to_axi = [](const DmaBurst &burst) {
+    return burst.source_endpoint == DMA_AXI && burst.destination_endpoint == DMA_AXI;
+  };
+
   int chosen = -1;
   for (int step = 0; step < 8 && chosen < 0; ++step) {
     int number = (pointer_ + step) % 8;
     EngineChannel &channel = channel_[number];
-    if (!channel.busy || !channel.valid || t < channel.start + 2) continue;
-    if (channel.next >= channel.plan.size()) continue;
-    if (channel.error_reach != DMA_NEVER && channel.error_reach < t) continue;
-    if (channel.stop != DMA_NEVER && channel.stop < t) continue;
+    if (!offers(channel)) continue;
     const DmaBurst &burst = channel.plan[channel.next];
     int sides = (burst.source_endpoint == DMA_AXI) + (burst.destination_endpoint == DMA_AXI);
     if (slots_[burst.buffer] <= 0) continue;
     if (burst.source_endpoint == DMA_AXI ? ar_queue_start >= AR_QUEUE
                                          : reader_queue_start >= READER_QUEUE)
       continue;
-    if (credits_ < sides) continue;
+    int needed = sides == 0 ? 0 : number == holder_ ? 2 : holder_ < 0 ? sides : sides + 2;
+    if (credits_ < needed) continue;
     chosen = number;
   }
+
+  // Credit hold, decided on the counts at the start of the cycle
+  if (holder_ >= 0) {
+    if (chosen == holder_ || !offers(channel_[holder_])) holder_ = -1;
+  } else if (credits_ < 2 && slots_[0] > 0 && ar_queue_start < AR_QUEUE) {
+    for (int step = 0; step < 8 && holder_ < 0; ++step) {
+      int number = (pointer_ + step) % 8;
+      const EngineChannel &channel = channel_[number];
+      if (offers(channel) && axi_to_axi(channel.plan[channel.next])) holder_ = number;
+    }
+  }
+
   if (chosen >= 0) {
     EngineChannel &channel = channel_[chosen];
     DmaBurst burst = channel.plan[channel.next++];

@@ -155,6 +155,9 @@ class DmaEngine {
   EngineChannel channel_[8];
   int pointer_ = 0;
 
+  // Channel from AXI to AXI that the credits are held for, or -1
+  int holder_ = -1;
+
   // Counts and their returns, which the scheduler sees from the given cycle
   int slots_[2] = {16, 8};
   int credits_ = 16;
