@@ -822,6 +822,93 @@ def irq_loose(program):
 
 
 # =============================================================================
+# Credit share of a channel from AXI to AXI
+# =============================================================================
+
+# Cycles between the STARTs of the one-sided channels and that of the copy, so
+# that the one-sided channels hold every credit when the copy starts
+SHARE_LEAD = 48
+
+# Read bursts of other IDs allowed between two read bursts of the copy: two
+# rounds of the seven other channels
+SHARE_LIMIT = 14
+SHARE = "plusargs +axi_share_id=0 +axi_share_limit=%d" % SHARE_LIMIT
+# First cycle of an offer after a START committed by the packet at this index
+SHARE_OFFER_DELAY = 3 + 4 + 2
+
+
+def one_sided(program):
+    """Four channels at full rate, each moving 32 KiB as eight frames of one
+    4 KiB row read again and again."""
+    transfers = [Transfer(1, AXI, VMEM, 0x80220000, 0x20000, 0x1000, 1, 8),
+                 Transfer(2, VMEM, AXI, 0x08000, 0x80230000, 0x1000, 1, 8),
+                 Transfer(3, AXI, DMEM, 0x80240000, 0xA000, 0x1000, 1, 8),
+                 Transfer(4, DMEM, AXI, 0x2000, 0x80250000, 0x1000, 1, 8)]
+    program.blank("four one-sided channels, every direction and both local memories")
+    program.descriptors(*transfers)
+    program.start(*transfers)
+    program.text(*["    nop"] * SHARE_LEAD)
+    program.fill(0x80220000, 0x1000)
+    program.fill(AXI_VMEM + 0x08000, 0x1000)
+    program.fill(0x80240000, 0x1000)
+    program.fill(AXI_DMEM + 0x2000, 0x1000)
+    program.check(AXI_VMEM + 0x20000, 0x1000)
+    program.check(0x80230000, 0x1000)
+    program.check(AXI_DMEM + 0xA000, 0x1000)
+    program.check(0x80250000, 0x1000)
+
+
+def share_from(program):
+    """The cycle from which channel 0 offers, when the next packets start it."""
+    program.lines[program.lines.index(";! " + SHARE)] += " +axi_share_from=%d" % (
+        program.packets() + 1 + SHARE_OFFER_DELAY)
+
+
+def share_end(program, copies, results):
+    """Waits for every channel and stores the STATUS of each."""
+    channels = sorted([1, 2, 3, 4] + [copy.channel for copy in copies])
+    program.poll_summary(sum(1 << channel for channel in channels), "poll_all")
+    for index, channel in enumerate(channels):
+        program.read_store(csr(channel, STATUS), results + 4 * index)
+    program.text("    halt")
+    for copy in copies:
+        source, destination, acnt, bcnt = copy.values[:4]
+        for row in range(bcnt):
+            program.fill(source + 0x200 * row, acnt)
+        program.check(destination, acnt * bcnt)
+
+
+def axi_share(program):
+    one_sided(program)
+    copy = Transfer(0, AXI, AXI, 0x80200000, 0x80210000, 0x200, 16, source_b=0x200,
+                    destination_b=0x200)
+    program.blank("sixteen bursts from AXI to AXI, started once the credits are taken")
+    program.descriptors(copy)
+    share_from(program)
+    program.start(copy)
+    program.poll(0, "poll_copy")
+    program.store(10, 0)
+    share_end(program, [copy], 4)
+    program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
+
+
+def axi_share_two(program):
+    one_sided(program)
+    first = Transfer(0, AXI, AXI, 0x80200000, 0x80210000, 0x200, 16, source_b=0x200,
+                     destination_b=0x200)
+    second = Transfer(5, AXI, AXI, 0x80260000, 0x80270000, 0x200, 16, source_b=0x200,
+                      destination_b=0x200)
+    program.blank("two channels from AXI to AXI, which the credits are held for in turn")
+    program.descriptors(first, second)
+    share_from(program)
+    program.start(first, second)
+    program.poll(0, "poll_first")
+    program.store(10, 0)
+    share_end(program, [first, second], 4)
+    program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
+
+
+# =============================================================================
 # Main
 # =============================================================================
 
@@ -860,6 +947,14 @@ TESTS = [
      irq_enables, TIMED),
     ("dma_irq_lines", "lines 29 and 30 entered once each", irq_lines, TIMED),
     ("dma_irq_loose", "the done interrupt while a kernel runs", irq_loose, TIMED),
+    ("dma_axi_share", "a copy from AXI to AXI beside four one-sided channels", axi_share,
+     TIMED + [REFERENCE, SHARE]),
+    ("dma_axi_share_slow", "the same with random AXI delays and reordering", axi_share,
+     TIMED + [REFERENCE, SHARE, SLOW]),
+    ("dma_axi_share_late", "the same with a long AXI latency, so that credits run out",
+     axi_share, TIMED + [REFERENCE, SHARE, "plusargs +axi_latency=128"]),
+    ("dma_axi_share_two", "two copies from AXI to AXI beside four one-sided channels",
+     axi_share_two, TIMED + [REFERENCE, SHARE]),
 ]
 
 

@@ -91,11 +91,18 @@ module tb_axi_memory #(
   // every response. +axi_reorder=1 returns responses of different IDs out of
   // order and interleaves their read beats. +axi_expect_peak=N,
   // +axi_expect_run=N and +axi_expect_any_run=N turn the statistics into checks.
+  // +axi_share_id=I with +axi_share_limit=N fails a run in which more than N
+  // read bursts of other IDs take their address between two of ID I, or
+  // between cycle +axi_share_from=C of the run and the first of ID I.
   int          max_delay = 0;
   int          latency = 0;
   int          expect_peak = -1;
   int          expect_run = -1;
   int          expect_any_run = -1;
+  int          share_id = -1;
+  int          share_limit = -1;
+  int          share_from = -1;
+  longint      run_start = -1;
   bit          reorder = 1'b0;
   int unsigned random_state = 32'h2545_F491;
   int unsigned random_start = 32'h2545_F491;
@@ -112,6 +119,9 @@ module tb_axi_memory #(
     void'($value$plusargs("axi_expect_peak=%d", expect_peak));
     void'($value$plusargs("axi_expect_run=%d", expect_run));
     void'($value$plusargs("axi_expect_any_run=%d", expect_any_run));
+    void'($value$plusargs("axi_share_id=%d", share_id));
+    void'($value$plusargs("axi_share_limit=%d", share_limit));
+    void'($value$plusargs("axi_share_from=%d", share_from));
     random_state = 32'(seed) * 32'h85EB_CA6B + 32'h2545_F491;
     if (random_state == 0) random_state = 32'h2545_F491;
     random_start = random_state;
@@ -189,6 +199,11 @@ module tb_axi_memory #(
   longint first_beat_cycle = -1;
   longint last_beat_cycle = -1;
 
+  // Read bursts of other IDs since the last one of the share ID
+  int     share_bursts = 0;
+  int     share_others = -1;
+  int     share_most_others = 0;
+
   function automatic void report();
     $display("AXI manager: %0d read bursts, %0d read beats, %0d write bursts, %0d write beats",
              read_burst_count, read_beat_count, write_burst_count, write_beat_count);
@@ -203,6 +218,15 @@ module tb_axi_memory #(
     if (expect_any_run >= 0 && longest_any_streak < expect_any_run)
       fail($sformatf("longest run of cycles with a beat is %0d, below %0d", longest_any_streak,
                      expect_any_run));
+    if (share_id >= 0) begin
+      $display("AXI manager: %0d read bursts of ID %0d, at most %0d of other IDs between two",
+               share_bursts, share_id, share_most_others);
+      if (share_bursts < 2) fail($sformatf("%0d read bursts of ID %0d, too few to measure",
+                                           share_bursts, share_id));
+      if (share_limit >= 0 && share_most_others > share_limit)
+        fail($sformatf("%0d read bursts of other IDs between two of ID %0d, above %0d",
+                       share_most_others, share_id, share_limit));
+    end
   endfunction
 
   // ===========================================================================
@@ -232,10 +256,17 @@ module tb_axi_memory #(
       o_rlast   <= 1'b0;
       both_streak = 0;
       any_streak  = 0;
+      share_others = -1;
     end else begin
       // The draws start again from the seed at the edge that ends cycle E - 1,
       // so that the reference model can follow them from the run cycle on
-      if (i_reseed) random_state = random_start;
+      if (i_reseed) begin
+        random_state = random_start;
+        run_start = cycle + 1;
+      end
+      if (share_from >= 0 && run_start >= 0 && cycle >= run_start + share_from
+          && share_bursts == 0 && share_others < 0)
+        share_others = 0;
       read_beat  = o_rvalid && i_rready;
       write_beat = i_wvalid && o_wready;
 
@@ -253,6 +284,13 @@ module tb_axi_memory #(
                                 ready_cycle: cycle + 1 + longint'(latency + random_delay())});
         in_flight++;
         read_burst_count++;
+        if (int'(i_arid) == share_id) begin
+          if (share_others > share_most_others) share_most_others = share_others;
+          share_others = 0;
+          share_bursts++;
+        end else if (share_others >= 0) begin
+          share_others++;
+        end
       end
 
       // Write data, which may arrive ahead of its address
