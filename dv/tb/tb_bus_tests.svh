@@ -394,6 +394,247 @@ task automatic bus_test_dma_reset();
 endtask
 
 // ===========================================================================
+// Subordinate waits beside the DMA at full rate
+// ===========================================================================
+
+// A subordinate request refused in a free cycle is granted in the next free
+// cycle of its half, and a beat waits for at most one request of the other
+// side besides its own. With the core halted every cycle is free, so each
+// beat may lose at most two cycles to the DMA against the same traffic with
+// the DMA idle.
+localparam int SUB_WAIT_EXTRA = 2;
+localparam int SUB_WAIT_BURSTS = 8;
+localparam int SUB_WAIT_BEATS = 32;
+localparam int SUB_WAIT_LEAD = 200;
+localparam int SUB_WAIT_FRAMES = 64;
+localparam logic [31:0] SUB_WAIT_AXI_SOURCE = 32'h8040_0000;
+localparam logic [31:0] SUB_WAIT_AXI_TARGET = 32'h8041_0000;
+
+typedef struct {
+  string       name;
+  logic [31:0] read_regions[2];
+  logic [31:0] write_regions[2];
+} sub_wait_memory_t;
+
+sub_wait_memory_t sub_wait_memories[2] = '{
+    '{"DMEM", '{AXI_DMEM_BASE + 32'h2000, AXI_DMEM_BASE + 32'h9000},
+      '{AXI_DMEM_BASE + 32'h3000, AXI_DMEM_BASE + 32'hA000}},
+    '{"VMEM", '{AXI_VMEM_BASE + 32'h0_4000, AXI_VMEM_BASE + 32'h2_4000},
+      '{AXI_VMEM_BASE + 32'h0_6000, AXI_VMEM_BASE + 32'h2_6000}}
+};
+
+// Longest runs, while measuring, of cycles without an R beat while a read
+// burst is open and of cycles with a W beat refused
+bit sub_wait_on = 1'b0;
+int sub_wait_reads_open = 0;
+int sub_wait_read_run = 0;
+int sub_wait_read_most = 0;
+int sub_wait_write_run = 0;
+int sub_wait_write_most = 0;
+int sub_wait_cycles = 0;
+int sub_wait_dma_reads = 0;
+int sub_wait_dma_writes = 0;
+
+always @(posedge clk) begin
+  if (sub_wait_on && rst_n) begin
+    sub_wait_cycles++;
+    if (m_rvalid && m_rready) sub_wait_dma_reads++;
+    if (m_wvalid && m_wready) sub_wait_dma_writes++;
+
+    if (s_rvalid || sub_wait_reads_open == 0) begin
+      if (sub_wait_read_run > sub_wait_read_most) sub_wait_read_most = sub_wait_read_run;
+      sub_wait_read_run = 0;
+    end else begin
+      sub_wait_read_run++;
+    end
+    if (s_arvalid && s_arready) sub_wait_reads_open++;
+    if (s_rvalid && s_rready && s_rlast) sub_wait_reads_open--;
+
+    if (s_wvalid && !s_wready) begin
+      sub_wait_write_run++;
+    end else begin
+      if (sub_wait_write_run > sub_wait_write_most) sub_wait_write_most = sub_wait_write_run;
+      sub_wait_write_run = 0;
+    end
+  end
+end
+
+task automatic sub_wait_reader(input sub_wait_memory_t memory,
+                               input logic [63:0] expected[logic [31:0]]);
+  logic [63:0] data[$];
+  logic [ 1:0] resp;
+  for (int burst = 0; burst < SUB_WAIT_BURSTS; burst++) begin
+    logic [31:0] start;
+    start = memory.read_regions[burst % 2] + 32'(8 * SUB_WAIT_BEATS * (burst / 2));
+    axi_read(4'h1, start, SUB_WAIT_BEATS, 1'b1, data, resp);
+    if (resp !== 2'b00) bus_fail($sformatf("%s read 0x%08h answered %b", memory.name, start,
+                                           resp));
+    foreach (data[beat]) begin
+      if (data[beat] !== expected[start+32'(8*beat)]) begin
+        bus_fail($sformatf("%s read 0x%08h: 0x%016h, expected 0x%016h", memory.name,
+                           start + 32'(8 * beat), data[beat], expected[start+32'(8*beat)]));
+        break;
+      end
+    end
+  end
+endtask
+
+task automatic sub_wait_writer(input sub_wait_memory_t memory, inout logic [63:0] written[$]);
+  logic [63:0] data[$];
+  logic [ 7:0] strb[$];
+  logic [ 1:0] resp;
+  for (int burst = 0; burst < SUB_WAIT_BURSTS; burst++) begin
+    logic [31:0] start;
+    start = memory.write_regions[burst % 2] + 32'(8 * SUB_WAIT_BEATS * (burst / 2));
+    random_burst(SUB_WAIT_BEATS, data, strb);
+    foreach (data[beat]) written.push_back(data[beat]);
+    axi_write(4'h2, start, data, strb, 1'b1, resp);
+    if (resp !== 2'b00) bus_fail($sformatf("%s write 0x%08h answered %b", memory.name, start,
+                                           resp));
+  end
+endtask
+
+// Read regions hold a fresh pattern, written ahead of the DMA
+logic [63:0] sub_wait_expected[logic [31:0]];
+
+task automatic sub_wait_fill(input sub_wait_memory_t memory);
+  logic [63:0] data[$];
+  logic [ 7:0] strb[$];
+  logic [ 1:0] resp;
+  for (int region = 0; region < 2; region++) begin
+    for (int part = 0; part < SUB_WAIT_BURSTS / 2; part++) begin
+      logic [31:0] start;
+      start = memory.read_regions[region] + 32'(8 * SUB_WAIT_BEATS * part);
+      random_burst(SUB_WAIT_BEATS, data, strb);
+      foreach (data[beat]) sub_wait_expected[start+32'(8*beat)] = data[beat];
+      axi_write(4'h3, start, data, strb, 1'b1, resp);
+      if (resp !== 2'b00) bus_fail($sformatf("%s fill 0x%08h answered %b", memory.name, start,
+                                             resp));
+    end
+  end
+endtask
+
+// Reads and writes in both halves of one memory at once, then reads the
+// written bytes back. Returns the longest read and write runs.
+task automatic sub_wait_traffic(input sub_wait_memory_t memory, output int read_most,
+                                output int write_most, output int dma_reads,
+                                output int dma_writes, output int cycles);
+  logic [63:0] written[$];
+  logic [63:0] data   [$];
+  logic [ 1:0] resp;
+
+  sub_wait_reads_open = 0;
+  sub_wait_read_run = 0;
+  sub_wait_read_most = 0;
+  sub_wait_write_run = 0;
+  sub_wait_write_most = 0;
+  sub_wait_cycles = 0;
+  sub_wait_dma_reads = 0;
+  sub_wait_dma_writes = 0;
+  sub_wait_on = 1'b1;
+  fork
+    sub_wait_reader(memory, sub_wait_expected);
+    sub_wait_writer(memory, written);
+  join
+  sub_wait_on = 1'b0;
+  read_most = sub_wait_read_most;
+  write_most = sub_wait_write_most;
+  dma_reads = sub_wait_dma_reads;
+  dma_writes = sub_wait_dma_writes;
+  cycles = sub_wait_cycles;
+
+  for (int burst = 0; burst < SUB_WAIT_BURSTS; burst++) begin
+    logic [31:0] start;
+    start = memory.write_regions[burst % 2] + 32'(8 * SUB_WAIT_BEATS * (burst / 2));
+    axi_read(4'h4, start, SUB_WAIT_BEATS, 1'b1, data, resp);
+    foreach (data[beat]) begin
+      if (resp !== 2'b00 || data[beat] !== written[burst*SUB_WAIT_BEATS+beat]) begin
+        bus_fail($sformatf("%s read-back 0x%08h: 0x%016h (%b), expected 0x%016h", memory.name,
+                           start + 32'(8 * beat), data[beat], resp,
+                           written[burst*SUB_WAIT_BEATS+beat]));
+        break;
+      end
+    end
+  end
+endtask
+
+// Two channels in each direction of one memory, long enough to outlast the
+// traffic, stopped afterwards
+task automatic sub_wait_dma_start(input logic [31:0] local_target,
+                                  input logic [31:0] local_source,
+                                  input logic [31:0] config_in, input logic [31:0] config_out);
+  dma_program(0, SUB_WAIT_AXI_SOURCE, local_target, 'h1000, 1, SUB_WAIT_FRAMES, config_in);
+  dma_program(1, local_source, SUB_WAIT_AXI_TARGET, 'h1000, 1, SUB_WAIT_FRAMES, config_out);
+  repeat (SUB_WAIT_LEAD) @(posedge clk);
+endtask
+
+task automatic sub_wait_dma_stop();
+  logic [31:0] status;
+  for (int channel = 0; channel < 2; channel++) begin
+    apb_read(dma_register(channel, REG_STATUS), status);
+    if (status[0] !== 1'b1)
+      bus_fail($sformatf("channel %0d ended before the traffic did (STATUS 0x%08h)", channel,
+                         status));
+    apb_write(dma_register(channel, REG_CTRL), 32'h2);
+  end
+  dma_wait_idle();
+endtask
+
+task automatic sub_wait_phase(input string what, input sub_wait_memory_t memory,
+                              input int idle_read, input int idle_write);
+  int read_most, write_most, dma_reads, dma_writes, cycles;
+  sub_wait_traffic(memory, read_most, write_most, dma_reads, dma_writes, cycles);
+  $display("bus sub_wait: %s: longest read wait %0d (idle %0d), write wait %0d (idle %0d), %s",
+           what, read_most, idle_read, write_most, idle_write,
+           $sformatf("DMA %0d read and %0d write beats in %0d cycles", dma_reads, dma_writes,
+                     cycles));
+  if (dma_reads < cycles / 4 || dma_writes < cycles / 4)
+    bus_fail($sformatf("%s: the DMA moved too little beside the traffic", what));
+  if (read_most > idle_read + SUB_WAIT_EXTRA)
+    bus_fail($sformatf("%s: a read waited %0d cycles, %0d with the DMA idle", what, read_most,
+                       idle_read));
+  if (write_most > idle_write + SUB_WAIT_EXTRA)
+    bus_fail($sformatf("%s: a write beat waited %0d cycles, %0d with the DMA idle", what,
+                       write_most, idle_write));
+endtask
+
+task automatic bus_test_sub_wait();
+  int idle_read[2], idle_write[2];
+  int dma_reads, dma_writes, cycles;
+
+  for (int offset = 0; offset < 'h1000; offset += 8)
+  u_axi_memory.write_word(SUB_WAIT_AXI_SOURCE + 32'(offset), {random_next(), random_next()});
+
+  // The same traffic with the DMA idle
+  foreach (sub_wait_memories[index]) begin
+    sub_wait_fill(sub_wait_memories[index]);
+    sub_wait_traffic(sub_wait_memories[index], idle_read[index], idle_write[index], dma_reads,
+                     dma_writes, cycles);
+    $display("bus sub_wait: %s with the DMA idle: longest read wait %0d, write wait %0d",
+             sub_wait_memories[index].name, idle_read[index], idle_write[index]);
+  end
+
+  // AXI to DMEM half 1 and DMEM half 0 to AXI
+  sub_wait_fill(sub_wait_memories[0]);
+  sub_wait_dma_start('h8000, 'h1000, 32'h8, 32'h2);
+  sub_wait_phase("DMEM, DMA in both halves", sub_wait_memories[0], idle_read[0], idle_write[0]);
+  sub_wait_dma_stop();
+
+  // Both directions of the DMA in DMEM half 0
+  sub_wait_fill(sub_wait_memories[0]);
+  sub_wait_dma_start('h4000, 'h1000, 32'h8, 32'h2);
+  sub_wait_phase("DMEM, DMA in half 0", sub_wait_memories[0], idle_read[0], idle_write[0]);
+  sub_wait_dma_stop();
+
+  // AXI to VMEM half 1 and VMEM half 0 to AXI
+  sub_wait_fill(sub_wait_memories[1]);
+  sub_wait_dma_start('h3_0000, 'h1_0000, 32'h4, 32'h1);
+  sub_wait_phase("VMEM, DMA in both halves", sub_wait_memories[1], idle_read[1],
+                 idle_write[1]);
+  sub_wait_dma_stop();
+endtask
+
+// ===========================================================================
 // Reset in the middle of a triggered kernel
 // ===========================================================================
 
@@ -744,6 +985,7 @@ task automatic run_bus_test(input string name);
   case (name)
     "dbg_reset": bus_test_dbg_reset();
     "dma_reset": bus_test_dma_reset();
+    "sub_wait":  bus_test_sub_wait();
     "reset_axi": bus_test_reset_axi();
     "reset_apb": bus_test_reset_apb();
     "decerr":    bus_test_decerr();
