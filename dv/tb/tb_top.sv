@@ -1805,16 +1805,16 @@ module tb_top;
   // Output ports known
   // ===========================================================================
 
-  // Every output of mvd_top must be 0 or 1 from the first cycle after the
-  // first reset on, in reset and out of it. Only the first few failing cycles
-  // are printed, because a stuck unknown fails every cycle.
+  // Every output of mvd_top must be 0 or 1 in every cycle after the first
+  // clock edge in reset, in reset and out of it. Only the first few failing
+  // cycles are printed, because a stuck unknown fails every cycle.
   localparam int UNKNOWN_REPORTS = 8;
 
-  logic  reset_ended = 1'b0;
+  logic  reset_seen = 1'b0;
   int    unknown_cycles = 0;
   string unknown_names = "";
 
-  always @(posedge clk) if (rst_n) reset_ended <= 1'b1;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   function automatic string unknown_outputs();
     string names;
@@ -1860,7 +1860,7 @@ module tb_top;
   always @(posedge clk) unknown_names = unknown_outputs();
 
   a_outputs_known :
-  assert property (@(posedge clk) rst_n || reset_ended |-> !$isunknown({
+  assert property (@(posedge clk) reset_seen |-> !$isunknown({
       halted, irq_out, prdata, pready, pslverr,
       s_awready, s_wready, s_bid, s_bresp, s_bvalid,
       s_arready, s_rid, s_rdata, s_rresp, s_rlast, s_rvalid,
