@@ -1806,15 +1806,24 @@ module tb_top;
   // ===========================================================================
 
   // Every output of mvd_top must be 0 or 1 in every cycle after the first
-  // clock edge in reset, in reset and out of it. Only the first few failing
-  // cycles are printed, because a stuck unknown fails every cycle.
+  // clock edge in reset, in reset and out of it. The two data payloads are
+  // exempt while they may carry bytes read from memory that the test never
+  // wrote, which the simulator's RAM models hold as unknown: read data while
+  // RVALID is high, and write data from the first WVALID after the latest
+  // reset on, because the W register keeps its last beat. Only the first few
+  // failing cycles are printed, because a stuck unknown fails every cycle.
   localparam int UNKNOWN_REPORTS = 8;
 
   logic  reset_seen = 1'b0;
+  logic  write_data_loaded = 1'b0;
   int    unknown_cycles = 0;
   string unknown_names = "";
 
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    if (!rst_n) write_data_loaded <= 1'b0;
+    else if (m_wvalid) write_data_loaded <= 1'b1;
+  end
 
   function automatic string unknown_outputs();
     string names;
@@ -1831,7 +1840,7 @@ module tb_top;
     if ($isunknown(s_bvalid)) names = {names, " o_s_bvalid"};
     if ($isunknown(s_arready)) names = {names, " o_s_arready"};
     if ($isunknown(s_rid)) names = {names, " o_s_rid"};
-    if ($isunknown(s_rdata)) names = {names, " o_s_rdata"};
+    if ($isunknown(s_rdata) && !s_rvalid) names = {names, " o_s_rdata"};
     if ($isunknown(s_rresp)) names = {names, " o_s_rresp"};
     if ($isunknown(s_rlast)) names = {names, " o_s_rlast"};
     if ($isunknown(s_rvalid)) names = {names, " o_s_rvalid"};
@@ -1841,7 +1850,7 @@ module tb_top;
     if ($isunknown(m_awsize)) names = {names, " o_m_awsize"};
     if ($isunknown(m_awburst)) names = {names, " o_m_awburst"};
     if ($isunknown(m_awvalid)) names = {names, " o_m_awvalid"};
-    if ($isunknown(m_wdata)) names = {names, " o_m_wdata"};
+    if ($isunknown(m_wdata) && !m_wvalid && !write_data_loaded) names = {names, " o_m_wdata"};
     if ($isunknown(m_wstrb)) names = {names, " o_m_wstrb"};
     if ($isunknown(m_wlast)) names = {names, " o_m_wlast"};
     if ($isunknown(m_wvalid)) names = {names, " o_m_wvalid"};
@@ -1859,20 +1868,31 @@ module tb_top;
   // Named at the edge, ahead of the updates that the edge brings
   always @(posedge clk) unknown_names = unknown_outputs();
 
-  a_outputs_known :
-  assert property (@(posedge clk) reset_seen |-> !$isunknown({
-      halted, irq_out, prdata, pready, pslverr,
-      s_awready, s_wready, s_bid, s_bresp, s_bvalid,
-      s_arready, s_rid, s_rdata, s_rresp, s_rlast, s_rvalid,
-      m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awvalid,
-      m_wdata, m_wstrb, m_wlast, m_wvalid, m_bready,
-      m_arid, m_araddr, m_arlen, m_arsize, m_arburst, m_arvalid, m_rready
-  }))
-  else begin
+  function automatic void unknown_report();
     unknown_cycles++;
     error_count++;
     if (unknown_cycles <= UNKNOWN_REPORTS)
       $error("output unknown in the cycle before cycle %0d:%s", cycle, unknown_names);
-  end
+  endfunction
+
+  a_outputs_known :
+  assert property (@(posedge clk) reset_seen |-> !$isunknown({
+      halted, irq_out, prdata, pready, pslverr,
+      s_awready, s_wready, s_bid, s_bresp, s_bvalid,
+      s_arready, s_rid, s_rresp, s_rlast, s_rvalid,
+      m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awvalid,
+      m_wstrb, m_wlast, m_wvalid, m_bready,
+      m_arid, m_araddr, m_arlen, m_arsize, m_arburst, m_arvalid, m_rready
+  }))
+  else unknown_report();
+
+  a_read_data_known :
+  assert property (@(posedge clk) reset_seen && !s_rvalid |-> !$isunknown(s_rdata))
+  else unknown_report();
+
+  a_write_data_known :
+  assert property (@(posedge clk) reset_seen && !m_wvalid && !write_data_loaded
+      |-> !$isunknown(m_wdata))
+  else unknown_report();
 
 endmodule
