@@ -409,6 +409,12 @@ localparam int SUB_WAIT_LEAD = 200;
 localparam int SUB_WAIT_FRAMES = 64;
 localparam logic [31:0] SUB_WAIT_AXI_SOURCE = 32'h8040_0000;
 localparam logic [31:0] SUB_WAIT_AXI_TARGET = 32'h8041_0000;
+localparam logic [31:0] SUB_WAIT_DMEM_SOURCE = 32'h1000;
+localparam logic [31:0] SUB_WAIT_VMEM_SOURCE = 32'h1_0000;
+
+logic [31:0] sub_wait_dma_sources[2] = '{
+    AXI_DMEM_BASE + SUB_WAIT_DMEM_SOURCE, AXI_VMEM_BASE + SUB_WAIT_VMEM_SOURCE
+};
 
 typedef struct {
   string       name;
@@ -602,8 +608,20 @@ task automatic bus_test_sub_wait();
   int idle_read[2], idle_write[2];
   int dma_reads, dma_writes, cycles;
 
+  // Every DMA source holds data, so that no unknown byte reaches the manager port
   for (int offset = 0; offset < 'h1000; offset += 8)
   u_axi_memory.write_word(SUB_WAIT_AXI_SOURCE + 32'(offset), {random_next(), random_next()});
+  foreach (sub_wait_dma_sources[index]) begin
+    for (int offset = 0; offset < 'h1000; offset += 8 * SUB_WAIT_BEATS) begin
+      logic [63:0] data[$];
+      logic [ 7:0] strb[$];
+      logic [ 1:0] resp;
+      random_burst(SUB_WAIT_BEATS, data, strb);
+      axi_write(4'h5, sub_wait_dma_sources[index] + 32'(offset), data, strb, 1'b1, resp);
+      if (resp !== 2'b00) bus_fail($sformatf("DMA source fill at 0x%08h answered %b",
+                                             sub_wait_dma_sources[index] + 32'(offset), resp));
+    end
+  end
 
   // The same traffic with the DMA idle
   foreach (sub_wait_memories[index]) begin
@@ -616,19 +634,19 @@ task automatic bus_test_sub_wait();
 
   // AXI to DMEM half 1 and DMEM half 0 to AXI
   sub_wait_fill(sub_wait_memories[0]);
-  sub_wait_dma_start('h8000, 'h1000, 32'h8, 32'h2);
+  sub_wait_dma_start('h8000, SUB_WAIT_DMEM_SOURCE, 32'h8, 32'h2);
   sub_wait_phase("DMEM, DMA in both halves", sub_wait_memories[0], idle_read[0], idle_write[0]);
   sub_wait_dma_stop();
 
   // Both directions of the DMA in DMEM half 0
   sub_wait_fill(sub_wait_memories[0]);
-  sub_wait_dma_start('h4000, 'h1000, 32'h8, 32'h2);
+  sub_wait_dma_start('h4000, SUB_WAIT_DMEM_SOURCE, 32'h8, 32'h2);
   sub_wait_phase("DMEM, DMA in half 0", sub_wait_memories[0], idle_read[0], idle_write[0]);
   sub_wait_dma_stop();
 
   // AXI to VMEM half 1 and VMEM half 0 to AXI
   sub_wait_fill(sub_wait_memories[1]);
-  sub_wait_dma_start('h3_0000, 'h1_0000, 32'h4, 32'h1);
+  sub_wait_dma_start('h3_0000, SUB_WAIT_VMEM_SOURCE, 32'h4, 32'h1);
   sub_wait_phase("VMEM, DMA in both halves", sub_wait_memories[1], idle_read[1],
                  idle_write[1]);
   sub_wait_dma_stop();
