@@ -137,6 +137,19 @@ DMA interrupts            line 29 from DONE_IE with the destination copied by th
                           STOP of an idle channel, line 29 while a kernel runs, ``o_irq``
                           through IRQ_OUT_EN with the line enabled in the core and not,
                           entries and ``o_irq`` compared in every cycle (``dma_irq_*``)
+DMA credit share          a copy from AXI to AXI started beside four one-sided channels at    built
+                          full rate, with the AXI memory at full rate, with random delays
+                          and reordering, with a long latency that uses up the credits,
+                          and with a second copy, every channel timed by the model and the
+                          reads of other channels between two of the copy counted
+                          (``dma_axi_share*``)
+Subordinate beside DMA    subordinate reads and writes in both halves of the DMEM and the     built
+                          VMEM while two DMA channels run in that memory, each wait at most
+                          2 cycles above the same traffic with the DMA idle
+                          (``bus_sub_wait``)
+Known outputs             every output of the top 0 or 1 in every cycle after the first       built
+                          clock edge in reset, in every four-state test (assertions of
+                          ``tb_top``)
 Same-cycle ``csrr``       ``csrr`` in the commit cycle of a ``csrw`` to the same register:    built
                           descriptor, CFG, CTRL with START, without it and with STOP,
                           STATUS W1C and SUMMARY of the DMA, IRQ_ENABLE, IRQ_SET,

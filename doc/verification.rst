@@ -14,6 +14,15 @@ and after the last halt (section 2.4) reads the checked regions back through the
 AXI subordinate. A test passes when both logs and both images are identical and
 neither side reported an error.
 
+In every test the assertions ``a_outputs_known``, ``a_read_data_known`` and
+``a_write_data_known`` of ``tb_top`` require every output of ``mvd_top`` to be 0
+or 1 in every cycle after the first clock edge in reset (Meilen-VDSP
+Interface, section 1). The simulator's RAM models start unknown, so two data
+payloads are exempt while they may carry bytes that the test never wrote:
+``o_s_rdata`` while ``o_s_rvalid`` is high, and ``o_m_wdata`` from the first
+cycle with ``o_m_wvalid`` high after the latest reset. Only the simulator's
+four-state runs check these assertions, because Verilator has no unknown value.
+
 2 Files
 =======
 
@@ -399,6 +408,12 @@ number of bursts in flight, the longest run of cycles with a read beat and a
 write beat in each cycle, and the longest run of cycles with any beat. Plusargs
 turn these figures into checks for the tests that measure them.
 
+With ``+axi_share_id=I`` the memory also counts the read bursts of other IDs
+whose address handshake falls between two of ID *I*, and between cycle
+``+axi_share_from=C`` of the run and the first of ID *I*. It prints the largest
+count, and ``+axi_share_limit=N`` fails a run in which it exceeds *N* or in
+which ID *I* has fewer than two read bursts.
+
 6 Background DMA
 ================
 
@@ -501,7 +516,8 @@ and credit counts, the AR queue and register, the local reader, the two sink
 queues of each buffer, the AXI write engine with its W queue and register, the
 local writer with its line writes, the turns on the buffer read ports, the VMEM
 port and the DMEM halves, error arrival, discards, STOP and the finish cycle
-*F*. STATUS and SUMMARY read BUSY from the cycle after the START to *F*, and the
+*F*. The scheduler holds the credits for a channel from AXI to AXI under the
+rules of the DMA datasheet, section 7.3. STATUS and SUMMARY read BUSY from the cycle after the START to *F*, and the
 end from *F* + 1. The event sets its pending bit for *F* + 2, and ``o_irq``
 follows. The data of a burst are moved when the burst completes, and the
 destination of a channel that ends with an error becomes unknown. The source
@@ -537,6 +553,40 @@ for a channel runs without it. Beside the background DMA the program's own
 transfers are untimed and their beats are not compared with the model. The
 background channels share the manager port with the program's channels, so
 plusargs that slow the manager port slow both.
+
+The model does not time the AXI subordinate, so it never holds a memory
+against the DMA (DMA datasheet, section 7.1). The subordinate reaches only the
+templates during a run, which the model enforces for ``axiw`` and ``axir``
+events, and the load and read-back wait until every channel is idle. Before
+*E*, the testbench writes the local regions of background channels 5 to 7
+through the subordinate while the background channels started before them
+already run, so those writes can take VMEM and DMEM cycles from these channels
+that the model's background timing gives to them.
+
+7.6 Credit share
+----------------
+
+The programs of the following table start four one-sided channels at full
+rate (AXI to VMEM half 1, VMEM half 0 to AXI, AXI to DMEM half 1 and DMEM half
+0 to AXI, 32 KiB each) and 48 cycles later a copy of 16 bursts from AXI to AXI
+on channel 0, then poll the copy and every channel to its end. The model times
+every channel, so every STATUS read and the end of each channel are compared
+cycle by cycle. The testbench memory counts the read bursts of other channels
+between two of channel 0, and before its first from the cycle in which it first
+offers a burst, and allows at most 14, two rounds of the seven other channels.
+
+==========================  ================================================  ===========
+Test                        Setting                                           Most seen
+==========================  ================================================  ===========
+``dma_axi_share``           memory at full rate                               0
+``dma_axi_share_slow``      ``+axi_delay=4 +axi_reorder=1``                   0
+``dma_axi_share_late``      ``+axi_latency=128``, so that the credits run     1
+                            out
+``dma_axi_share_two``       a second copy on channel 5                        1
+==========================  ================================================  ===========
+
+The column Most seen gives the largest count of ``make test-<name>`` with the
+RTL that holds the credits.
 
 8 FFT Benchmark
 ===============
@@ -769,6 +819,33 @@ WRAP bursts of 2, 4, 8 or 16 beats with a start aligned to the size, FIXED
 bursts of at most 16 beats, write strobes inside the active lanes and WLAST on
 the last beat. The 4 KiB rule is not checked, because ``bus_decerr`` sends
 bursts past the end of a region on purpose.
+
+``bus_sub_wait`` measures the subordinate's waits on the DMEM and the VMEM
+beside the DMA. With the core halted every cycle is free, and each phase reads
+eight bursts of 32 eight-byte beats and writes eight such bursts, alternating
+between both halves of one memory, with reads and writes at once. The
+testbench takes the longest run of cycles without an R beat while a read burst
+is open (which includes the latency of the first beat) and the longest run of
+cycles with WVALID high and WREADY low. The same traffic runs first with the
+DMA idle. A request refused in a free cycle is granted in the next free cycle
+of its half, and a beat waits for at most one request of the other side and its
+own (Meilen-VDSP Interface, section 4.1), so each run may exceed its idle value
+by at most 2 cycles. The test also requires the DMA to move at least one beat
+in four cycles each way during a phase, and its channels to be still busy at
+the end of the phase, and it compares every read and every written byte. The
+results of ``make test-bus_sub_wait`` are listed in the following table.
+
+==============================  ======================================  ==========  ===========
+Phase                           DMA channels                            Read run    Write run
+==============================  ======================================  ==========  ===========
+DMA idle, DMEM and VMEM         none                                    7           2
+DMEM, both halves               AXI to DMEM half 1, DMEM half 0 to AXI  9           4
+DMEM, one half                  AXI to DMEM half 0, DMEM half 0 to AXI  9           4
+VMEM, both halves               AXI to VMEM half 1, VMEM half 0 to AXI  9           4
+==============================  ======================================  ==========  ===========
+
+Before the subordinate shared the free cycles, the same test saw runs of 8,000
+to 16,000 cycles on the RTL of that time, as long as the DMA transfers.
 
 11 Receive Chain
 ================
