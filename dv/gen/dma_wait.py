@@ -836,6 +836,9 @@ SHARE = "plusargs +axi_share_id=0 +axi_share_limit=%d" % SHARE_LIMIT
 # First cycle of an offer after a START committed by the packet at this index
 SHARE_OFFER_DELAY = 3 + 4 + 2
 
+# Packets between the START of the copy and its STOP
+SHARE_STOP_DELAY = 24
+
 
 def one_sided(program):
     """Four channels at full rate, each moving 32 KiB as eight frames of one
@@ -908,6 +911,25 @@ def axi_share_two(program):
     program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
 
 
+def axi_share_stop(program):
+    one_sided(program)
+    copy = Transfer(0, AXI, AXI, 0x80200000, 0x80210000, 0x200, 16, source_b=0x200,
+                    destination_b=0x200)
+    program.blank("the copy stopped while the credits are held for it, then run again")
+    program.descriptors(copy)
+    program.start(copy)
+    program.text("    movi r6, 2", *["    nop"] * SHARE_STOP_DELAY)
+    program.text("    csrw 0x%03x, r6" % csr(0, CTRL))
+    program.poll(0, "poll_stopped")
+    program.store(10, 0)
+    program.start(copy)
+    program.text(*["    nop"] * 4)
+    program.poll(0, "poll_copy")
+    program.store(10, 4)
+    share_end(program, [copy], 8)
+    program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
+
+
 # =============================================================================
 # Main
 # =============================================================================
@@ -953,6 +975,8 @@ TESTS = [
      TIMED + [REFERENCE, SHARE, SLOW]),
     ("dma_axi_share_late", "the same with a long AXI latency, so that credits run out",
      axi_share, TIMED + [REFERENCE, SHARE, "plusargs +axi_latency=128"]),
+    ("dma_axi_share_stop", "a copy stopped while the credits are held for it",
+     axi_share_stop, TIMED + ["plusargs +axi_latency=128"]),
     ("dma_axi_share_two", "two copies from AXI to AXI beside four one-sided channels",
      axi_share_two, TIMED + [REFERENCE, SHARE]),
 ]
