@@ -588,6 +588,12 @@ Test                        Setting                                           Mo
 The column Most seen gives the largest count of ``make test-<name>`` with the
 RTL that holds the credits.
 
+``dma_axi_share_stop`` runs the same channels with ``+axi_latency=128``, stops
+the copy 24 packets after its START, while the credits are held for it, and
+starts it again once ERROR reads 1. The model ends the hold in the cycle in
+which the stopped copy no longer offers a burst, and a new hold starts for the
+second transfer.
+
 8 FFT Benchmark
 ===============
 
