@@ -517,12 +517,12 @@ queues of each buffer, the AXI write engine with its W queue and register, the
 local writer with its line writes, the turns on the buffer read ports, the VMEM
 port and the DMEM halves, error arrival, discards, STOP and the finish cycle
 *F*. The scheduler holds the credits for a channel from AXI to AXI under the
-rules of the DMA datasheet, section 7.3. STATUS and SUMMARY read BUSY from the cycle after the START to *F*, and the
-end from *F* + 1. The event sets its pending bit for *F* + 2, and ``o_irq``
-follows. The data of a burst are moved when the burst completes, and the
-destination of a channel that ends with an error becomes unknown. The source
-and destination bytes of a channel belong to it from its START to *F*, under
-the rules of section 7.2.
+rules of the Meilen-VDSP DMA Engine datasheet, section 7.3. STATUS and SUMMARY
+read BUSY from the cycle after the START to *F*, and the end from *F* + 1. The
+event sets its pending bit for *F* + 2, and ``o_irq`` follows. The data of a
+burst are moved when the burst completes, and the destination of a channel that
+ends with an error becomes unknown. The source and destination bytes of a
+channel belong to it from its START to *F*, under the rules of section 7.2.
 
 The engine takes the free port halves from the model's own pipeline. A VMEM
 half is free in a cycle without a vector load or store at age 2 on it and with
@@ -555,7 +555,7 @@ background channels share the manager port with the program's channels, so
 plusargs that slow the manager port slow both.
 
 The model does not time the AXI subordinate, so it never holds a memory
-against the DMA (DMA datasheet, section 7.1). The subordinate reaches only the
+against the DMA (Meilen-VDSP DMA Engine datasheet, section 7.1). The subordinate reaches only the
 templates during a run, which the model enforces for ``axiw`` and ``axir``
 events, and the load and read-back wait until every channel is idle. Before
 *E*, the testbench writes the local regions of background channels 5 to 7
