@@ -586,7 +586,8 @@ Test                        Setting                                           Mo
 ==========================  ================================================  ===========
 
 The column Most seen gives the largest count of ``make test-<name>`` with the
-RTL that holds the credits.
+RTL that holds the credits. With the RTL from before the hold, the same runs of
+``dma_axi_share`` and ``dma_axi_share_late`` counted 113 and 44.
 
 ``dma_axi_share_stop`` runs the same channels with ``+axi_latency=128``, stops
 the copy 24 packets after its START, while the credits are held for it, and
