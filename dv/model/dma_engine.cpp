@@ -554,28 +554,50 @@ void DmaEngine::step(int64_t t, const bool *vmem_free, const bool *dmem_free,
     return burst.source_endpoint == DMA_AXI && burst.destination_endpoint == DMA_AXI;
   };
 
-  int chosen = -1;
-  for (int step = 0; step < 8 && chosen < 0; ++step) {
-    int number = (pointer_ + step) % 8;
-    EngineChannel &channel = channel_[number];
-    if (!offers(channel)) continue;
+  auto fits = [&](int number) {
+    const EngineChannel &channel = channel_[number];
+    if (!offers(channel)) return false;
     const DmaBurst &burst = channel.plan[channel.next];
     int sides = (burst.source_endpoint == DMA_AXI) + (burst.destination_endpoint == DMA_AXI);
-    if (slots_[burst.buffer] <= 0) continue;
+    if (slots_[burst.buffer] <= 0) return false;
     if (burst.source_endpoint == DMA_AXI ? ar_queue_start >= AR_QUEUE
                                          : reader_queue_start >= READER_QUEUE)
-      continue;
+      return false;
     int needed = sides == 0 ? 0 : number == holder_ ? 2 : holder_ < 0 ? sides : sides + 2;
-    if (credits_ < needed) continue;
-    chosen = number;
+    return credits_ >= needed;
+  };
+  auto source_class = [&](int number) {
+    const EngineChannel &channel = channel_[number];
+    return channel.plan[channel.next].source_endpoint == DMA_AXI ? 0 : 1;
+  };
+
+  // Candidate of each source class from its own pointer
+  int candidate[2] = {-1, -1};
+  for (int kind = 0; kind < 2; ++kind) {
+    for (int step = 0; step < 8 && candidate[kind] < 0; ++step) {
+      int number = (pointer_[kind] + step) % 8;
+      if (fits(number) && source_class(number) == kind) candidate[kind] = number;
+    }
   }
+
+  // Class turn when both have a candidate
+  int chosen_class = -1;
+  if (candidate[0] >= 0 && candidate[1] >= 0) {
+    chosen_class = class_turn_;
+    class_turn_ ^= 1;
+  } else if (candidate[0] >= 0) {
+    chosen_class = 0;
+  } else if (candidate[1] >= 0) {
+    chosen_class = 1;
+  }
+  int chosen = chosen_class < 0 ? -1 : candidate[chosen_class];
 
   // Credit hold, decided on the counts at the start of the cycle
   if (holder_ >= 0) {
     if (chosen == holder_ || !offers(channel_[holder_])) holder_ = -1;
   } else if (credits_ < 2 && slots_[0] > 0 && ar_queue_start < AR_QUEUE) {
     for (int step = 0; step < 8 && holder_ < 0; ++step) {
-      int number = (pointer_ + step) % 8;
+      int number = (pointer_[0] + step) % 8;
       const EngineChannel &channel = channel_[number];
       if (offers(channel) && axi_to_axi(channel.plan[channel.next])) holder_ = number;
     }
@@ -593,7 +615,7 @@ void DmaEngine::step(int64_t t, const bool *vmem_free, const bool *dmem_free,
     else reader_queue_.push_back({index, t});
     ++channel.taken;
     if (channel.next == channel.plan.size()) channel.last_taken = t;
-    pointer_ = (chosen + 1) % 8;
+    pointer_[chosen_class] = (chosen + 1) % 8;
   }
 
   // ---------------------------------------------------------------------------

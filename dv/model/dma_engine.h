@@ -153,7 +153,11 @@ class DmaEngine {
   void release_slot(int buffer, int64_t cycle);
 
   EngineChannel channel_[8];
-  int pointer_ = 0;
+
+  // Round-robin pointers of the AXI and local source classes, and the class
+  // whose turn it is when both have a candidate
+  int pointer_[2] = {0, 0};
+  int class_turn_ = 0;
 
   // Channel from AXI to AXI that the credits are held for, or -1
   int holder_ = -1;
