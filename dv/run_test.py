@@ -120,7 +120,7 @@ def axi_settings(plusargs, seed):
     """Model options for the testbench memory that a program's plusargs set."""
     options = ["--seed", str(seed)]
     names = {"axi_latency": "--axi-latency", "axi_delay": "--axi-delay",
-             "axi_reorder": "--axi-reorder"}
+             "axi_reorder": "--axi-reorder", "axi_ar_period": "--axi-ar-period"}
     for plusarg in plusargs:
         name, _, value = plusarg.lstrip("+").partition("=")
         if name in names:

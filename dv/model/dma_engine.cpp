@@ -148,6 +148,10 @@ void AxiMemory::end_cycle(int64_t cycle, bool ar, int ar_id, uint64_t ar_address
   awready = ready();
   wready = ready();
   arready = ready();
+
+  // ARREADY only in every ar_period-th cycle from cycle 0 of the run
+  if (settings.ar_period > 0 && cycle + 1 >= 0 && (cycle + 1) % settings.ar_period != 0)
+    arready = false;
 }
 
 // =============================================================================

@@ -25,6 +25,7 @@ struct AxiSettings {
   int delay = 0;
   bool reorder = false;
   int seed = 1;
+  int ar_period = 0;
 };
 
 struct AxiMemory {

@@ -90,7 +90,8 @@ void usage() {
                "usage: mvd_model --lanes N --load F.load --check F.check [--apb F.apb]\n"
                "                 [--stim F.stim] --log OUT.log --image OUT.img [--max-cycles N]\n"
                "                 [--background 0|1] [--dma-timing 0|1]\n"
-               "                 [--axi-latency N] [--axi-delay N] [--axi-reorder 0|1] [--seed N]\n"
+               "                 [--axi-latency N] [--axi-delay N] [--axi-reorder 0|1]\n"
+               "                 [--axi-ar-period N] [--seed N]\n"
                "                 [--background-starts F]\n"
                "       mvd_model --self-test < operations\n");
 }
@@ -131,6 +132,7 @@ int main(int argc, char **argv) {
     else if (option == "--axi-latency") axi.latency = std::atoi(value.c_str());
     else if (option == "--axi-delay") axi.delay = std::atoi(value.c_str());
     else if (option == "--axi-reorder") axi.reorder = std::atoi(value.c_str()) != 0;
+    else if (option == "--axi-ar-period") axi.ar_period = std::atoi(value.c_str());
     else if (option == "--seed") axi.seed = std::atoi(value.c_str());
     else if (option == "--background-starts") background_starts = value;
     else {

@@ -94,6 +94,7 @@ module tb_axi_memory #(
   // +axi_share_id=I with +axi_share_limit=N fails a run in which more than N
   // read bursts of other IDs take their address between two of ID I, or
   // between cycle +axi_share_from=C of the run and the first of ID I.
+  // +axi_ar_period=N raises ARREADY only in every Nth cycle of the run.
   int          max_delay = 0;
   int          latency = 0;
   int          expect_peak = -1;
@@ -102,6 +103,7 @@ module tb_axi_memory #(
   int          share_id = -1;
   int          share_limit = -1;
   int          share_from = -1;
+  int          ar_period = 0;
   longint      run_start = -1;
   bit          reorder = 1'b0;
   int unsigned random_state = 32'h2545_F491;
@@ -122,6 +124,7 @@ module tb_axi_memory #(
     void'($value$plusargs("axi_share_id=%d", share_id));
     void'($value$plusargs("axi_share_limit=%d", share_limit));
     void'($value$plusargs("axi_share_from=%d", share_from));
+    void'($value$plusargs("axi_ar_period=%d", ar_period));
     random_state = 32'(seed) * 32'h85EB_CA6B + 32'h2545_F491;
     if (random_state == 0) random_state = 32'h2545_F491;
     random_start = random_state;
@@ -142,6 +145,12 @@ module tb_axi_memory #(
   function automatic bit random_ready();
     if (max_delay == 0) return 1'b1;
     return random_next() % 32'(max_delay + 1) == 0;
+  endfunction
+
+  // ARREADY gate of the cycle after the current one
+  function automatic bit ar_open();
+    if (ar_period <= 0 || run_start < 0) return 1'b1;
+    return (cycle + 1 - run_start) % longint'(ar_period) == 0;
   endfunction
 
   function automatic void fail(string message);
@@ -403,7 +412,8 @@ module tb_axi_memory #(
 
       o_awready <= random_ready();
       o_wready  <= random_ready();
-      o_arready <= random_ready();
+      // The draw is taken first, so that the gate leaves the sequence unchanged
+      o_arready <= random_ready() && ar_open();
     end
   end
 
