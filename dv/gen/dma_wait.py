@@ -931,6 +931,50 @@ def axi_share_stop(program):
 
 
 # =============================================================================
+# Round-robin pointers of the source classes
+# =============================================================================
+
+# ARREADY is high in one cycle of this many, so that the AR queue stays full
+CLASS_AR_PERIOD = 10
+
+# Read bursts of channel 1 allowed between two of channel 7. Channel 1 passes
+# once on its class pointer while channel 7 fits. With one credit left and no
+# hold, channel 1 fits and channel 7 does not, so it can pass once more in the
+# cycle that starts the hold, after which it waits for channel 7.
+CLASS_LIMIT = 2
+CLASS = "plusargs +axi_share_id=7 +axi_share_limit=%d +axi_ar_period=%d" % (
+    CLASS_LIMIT, CLASS_AR_PERIOD)
+
+
+def class_share(program):
+    copy = Transfer(0, DMEM, DMEM, 0x2000, 0xA000, 0x20, 256, 8, source_b=0x20,
+                    destination_b=0x20)
+    reader = Transfer(1, AXI, VMEM, 0x80220000, 0x20000, 0x1000, 1, 8)
+    axi_copy = Transfer(7, AXI, AXI, 0x80200000, 0x80210000, 0x200, 16, source_b=0x200,
+                        destination_b=0x200)
+    program.blank("one-beat DMEM copy, AXI to VMEM and AXI to AXI at once")
+    program.descriptors(copy, reader, axi_copy)
+    program.lines[program.lines.index(";! " + CLASS)] += " +axi_share_from=%d" % (
+        program.packets() + 3 + SHARE_OFFER_DELAY)
+    program.start(copy, reader, axi_copy)
+    program.poll(7, "poll_axi_copy")
+    program.store(10, 0)
+    channels = [0, 1, 7]
+    program.poll_summary(sum(1 << channel for channel in channels), "poll_all")
+    for index, channel in enumerate(channels):
+        program.read_store(csr(channel, STATUS), 4 + 4 * index)
+    program.text("    halt")
+    program.fill(AXI_DMEM + 0x2000, 0x2000)
+    program.fill(0x80220000, 0x1000)
+    for row in range(16):
+        program.fill(0x80200000 + 0x200 * row, 0x200)
+    program.check(AXI_DMEM + 0xA000, 0x2000)
+    program.check(AXI_VMEM + 0x20000, 0x1000)
+    program.check(0x80210000, 0x2000)
+    program.check(AXI_DMEM + RESULTS, RESULT_BYTES)
+
+
+# =============================================================================
 # Main
 # =============================================================================
 
@@ -979,6 +1023,8 @@ TESTS = [
      axi_share_stop, TIMED + ["plusargs +axi_latency=128"]),
     ("dma_axi_share_two", "two copies from AXI to AXI beside four one-sided channels",
      axi_share_two, TIMED + [REFERENCE, SHARE]),
+    ("dma_class_share", "a DMEM copy of one-beat bursts beside two AXI readers",
+     class_share, TIMED + [REFERENCE, CLASS]),
 ]
 
 
