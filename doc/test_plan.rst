@@ -143,6 +143,10 @@ DMA credit share          a copy from AXI to AXI started beside four one-sided c
                           and with a second copy, every channel timed by the model and the
                           reads of other channels between two of the copy counted
                           (``dma_axi_share*``)
+DMA source classes        a one-beat DMEM copy beside channels from AXI to the VMEM and from  built
+                          AXI to AXI with one AR handshake in ten cycles, every channel
+                          timed by the model and the reads of the AXI reader between two of
+                          the copy from AXI to AXI counted (``dma_class_share``)
 Subordinate beside DMA    subordinate reads and writes in both halves of the DMEM and the     built
                           VMEM while two DMA channels run in that memory, each wait at most
                           2 cycles above the same traffic with the DMA idle

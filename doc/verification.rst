@@ -386,7 +386,8 @@ cycle, and a write response follows the last data beat by one cycle. The
 plusarg ``+axi_delay=N`` draws every ready, every read beat gap and every
 response latency from 0 to N cycles with the seed, and ``+axi_reorder=1``
 returns responses of different IDs out of order and interleaves their read
-beats. Responses of one ID always keep their order.
+beats. Responses of one ID always keep their order. With ``+axi_ar_period=N``
+ARREADY is high only in cycles *E* + *kN*, after its random draw.
 
 5.2 Checks
 ----------
@@ -510,19 +511,21 @@ programs that it checks take their sources from the load image.
 7.4 Timed programs
 ------------------
 
-With ``;! dma timing`` the model runs an engine written from the DMA
-datasheet, section 7: the scheduler with its round-robin pointer, slot, queue
-and credit counts, the AR queue and register, the local reader, the two sink
-queues of each buffer, the AXI write engine with its W queue and register, the
-local writer with its line writes, the turns on the buffer read ports, the VMEM
-port and the DMEM halves, error arrival, discards, STOP and the finish cycle
-*F*. The scheduler holds the credits for a channel from AXI to AXI under the
-rules of the Meilen-VDSP DMA Engine datasheet, section 7.3. STATUS and SUMMARY
-read BUSY from the cycle after the START to *F*, and the end from *F* + 1. The
-event sets its pending bit for *F* + 2, and ``o_irq`` follows. The data of a
-burst are moved when the burst completes, and the destination of a channel that
-ends with an error becomes unknown. The source and destination bytes of a
-channel belong to it from its START to *F*, under the rules of section 7.2.
+With ``;! dma timing`` the model runs an engine written from the DMA datasheet,
+section 7: the scheduler with the round-robin pointers of its two source
+classes and their turn, the slot, queue and credit counts, the AR queue and
+register, the local reader, the two sink queues of each buffer, the AXI write
+engine with its W queue and register, the local writer with its line writes,
+the turns on the buffer read ports, the VMEM port and the DMEM halves, error
+arrival, discards, STOP and the finish cycle *F*. The scheduler holds the
+credits for a channel from AXI to AXI under the rules of the Meilen-VDSP DMA
+Engine datasheet, section 7.3, and picks the holder from the pointer of the AXI
+class. STATUS and SUMMARY read BUSY from the cycle after the START to *F*, and
+the end from *F* + 1. The event sets its pending bit for *F* + 2, and ``o_irq``
+follows. The data of a burst are moved when the burst completes, and the
+destination of a channel that ends with an error becomes unknown. The source
+and destination bytes of a channel belong to it from its START to *F*, under
+the rules of section 7.2.
 
 The engine takes the free port halves from the model's own pipeline. A VMEM
 half is free in a cycle without a vector load or store at age 2 on it and with
@@ -580,7 +583,7 @@ Test                        Setting                                           Mo
 ==========================  ================================================  ===========
 ``dma_axi_share``           memory at full rate                               0
 ``dma_axi_share_slow``      ``+axi_delay=4 +axi_reorder=1``                   0
-``dma_axi_share_late``      ``+axi_latency=128``, so that the credits run     1
+``dma_axi_share_late``      ``+axi_latency=128``, so that the credits run     0
                             out
 ``dma_axi_share_two``       a second copy on channel 5                        1
 ==========================  ================================================  ===========
@@ -594,6 +597,31 @@ the copy 24 packets after its START, while the credits are held for it, and
 starts it again once ERROR reads 1. The model ends the hold in the cycle in
 which the stopped copy no longer offers a burst, and a new hold starts for the
 second transfer.
+
+7.7 Source classes
+------------------
+
+``dma_class_share`` starts three channels at once: a DMEM copy in 2,048
+one-beat bursts on channel 0 (half 0 to half 1), 32 KiB from AXI to VMEM half 1
+on channel 1 and a copy of 16 bursts from AXI to AXI on channel 7, with
+``+axi_ar_period=10``, so that after each address handshake channels 1 and 7
+can fit in the same cycle, while channel 0 takes the cycles between. The model times every channel, and the testbench memory counts
+the read bursts of channel 1 between two of channel 7 with a limit of 2. Channel
+1 passes once on the pointer of the AXI class while channel 7 fits, and once
+more at most in a cycle with one credit left and no hold, which starts the hold
+for channel 7 (Meilen-VDSP DMA Engine datasheet, section 7.3).
+
+The result of ``make test-dma_class_share`` is listed in the following table.
+
+=====================  ====================================  ===========
+Test                   Setting                               Most seen
+=====================  ====================================  ===========
+``dma_class_share``    ``+axi_ar_period=10``                 1
+=====================  ====================================  ===========
+
+The column Most seen gives the largest count with the RTL that has a pointer
+per class. With the RTL of a single pointer shared by both classes, the same
+run counted 32.
 
 8 FFT Benchmark
 ===============
