@@ -151,6 +151,10 @@ Subordinate beside DMA    subordinate reads and writes in both halves of the DME
                           VMEM while two DMA channels run in that memory, each wait at most
                           2 cycles above the same traffic with the DMA idle
                           (``bus_sub_wait``)
+Subordinate on busy half  subordinate reads of a VMEM half that a program keeps busy in 15     built
+                          cycles of 16, beside two DMA channels in the other half, the
+                          DMA's beats compared with the same window without the reads
+                          (``bus_sub_busy``)
 Known outputs             every output of the top 0 or 1 in every cycle after the first       built
                           clock edge in reset, in every four-state test (assertions of
                           ``tb_top``)

@@ -557,14 +557,16 @@ transfers are untimed and their beats are not compared with the model. The
 background channels share the manager port with the program's channels, so
 plusargs that slow the manager port slow both.
 
-The model does not time the AXI subordinate, so it never holds a memory
-against the DMA (Meilen-VDSP DMA Engine datasheet, section 7.1). The subordinate reaches only the
-templates during a run, which the model enforces for ``axiw`` and ``axir``
-events, and the load and read-back wait until every channel is idle. Before
-*E*, the testbench writes the local regions of background channels 5 to 7
-through the subordinate while the background channels started before them
-already run, so those writes can take VMEM and DMEM cycles from these channels
-that the model's background timing gives to them.
+The model does not time the AXI subordinate, so it never holds a memory against
+the DMA (Meilen-VDSP DMA Engine datasheet, section 7.1), and the bus tests
+``bus_sub_wait`` and ``bus_sub_busy`` check that hold at the ports. The
+subordinate reaches only the templates during a run, which the model enforces
+for ``axiw`` and ``axir`` events, and the load and read-back wait until every
+channel is idle. Before *E*, the testbench writes the local regions of
+background channels 5 to 7 through the subordinate while the background
+channels started before them already run, so those writes can take VMEM and
+DMEM cycles from these channels that the model's background timing gives to
+them.
 
 7.6 Credit share
 ----------------
@@ -881,6 +883,25 @@ VMEM, both halves               AXI to VMEM half 1, VMEM half 0 to AXI  9       
 
 Before the subordinate shared the free cycles, the same test saw runs of 8,000
 to 16,000 cycles on the RTL of that time, as long as the DMA transfers.
+
+``bus_sub_busy`` runs a program that loads VMEM half 0 in 15 cycles of every
+16 while two DMA channels run in half 1 (AXI to VMEM and VMEM to AXI, at full
+rate). The testbench counts the DMA's R and W beats in a window of 1,500 cycles,
+and then in a second window of the same length while the subordinate reads four
+bursts of 16 beats from half 0. A read refused in a free cycle of half 0 holds
+the VMEM only in the next free cycle of that half (Meilen-VDSP Interface,
+section 4.1), so the DMA loses at most one VMEM access of two beats for each
+subordinate beat. The test fails when the second count falls below the first
+by more than 128 beats plus a margin of 64 for the bursts open at the window
+ends, and it compares every read beat. The results of ``make
+test-bus_sub_busy`` are listed in the following table.
+
+=====================================  ==================  ==================
+RTL                                    Beats, idle         Beats, with reads
+=====================================  ==================  ==================
+hold in the free cycle of the half     2,992               2,952
+hold from the refusal to the grant     2,992               1,740 (fails)
+=====================================  ==================  ==================
 
 11 Receive Chain
 ================
