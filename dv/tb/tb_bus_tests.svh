@@ -653,23 +653,35 @@ task automatic bus_test_sub_wait();
 endtask
 
 // ===========================================================================
-// Subordinate waiting on a busy VMEM half beside the DMA
+// Subordinate waiting on a busy half beside the DMA
 // ===========================================================================
 
-// The program keeps VMEM half 0 busy in 15 cycles of 16. A subordinate read of
-// half 0 refused in a free cycle holds the VMEM only in the next free cycle of
-// half 0, so the DMA in half 1 loses at most one VMEM access, two 32-byte
-// beats, per subordinate request. The margin covers the bursts open at the
-// ends of the two windows.
+// The program keeps half 0 of the VMEM and of the DMEM busy in 15 cycles of 16.
+// A subordinate read of half 0 refused in a free cycle holds the memory only
+// in the next free cycle of half 0, so the DMA in half 1 loses at most one
+// access, two 32-byte beats, per subordinate request. The margin covers the
+// bursts open at the ends of the two windows.
 localparam int SUB_BUSY_WINDOW = 1500;
 localparam int SUB_BUSY_LEAD = 100;
 localparam int SUB_BUSY_BURSTS = 4;
 localparam int SUB_BUSY_BEATS = 16;
 localparam int SUB_BUSY_MARGIN = 64;
-localparam int SUB_BUSY_HALT_WAIT = 20000;
-localparam logic [31:0] SUB_BUSY_READS = AXI_VMEM_BASE + 32'h0_4000;
-localparam logic [31:0] SUB_BUSY_VMEM_SOURCE = 32'h2_8000;
-localparam logic [31:0] SUB_BUSY_VMEM_TARGET = 32'h3_0000;
+localparam int SUB_BUSY_HALT_WAIT = 40000;
+
+typedef struct {
+  string       name;
+  logic [31:0] base;
+  logic [31:0] reads;
+  logic [31:0] source;
+  logic [31:0] target;
+  logic [31:0] config_in;
+  logic [31:0] config_out;
+} sub_busy_memory_t;
+
+sub_busy_memory_t sub_busy_memories[2] = '{
+    '{"VMEM", AXI_VMEM_BASE, 32'h0_4000, 32'h2_8000, 32'h3_0000, 32'h4, 32'h1},
+    '{"DMEM", AXI_DMEM_BASE, 32'h2000, 32'hA000, 32'hC000, 32'h8, 32'h2}
+};
 
 bit sub_busy_on = 1'b0;
 int sub_busy_beats = 0;
@@ -690,17 +702,18 @@ task automatic sub_busy_window(output int beats);
   beats = sub_busy_beats;
 endtask
 
-task automatic sub_busy_reads(input logic [63:0] expected[$]);
+task automatic sub_busy_reads(input sub_busy_memory_t memory, input logic [63:0] expected[$]);
   logic [63:0] data[$];
   logic [ 1:0] resp;
   for (int burst = 0; burst < SUB_BUSY_BURSTS; burst++) begin
     logic [31:0] start;
-    start = SUB_BUSY_READS + 32'(8 * SUB_BUSY_BEATS * burst);
+    start = memory.base + memory.reads + 32'(8 * SUB_BUSY_BEATS * burst);
     axi_read(4'h1, start, SUB_BUSY_BEATS, 1'b1, data, resp);
-    if (resp !== 2'b00) bus_fail($sformatf("VMEM read 0x%08h answered %b", start, resp));
+    if (resp !== 2'b00) bus_fail($sformatf("%s read 0x%08h answered %b", memory.name, start,
+                                           resp));
     foreach (data[beat]) begin
       if (data[beat] !== expected[SUB_BUSY_BEATS*burst+beat]) begin
-        bus_fail($sformatf("VMEM read 0x%08h: 0x%016h, expected 0x%016h",
+        bus_fail($sformatf("%s read 0x%08h: 0x%016h, expected 0x%016h", memory.name,
                            start + 32'(8 * beat), data[beat],
                            expected[SUB_BUSY_BEATS*burst+beat]));
         break;
@@ -709,57 +722,68 @@ task automatic sub_busy_reads(input logic [63:0] expected[$]);
   end
 endtask
 
-task automatic bus_test_sub_busy();
-  string       path;
-  logic [63:0] expected[$];
+// Local DMA source and the subordinate's read region of one memory
+task automatic sub_busy_fill(input sub_busy_memory_t memory, output logic [63:0] expected[$]);
   logic [63:0] data[$];
   logic [ 7:0] strb[$];
   logic [ 1:0] resp;
-  int          idle_beats, busy_beats, waited;
+  for (int offset = 0; offset < 'h1000; offset += 8 * SUB_BUSY_BEATS) begin
+    random_burst(SUB_BUSY_BEATS, data, strb);
+    axi_write(4'h5, memory.base + memory.source + 32'(offset), data, strb, 1'b1, resp);
+    if (resp !== 2'b00) bus_fail($sformatf("%s DMA source fill answered %b", memory.name, resp));
+  end
+  expected.delete();
+  for (int burst = 0; burst < SUB_BUSY_BURSTS; burst++) begin
+    random_burst(SUB_BUSY_BEATS, data, strb);
+    foreach (data[beat]) expected.push_back(data[beat]);
+    axi_write(4'h3, memory.base + memory.reads + 32'(8 * SUB_BUSY_BEATS * burst), data, strb,
+              1'b1, resp);
+    if (resp !== 2'b00) bus_fail($sformatf("%s read region fill answered %b", memory.name, resp));
+  end
+endtask
+
+// AXI to half 1 and half 1 to AXI, and the same window without and with the
+// subordinate's reads of half 0
+task automatic sub_busy_phase(input sub_busy_memory_t memory, input logic [63:0] expected[$]);
+  int idle_beats, busy_beats;
+  dma_program(0, SUB_WAIT_AXI_SOURCE, memory.target, 'h1000, 1, SUB_WAIT_FRAMES,
+              memory.config_in);
+  dma_program(1, memory.source, SUB_WAIT_AXI_TARGET, 'h1000, 1, SUB_WAIT_FRAMES,
+              memory.config_out);
+  repeat (SUB_BUSY_LEAD) @(posedge clk);
+  sub_busy_window(idle_beats);
+  fork
+    sub_busy_window(busy_beats);
+    sub_busy_reads(memory, expected);
+  join
+  $display("bus sub_busy: %s: DMA %0d beats in %0d cycles with the subordinate idle, %0d with %s",
+           memory.name, idle_beats, SUB_BUSY_WINDOW, busy_beats,
+           $sformatf("%0d read beats from the busy half", SUB_BUSY_BURSTS * SUB_BUSY_BEATS));
+  if (halted) bus_fail($sformatf("%s: the program ended before the second window did",
+                                 memory.name));
+  if (busy_beats < idle_beats - 2 * SUB_BUSY_BURSTS * SUB_BUSY_BEATS - SUB_BUSY_MARGIN)
+    bus_fail($sformatf("%s: the DMA moved %0d beats beside the reads, %0d without them",
+                       memory.name, busy_beats, idle_beats));
+  sub_wait_dma_stop();
+endtask
+
+task automatic bus_test_sub_busy();
+  string       path;
+  logic [63:0] expected[2][$];
+  int          waited;
 
   if (!$value$plusargs("load=%s", path)) begin
     bus_fail("+load is required");
     return;
   end
   load_image(path);
-
-  // DMA sources and the subordinate's read region
   for (int offset = 0; offset < 'h1000; offset += 8)
   u_axi_memory.write_word(SUB_WAIT_AXI_SOURCE + 32'(offset), {random_next(), random_next()});
-  for (int offset = 0; offset < 'h1000; offset += 8 * SUB_BUSY_BEATS) begin
-    random_burst(SUB_BUSY_BEATS, data, strb);
-    axi_write(4'h5, AXI_VMEM_BASE + SUB_BUSY_VMEM_SOURCE + 32'(offset), data, strb, 1'b1, resp);
-    if (resp !== 2'b00) bus_fail($sformatf("DMA source fill at 0x%05h answered %b",
-                                           SUB_BUSY_VMEM_SOURCE + 32'(offset), resp));
-  end
-  for (int burst = 0; burst < SUB_BUSY_BURSTS; burst++) begin
-    random_burst(SUB_BUSY_BEATS, data, strb);
-    foreach (data[beat]) expected.push_back(data[beat]);
-    axi_write(4'h3, SUB_BUSY_READS + 32'(8 * SUB_BUSY_BEATS * burst), data, strb, 1'b1, resp);
-    if (resp !== 2'b00) bus_fail($sformatf("read region fill answered %b", resp));
-  end
+  foreach (sub_busy_memories[index]) sub_busy_fill(sub_busy_memories[index], expected[index]);
 
-  // AXI to VMEM half 1 and VMEM half 1 to AXI, then the program
-  dma_program(0, SUB_WAIT_AXI_SOURCE, SUB_BUSY_VMEM_TARGET, 'h1000, 1, SUB_WAIT_FRAMES, 32'h4);
-  dma_program(1, SUB_BUSY_VMEM_SOURCE, SUB_WAIT_AXI_TARGET, 'h1000, 1, SUB_WAIT_FRAMES, 32'h1);
   apb_write(APB_CTRL, (32'h1 << CTRL_RUN) | (32'h1 << CTRL_TRAP_HALT));
-  repeat (SUB_BUSY_LEAD) @(posedge clk);
+  foreach (sub_busy_memories[index]) sub_busy_phase(sub_busy_memories[index], expected[index]);
 
-  // The same window without and with the subordinate's reads
-  sub_busy_window(idle_beats);
-  fork
-    sub_busy_window(busy_beats);
-    sub_busy_reads(expected);
-  join
-  $display("bus sub_busy: DMA %0d beats in %0d cycles with the subordinate idle, %0d with %0d %s",
-           idle_beats, SUB_BUSY_WINDOW, busy_beats, SUB_BUSY_BURSTS * SUB_BUSY_BEATS,
-           "read beats from the busy half");
-  if (halted) bus_fail("the program ended before the second window did");
-  if (busy_beats < idle_beats - 2 * SUB_BUSY_BURSTS * SUB_BUSY_BEATS - SUB_BUSY_MARGIN)
-    bus_fail($sformatf("the DMA moved %0d beats beside the reads, %0d without them", busy_beats,
-                       idle_beats));
-
-  sub_wait_dma_stop();
   waited = 0;
   while (!halted && waited < SUB_BUSY_HALT_WAIT) begin
     @(posedge clk);
