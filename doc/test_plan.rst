@@ -151,8 +151,8 @@ Subordinate beside DMA    subordinate reads and writes in both halves of the DME
                           VMEM while two DMA channels run in that memory, each wait at most
                           2 cycles above the same traffic with the DMA idle
                           (``bus_sub_wait``)
-Subordinate on busy half  subordinate reads of a VMEM half that a program keeps busy in 15     built
-                          cycles of 16, beside two DMA channels in the other half, the
+Subordinate on busy half  subordinate reads of a VMEM or DMEM half that a program keeps busy   built
+                          in 15 cycles of 16, beside two DMA channels in the other half, the
                           DMA's beats compared with the same window without the reads
                           (``bus_sub_busy``)
 Known outputs             every output of the top 0 or 1 in every cycle after the first       built

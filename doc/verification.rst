@@ -884,24 +884,29 @@ VMEM, both halves               AXI to VMEM half 1, VMEM half 0 to AXI  9       
 Before the subordinate shared the free cycles, the same test saw runs of 8,000
 to 16,000 cycles on the RTL of that time, as long as the DMA transfers.
 
-``bus_sub_busy`` runs a program that loads VMEM half 0 in 15 cycles of every
-16 while two DMA channels run in half 1 (AXI to VMEM and VMEM to AXI, at full
-rate). The testbench counts the DMA's R and W beats in a window of 1,500 cycles,
-and then in a second window of the same length while the subordinate reads four
-bursts of 16 beats from half 0. A read refused in a free cycle of half 0 holds
-the VMEM only in the next free cycle of that half (Meilen-VDSP Interface,
-section 4.1), so the DMA loses at most one VMEM access of two beats for each
-subordinate beat. The test fails when the second count falls below the first
-by more than 128 beats plus a margin of 64 for the bursts open at the window
-ends, and it compares every read beat. The results of ``make
-test-bus_sub_busy`` are listed in the following table.
+``bus_sub_busy`` runs a program that loads half 0 of the VMEM and of the DMEM
+in 15 cycles of every 16. For each memory in turn, two DMA channels run in half
+1 (AXI to half 1 and half 1 to AXI), and the testbench counts the DMA's R and W
+beats in a window of 1,500 cycles, and then in a second window of the same
+length while the subordinate reads four bursts of 16 beats from half 0. A read
+refused in a free cycle of half 0 holds the memory only in the next free cycle
+of that half (Meilen-VDSP Interface, section 4.1), so the DMA loses at most one
+access of two beats for each subordinate beat. The test fails when the second
+count falls below the first by more than 128 beats plus a margin of 64 for the
+bursts open at the window ends, and it compares every read beat. The results of
+``make test-bus_sub_busy`` are listed in the following table.
 
-=====================================  ==================  ==================
-RTL                                    Beats, idle         Beats, with reads
-=====================================  ==================  ==================
-hold in the free cycle of the half     2,992               2,952
-hold from the refusal to the grant     2,992               1,740 (fails)
-=====================================  ==================  ==================
+======  ====================================  ===========  =================
+Memory  RTL                                   Beats, idle  Beats, with reads
+======  ====================================  ===========  =================
+VMEM    hold in the free cycle of the half    2,989        2,952
+VMEM    hold from the refusal to the grant    2,989        1,743 (fails)
+DMEM    hold in the free cycle of the half    1,681        1,502
+DMEM    hold from the refusal to the grant    1,681        1,502
+======  ====================================  ===========  =================
+
+The DMEM phase does not tell the two rules apart, and its count lies 13 beats
+above the limit with either RTL.
 
 11 Receive Chain
 ================
