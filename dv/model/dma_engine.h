@@ -25,6 +25,7 @@ struct AxiSettings {
   int delay = 0;
   bool reorder = false;
   int seed = 1;
+  int ar_period = 0;
 };
 
 struct AxiMemory {
@@ -153,7 +154,14 @@ class DmaEngine {
   void release_slot(int buffer, int64_t cycle);
 
   EngineChannel channel_[8];
-  int pointer_ = 0;
+
+  // Round-robin pointers of the AXI and local source classes, and the class
+  // whose turn it is when both have a candidate
+  int pointer_[2] = {0, 0};
+  int class_turn_ = 0;
+
+  // Channel from AXI to AXI that the credits are held for, or -1
+  int holder_ = -1;
 
   // Counts and their returns, which the scheduler sees from the given cycle
   int slots_[2] = {16, 8};
