@@ -414,8 +414,8 @@ lists were not read. The findings are listed in the following table.
      bursts, channel 1 copies AXI to the VMEM and              local), the classes take turns, and the holder is   ``unit_dma_vl``,
      channel 7 AXI to AXI. ARREADY is high in one              taken from the AXI pointer. Section 7.3 gives the   ``dma_axi_share``,
      cycle in ten, so the AR queue is full in the              bounds.                                             ``dma_axi_share_late``,
-     other cycles, and the credits stay above 2, so                                                                ``dma_axi_share_two``
-     no hold starts. In the cycle after each AR
+     other cycles, and the credits stay above 2, so                                                                ``dma_axi_share_two``,
+     no hold starts. In the cycle after each AR                                                                    ``dma_class_share``
      handshake channels 1 and 7 fit with the
      pointer at 1, so channel 1 is taken and fills
      the queue again. In a later cycle only channel
@@ -445,8 +445,8 @@ lists were not read. The findings are listed in the following table.
      AXI request.
 5    An AXI read of VMEM half 0 is refused in a      medium    The hold takes only the free cycle in which the     ``unit_su_s1`` to ``unit_su_s3``
      free cycle *f* while the DMA is granted half              waiting AXI request is granted.                     for the DMEM; ``a_hold_served``
-     0. From *f* + 1 a kernel loads from half 0 in                                                                 and ``bus_sub_wait`` for the VMEM
-     every packet for *N* cycles, and the DMA
+     0. From *f* + 1 a kernel loads from half 0 in                                                                 and ``bus_sub_wait`` and
+     every packet for *N* cycles, and the DMA                                                                      ``bus_sub_busy`` for the VMEM
      presents a request to half 1, which is free in
      each of them. Under the hold of the DMA Engine
      datasheet, section 7.1, the DMA is granted
