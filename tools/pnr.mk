@@ -9,10 +9,18 @@ TOOL_COMMANDS += laypnr eqcheck
 # Settings
 # -----------------------------------------------------------------------------
 
+# The virtual clock of the port delays follows the arrival of the unit's clock
+# tree at its registers (tools/pnr_align.tcl). The flow variable
+# PNR_ALIGN_VIRTUAL_CLOCKS=1 left the latency of the SDC in place, so the
+# command runs as a hook of the steps that time the design.
+PNR_ALIGN_HOOK   := $(abspath tools/pnr_align.tcl)
+PNR_FLOW_OPTIONS ?= PRE_FLOORPLAN_TCL=$(PNR_ALIGN_HOOK) PRE_CTS_TCL=$(PNR_ALIGN_HOOK) \
+  PRE_GLOBAL_ROUTE_TCL=$(PNR_ALIGN_HOOK) PRE_FINAL_REPORT_TCL=$(PNR_ALIGN_HOOK)
+
 PNR_DIR    ?= $(BUILD_DIR)/pnr
 PNR_CONFIG ?= syn/pnr/config.mk
 PNR_SDC    ?= syn/pnr/constraints.sdc
-PNR_CORES  ?= 4
+PNR_CORES  ?= $(shell nproc)
 PNR_EXE    ?= $(shell command -v laypnr)
 
 # The equivalence check reads the slow corner libraries that synthesis read
@@ -48,6 +56,7 @@ echo "layout of $$name in $$out/flow"; \
 (cd $$out/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(1) DESIGN_NICKNAME=$$name \
   SYNTH_NETLIST_FILES=$$out/syn/$(1).v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+  $(PNR_FLOW_OPTIONS) \
   ./logs/asap7/$$name/base/6_report.log) \
   > $$out/flow.log 2>&1 || { echo "layout of $$name failed, see $$out/flow.log"; exit 1; }; \
 echo "equivalence check of $$name in $$out/eq"; \
@@ -64,21 +73,17 @@ endef
 # Core netlist for the simulator
 # -----------------------------------------------------------------------------
 
-# The trace signals that the system testbench reads are kept by name. Inside
-# the flat netlist each takes the name of the unit port that drives it.
-NETSIM_KEEP_NETS := trace_issue* bpop_wr* u_dispatch.o_trace_* u_csr.o_trace_* \
-  u_scalar.o_trace_* u_lane_array.o_trace_* u_mmrf.o_trace_* u_shuf.o_trace_* u_vmem.o_trace_*
-
 # The cell models run without their specify blocks, from unknown values
 NETSIM_OPTIONS := -nospecify
 
-# $(1) output folder. The core is built as by make synth, with the trace
-# nets kept.
+# $(1) output folder, $(2) file list, $(3) parameters as NAME=VALUE words. The
+# top is the core with its trace signals as output ports
+# (syn/sim/mvd_top_traced.sv), built as by make synth.
 define NETSIM_SYNTH
 gatesyn --run-record $(1)/run.json tools/synth.tcl \
-  top=mvd_top list=$(SYNTH_LIST) out=$(1) sdc=$(SYNTH_SDC) threads=$(SYNTH_THREADS) \
+  top=mvd_top_traced list=$(2) out=$(1) sdc=$(SYNTH_SDC) threads=$(SYNTH_THREADS) \
   $(addprefix lib=,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
   $(foreach pattern,$(SYNTH_DONT_USE),'dont_use=$(pattern)') \
-  $(foreach pattern,$(NETSIM_KEEP_NETS),'keep_net=$(pattern)') \
+  $(addprefix param=,$(3)) \
   > $(1)/synth.log 2>&1 || { echo "synthesis failed, see $(1)/synth.log"; exit 1; }
 endef
