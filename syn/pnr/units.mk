@@ -5,8 +5,7 @@
 
 # Each unit is laid out alone, in this order. The lane array, the matrix
 # register file, the shuffle unit and the vector memory are built at reduced
-# sizes so that each run stays near 40,000 cells. mvd_dma is left out while
-# its unit timing is repaired on another branch.
+# sizes so that each run stays near 40,000 cells.
 PNR_UNITS := \
   mvd_csr \
   mvd_fetch \
@@ -21,6 +20,7 @@ PNR_UNITS := \
   mvd_axi_sub \
   mvd_couple \
   mvd_vissue \
+  mvd_dma \
   mvd_shuf \
   mvd_mmrf
 
