@@ -74,7 +74,7 @@ help:
 	@echo "make synth-unit UNIT=module [UNIT_PARAMS='NAME=VALUE ..']  the same for one unit"
 	@echo "make pnr           lay out every unit of syn/pnr/units.mk and check equivalence"
 	@echo "make pnr-unit UNIT=module  the same for one unit, with its parameters from that list"
-	@echo "make netlist-sim   one program and the reset check on the synthesized core"
+	@echo "make netlist-sim   programs and the reset check on the synthesized core"
 
 # -----------------------------------------------------------------------------
 # Tools
@@ -285,14 +285,17 @@ pnr-table:
 # Netlist simulation
 # -----------------------------------------------------------------------------
 
-# The synthesized core runs one program of the system testbench against the
+# The synthesized core runs programs of the system testbench against the
 # model, and a bench that starts the netlist of make synth from unknown values
-# and checks its control outputs after reset.
+# and checks every output after reset. Both netlists have 16 lanes.
 NETSIM_DIR     ?= $(BUILD_DIR)/netsim
-NETSIM_TEST    ?= scalar_ldst
+NETSIM_TESTS   ?= couple_bcq_kernel couple_startl_resident dma_poll_dmem dma_pairs_axi
 NETSIM_NETLIST ?= $(SYNTH_DIR)/mvd_top/mvd_top.v
 NETSIM_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v))
 NETSIM_FILES    = $(NETSIM_OPTIONS) -F $(NETSIM_DIR)/netlist.f
+
+# The checkers that bind into units have no units to bind into in a netlist
+NETSIM_TB_SOURCES = $(filter-out $(TB_PROOF_CHECKS),$(TB_SOURCES))
 
 # $(1) netlist, $(2) file list to write
 define NETSIM_LIST
@@ -312,11 +315,17 @@ netlist-sim:
 	$(MAKE) --no-print-directory netlist-build netlist-test || status=1; \
 	exit $$status
 
+# The synthesis list is that of the core with the traced top added, in
+# absolute paths
 netlist-build:
 	@rm -rf $(NETSIM_DIR)/syn; mkdir -p $(NETSIM_DIR)/syn
-	@echo "synthesis of mvd_top with its trace nets in $(NETSIM_DIR)/syn"
-	@$(call NETSIM_SYNTH,$(NETSIM_DIR)/syn)
-	python3 syn/sim/netlist_top.py $(NETSIM_DIR)/syn/mvd_top.v -o $(NETSIM_DIR)/mvd_top_netlist.v
+	@sed -e 's#//.*##' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$$//' -e '/^$$/d' \
+	  -e 's#^#$(abspath $(RTL_DIR))/#' $(SYNTH_LIST) > $(NETSIM_DIR)/syn/netlist_synth.f
+	@echo $(abspath syn/sim/mvd_top_traced.sv) >> $(NETSIM_DIR)/syn/netlist_synth.f
+	@echo "synthesis of mvd_top_traced in $(NETSIM_DIR)/syn"
+	@$(call NETSIM_SYNTH,$(NETSIM_DIR)/syn,$(NETSIM_DIR)/syn/netlist_synth.f,)
+	python3 syn/sim/netlist_top.py $(NETSIM_DIR)/syn/mvd_top_traced.v \
+	  -o $(NETSIM_DIR)/mvd_top_netlist.v
 	@$(call NETSIM_LIST,$(NETSIM_DIR)/mvd_top_netlist.v,$(NETSIM_DIR)/netlist.f)
 
 netlist-reset-x:
@@ -326,16 +335,23 @@ netlist-reset-x:
 	  syn/sim/tb_reset_x.sv,$(SEED),) > $$log 2>&1; \
 	tail -3 $$log; grep -q '^TEST PASSED' $$log
 
+# Each program of NETSIM_TESTS runs on the netlist, and every one must pass
 netlist-test: model-build
 	@mkdir -p $(NETSIM_DIR)/tb $(NETSIM_DIR)/results
-	@$(call TB_MAIN_ELAB,$(NETSIM_FILES) +incdir+dv/tb $(TB_SOURCES),$(NETSIM_DIR)/tb) \
+	@$(call TB_MAIN_ELAB,$(NETSIM_FILES) +incdir+dv/tb $(NETSIM_TB_SOURCES),$(NETSIM_DIR)/tb) \
 	  > $(NETSIM_DIR)/tb/elab.log 2>&1 || { echo "see $(NETSIM_DIR)/tb/elab.log"; exit 1; }
-	@python3 dv/run_test.py $(NETSIM_TEST) --sim main --seed $(SEED) --max-cycles $(DV_MAX_CYCLES) \
-	  --model $(MODEL_BIN) --results $(NETSIM_DIR)/results --result-name $(NETSIM_TEST)_netlist \
-	  --work $(abspath $(NETSIM_DIR))/work \
-	  --run-cmd '$(call TB_MAIN_RUN,$(NETSIM_FILES) +incdir+dv/tb $(TB_SOURCES),$(NETSIM_DIR)/tb)' \
-	  > $(NETSIM_DIR)/test.log 2>&1; \
-	tail -3 $(NETSIM_DIR)/test.log; grep -q '^TEST PASSED' $(NETSIM_DIR)/test.log
+	@status=0; \
+	for test in $(NETSIM_TESTS); do \
+	  log=$(NETSIM_DIR)/$$test.log; \
+	  python3 dv/run_test.py $$test --sim main --seed $(SEED) --max-cycles $(DV_MAX_CYCLES) \
+	    --model $(MODEL_BIN) --results $(NETSIM_DIR)/results --result-name $${test}_netlist \
+	    --work $(abspath $(NETSIM_DIR))/work/$$test \
+	    --run-cmd '$(call TB_MAIN_RUN,$(NETSIM_FILES) +incdir+dv/tb $(NETSIM_TB_SOURCES),$(NETSIM_DIR)/tb)' \
+	    > $$log 2>&1; \
+	  echo "$$test: $$(tail -1 $$log)"; \
+	  grep -q '^TEST PASSED' $$log || status=1; \
+	done; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Housekeeping
