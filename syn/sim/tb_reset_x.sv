@@ -1,33 +1,51 @@
 // -----------------------------------------------------------------------------
 // tb_reset_x.sv
-// Control outputs of the core after reset from unknown state
+// Outputs of the core after reset from unknown state
 // -----------------------------------------------------------------------------
 
 // Every register and macro word starts unknown. The inputs are idle and known,
-// reset is held for RESET_CYCLES, and each control output must then be known
-// in every one of CHECK_CYCLES cycles. The last flags of the AXI read and
-// write data belong to the payload, so they are checked only while their
-// valid is asserted.
+// reset is held for RESET_CYCLES, and every output port must then be known in
+// each of CHECK_CYCLES cycles.
 module tb_reset_x;
   import mvd_pkg::*;
 
   localparam int RESET_CYCLES = 16;
   localparam int CHECK_CYCLES = 500;
-  localparam int CONTROLS = 14;
+  localparam int OUTPUTS = 34;
 
-  localparam string CONTROL_NAMES[CONTROLS] = '{
+  localparam string OUTPUT_NAMES[OUTPUTS] = '{
       "o_halted",
       "o_irq",
+      "o_prdata",
       "o_pready",
       "o_pslverr",
       "o_s_awready",
       "o_s_wready",
+      "o_s_bid",
+      "o_s_bresp",
       "o_s_bvalid",
       "o_s_arready",
+      "o_s_rid",
+      "o_s_rdata",
+      "o_s_rresp",
+      "o_s_rlast",
       "o_s_rvalid",
+      "o_m_awid",
+      "o_m_awaddr",
+      "o_m_awlen",
+      "o_m_awsize",
+      "o_m_awburst",
       "o_m_awvalid",
+      "o_m_wdata",
+      "o_m_wstrb",
+      "o_m_wlast",
       "o_m_wvalid",
       "o_m_bready",
+      "o_m_arid",
+      "o_m_araddr",
+      "o_m_arlen",
+      "o_m_arsize",
+      "o_m_arburst",
       "o_m_arvalid",
       "o_m_rready"
   };
@@ -107,7 +125,8 @@ module tb_reset_x;
   logic                      i_m_rvalid;
   logic                      o_m_rready;
 
-  logic [      CONTROLS-1:0] control;
+  logic [       OUTPUTS-1:0] unknown;
+  logic [       OUTPUTS-1:0] ever_unknown;
   int                        unknown_at_start;
   int                        errors;
 
@@ -240,60 +259,80 @@ module tb_reset_x;
   end
 
   // ---------------------------------------------------------------------------
-  // Control outputs
+  // Outputs
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    control[0]  = o_halted;
-    control[1]  = o_irq;
-    control[2]  = o_pready;
-    control[3]  = o_pslverr;
-    control[4]  = o_s_awready;
-    control[5]  = o_s_wready;
-    control[6]  = o_s_bvalid;
-    control[7]  = o_s_arready;
-    control[8]  = o_s_rvalid;
-    control[9]  = o_m_awvalid;
-    control[10] = o_m_wvalid;
-    control[11] = o_m_bready;
-    control[12] = o_m_arvalid;
-    control[13] = o_m_rready;
+    unknown[0]  = $isunknown(o_halted);
+    unknown[1]  = $isunknown(o_irq);
+    unknown[2]  = $isunknown(o_prdata);
+    unknown[3]  = $isunknown(o_pready);
+    unknown[4]  = $isunknown(o_pslverr);
+    unknown[5]  = $isunknown(o_s_awready);
+    unknown[6]  = $isunknown(o_s_wready);
+    unknown[7]  = $isunknown(o_s_bid);
+    unknown[8]  = $isunknown(o_s_bresp);
+    unknown[9]  = $isunknown(o_s_bvalid);
+    unknown[10] = $isunknown(o_s_arready);
+    unknown[11] = $isunknown(o_s_rid);
+    unknown[12] = $isunknown(o_s_rdata);
+    unknown[13] = $isunknown(o_s_rresp);
+    unknown[14] = $isunknown(o_s_rlast);
+    unknown[15] = $isunknown(o_s_rvalid);
+    unknown[16] = $isunknown(o_m_awid);
+    unknown[17] = $isunknown(o_m_awaddr);
+    unknown[18] = $isunknown(o_m_awlen);
+    unknown[19] = $isunknown(o_m_awsize);
+    unknown[20] = $isunknown(o_m_awburst);
+    unknown[21] = $isunknown(o_m_awvalid);
+    unknown[22] = $isunknown(o_m_wdata);
+    unknown[23] = $isunknown(o_m_wstrb);
+    unknown[24] = $isunknown(o_m_wlast);
+    unknown[25] = $isunknown(o_m_wvalid);
+    unknown[26] = $isunknown(o_m_bready);
+    unknown[27] = $isunknown(o_m_arid);
+    unknown[28] = $isunknown(o_m_araddr);
+    unknown[29] = $isunknown(o_m_arlen);
+    unknown[30] = $isunknown(o_m_arsize);
+    unknown[31] = $isunknown(o_m_arburst);
+    unknown[32] = $isunknown(o_m_arvalid);
+    unknown[33] = $isunknown(o_m_rready);
   end
 
   initial begin
-    errors = 0;
+    errors       = 0;
+    ever_unknown = '0;
 
     // The count before the first edge shows that the run starts unknown
     #0.5;
     unknown_at_start = 0;
-    for (int k = 0; k < CONTROLS; k++) if ($isunknown(control[k])) unknown_at_start++;
-    $display("control outputs unknown before reset: %0d of %0d", unknown_at_start, CONTROLS);
+    for (int k = 0; k < OUTPUTS; k++) if (unknown[k]) unknown_at_start++;
+    $display("outputs unknown before reset: %0d of %0d", unknown_at_start, OUTPUTS);
 
     repeat (RESET_CYCLES) @(posedge i_clk);
     i_rst_n <= 1'b1;
 
     for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(negedge i_clk);
-      for (int k = 0; k < CONTROLS; k++) begin
-        if ($isunknown(control[k])) begin
-          if (errors < 20)
-            $display("cycle %0d after reset: %s is unknown", cycle, CONTROL_NAMES[k]);
+      for (int k = 0; k < OUTPUTS; k++) begin
+        if (unknown[k]) begin
+          ever_unknown[k] = 1'b1;
+          if (errors < 40) $display("cycle %0d after reset: %s is unknown", cycle, OUTPUT_NAMES[k]);
           errors++;
         end
       end
-      if (o_s_rvalid === 1'b1 && $isunknown(o_s_rlast)) begin
-        $display("cycle %0d after reset: o_s_rlast is unknown with o_s_rvalid", cycle);
-        errors++;
-      end
-      if (o_m_wvalid === 1'b1 && $isunknown(o_m_wlast)) begin
-        $display("cycle %0d after reset: o_m_wlast is unknown with o_m_wvalid", cycle);
-        errors++;
-      end
+    end
+
+    for (int k = 0; k < OUTPUTS; k++) begin
+      if (ever_unknown[k]) $display("unknown after reset: %s", OUTPUT_NAMES[k]);
     end
 
     if (errors == 0)
-      $display("TEST PASSED reset_x (%0d control outputs, %0d cycles)", CONTROLS, CHECK_CYCLES);
-    else $display("TEST FAILED reset_x (%0d unknown control outputs)", errors);
+      $display("TEST PASSED reset_x (%0d outputs, %0d cycles)", OUTPUTS, CHECK_CYCLES);
+    else
+      $display(
+          "TEST FAILED reset_x (%0d unknown in %0d output cycles)", $countones(ever_unknown), errors
+      );
     $finish;
   end
 
