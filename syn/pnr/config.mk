@@ -27,8 +27,21 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Macros
 # -----------------------------------------------------------------------------
 
-# Every macro of the RAM wrappers is listed, whether the unit holds it or not
-export ADDITIONAL_LEFS  = $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef $(PLATFORM_DIR)/lef/fakeregfile_*.lef)
+# Every macro of the RAM wrappers is listed, whether the unit holds it or not.
+# The register file abstracts are copies whose M4 obstruction covers the whole
+# macro (macro_lef.py). The platform's leave a 0.1 um strip along each side in
+# which no wire fits beside the macro's power straps, and the router left over
+# 4,000 violations there on mvd_scalar. The copies are written at parse time
+# into the run folder, before the platform folder is known, so its default
+# place is named here.
+MACRO_LEF_SOURCE := $(or $(PLATFORM_HOME),$(FLOW_HOME)/platforms)/$(PLATFORM)/lef
+REGFILE_LEFS     := $(shell python3 $(dir $(DESIGN_CONFIG))macro_lef.py \
+  --out $(CURDIR)/macro_lef $(wildcard $(MACRO_LEF_SOURCE)/fakeregfile_*.lef))
+ifeq ($(REGFILE_LEFS),)
+  $(error no register file abstracts written from $(MACRO_LEF_SOURCE))
+endif
+
+export ADDITIONAL_LEFS  = $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef) $(REGFILE_LEFS)
 export ADDITIONAL_LIBS  = $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_*.lib)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
