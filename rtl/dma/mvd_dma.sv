@@ -64,6 +64,7 @@ module mvd_dma
   localparam int VMEM_PORT_W = 1 + (VMEM_ADDR_W - 6) + 512 + 64;
   localparam int READER = 0;
   localparam int WRITER = 1;
+  localparam int HOLD_CREDITS = 2;
 
   // Channels
   dma_desc_t                           desc            [DMA_CHANNELS];
@@ -84,13 +85,33 @@ module mvd_dma
 
   // Scheduler
   logic          [   DMA_CHANNELS-1:0] eligible;
-  logic          [   DMA_CHANNELS-1:0] rr_mask_r;
+  logic          [   DMA_CHANNELS-1:0] offer_ok;
+  logic          [   DMA_CHANNELS-1:0] src_axi;
+  logic          [   DMA_CHANNELS-1:0] axi_pick;
+  logic          [   DMA_CHANNELS-1:0] local_pick;
+  logic                                axi_fit;
+  logic                                local_fit;
+  logic                                axi_any;
+  logic                                local_any;
+  logic                                take_axi;
+  logic                                take_local;
+  logic          [   DMA_CHANNELS-1:0] rr_axi_mask_r;
+  logic          [   DMA_CHANNELS-1:0] rr_local_mask_r;
+  logic                                turn_axi_r;
   logic                                sched_valid;
   logic          [       DMA_CH_W-1:0] sched_ch;
   dma_burst_t                          sched_burst;
   logic                                sched_src_axi;
   logic          [       CREDIT_W-1:0] credits_r;
   logic          [       CREDIT_W-1:0] credit_need     [DMA_CHANNELS];
+  logic          [       CREDIT_W-1:0] credit_floor    [DMA_CHANNELS];
+  logic          [   DMA_CHANNELS-1:0] credit_ok;
+  logic          [   DMA_CHANNELS-1:0] axi_to_axi;
+  logic          [   DMA_CHANNELS-1:0] hold_pick;
+  logic                                hold_r;
+  logic          [   DMA_CHANNELS-1:0] hold_ch_r;
+  logic                                hold_start;
+  logic                                hold_end;
   logic          [       CREDIT_W-1:0] credit_take;
   logic          [       CREDIT_W-1:0] credit_give;
 
@@ -254,30 +275,52 @@ module mvd_dma
 
     assign credit_need[ch] = CREDIT_W'(ch_burst[ch].src_ep == DMA_EP_AXI) +
         CREDIT_W'(ch_burst[ch].dst_ep == DMA_EP_AXI);
+    assign axi_to_axi[ch] = ch_req[ch] && ch_burst[ch].src_ep == DMA_EP_AXI &&
+        ch_burst[ch].dst_ep == DMA_EP_AXI;
 
-    assign eligible[ch] = ch_req[ch] &&
-        (ch_burst[ch].src_ep == DMA_EP_AXI ? rb_free && ar_space : lb_free && lrd_space) &&
-        (credits_r >= credit_need[ch]);
+    // Another channel leaves the holder's two credits in place
+    assign credit_floor[ch] = (hold_r && !hold_ch_r[ch]) ? CREDIT_W'(HOLD_CREDITS) : '0;
+    assign credit_ok[ch] = credit_need[ch] == '0 || credits_r >= credit_need[ch] + credit_floor[ch];
+
+    assign src_axi[ch] = ch_burst[ch].src_ep == DMA_EP_AXI;
+    assign offer_ok[ch] = ch_req[ch] && credit_ok[ch];
+    assign eligible[ch] = offer_ok[ch] && (src_axi[ch] ? axi_fit : local_fit);
   end
 
   // ===========================================================================
   // Scheduler
   // ===========================================================================
 
-  // Round robin from the channel after the last one served, one burst a
-  // cycle. The first eligible channel at or above the pointer wins, else the
-  // first eligible channel at all. The grant is one-hot, so that each
-  // channel's update waits on its own bit and not on an encoded number.
-  always_comb begin
+  // First requester at or above the pointer, else the lowest, one-hot
+  function automatic logic [DMA_CHANNELS-1:0] round_robin(logic [DMA_CHANNELS-1:0] request,
+                                                          logic [DMA_CHANNELS-1:0] mask);
     logic [DMA_CHANNELS-1:0] upper;
     logic                    upper_any;
-    upper     = eligible & rr_mask_r;
-    upper_any = upper != '0;
-    ch_grant  = '0;
+    upper       = request & mask;
+    upper_any   = upper != '0;
+    round_robin = '0;
     for (int ch = DMA_CHANNELS - 1; ch >= 0; ch--) begin
-      if (upper_any ? upper[ch] : eligible[ch]) ch_grant = DMA_CHANNELS'(1) << ch;
+      if (upper_any ? upper[ch] : request[ch]) round_robin = DMA_CHANNELS'(1) << ch;
     end
-    sched_valid = eligible != '0;
+  endfunction
+
+  // One pointer per source class, because the two classes fill different
+  // buffers and queues. The buffer and queue levels are the same for every
+  // channel of a class, so each class picks from registered terms alone and
+  // the levels only choose between the classes. The grant is one-hot, so that
+  // each channel's update waits on its own bit and not on an encoded number.
+  assign axi_fit   = rb_free && ar_space;
+  assign local_fit = lb_free && lrd_space;
+
+  always_comb begin
+    axi_pick    = round_robin(offer_ok & src_axi, rr_axi_mask_r);
+    local_pick  = round_robin(offer_ok & ~src_axi, rr_local_mask_r);
+    axi_any     = axi_fit && (offer_ok & src_axi) != '0;
+    local_any   = local_fit && (offer_ok & ~src_axi) != '0;
+    take_axi    = axi_any && (!local_any || turn_axi_r);
+    take_local  = local_any && !take_axi;
+    ch_grant    = take_axi ? axi_pick : (take_local ? local_pick : '0);
+    sched_valid = take_axi || take_local;
     sched_ch    = '0;
     for (int ch = 0; ch < DMA_CHANNELS; ch++) begin
       if (ch_grant[ch]) sched_ch = sched_ch | DMA_CH_W'(ch);
@@ -291,11 +334,35 @@ module mvd_dma
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_mask_r <= '1;
-      credits_r <= CREDIT_W'(DMA_INFLIGHT_MAX);
+      rr_axi_mask_r   <= '1;
+      rr_local_mask_r <= '1;
+      turn_axi_r      <= 1'b1;
+      credits_r       <= CREDIT_W'(DMA_INFLIGHT_MAX);
     end else begin
-      if (sched_valid) rr_mask_r <= ~((ch_grant << 1) - 1'b1);
+      if (take_axi) rr_axi_mask_r <= ~((ch_grant << 1) - 1'b1);
+      if (take_local) rr_local_mask_r <= ~((ch_grant << 1) - 1'b1);
+      if (axi_any && local_any) turn_axi_r <= !turn_axi_r;
       credits_r <= credits_r - credit_take + credit_give;
+    end
+  end
+
+  // Credit hold. A burst from AXI to AXI needs both credits at once, so the
+  // credits are kept for the first such channel from the pointer once it is
+  // held back by the credits alone. Only registered state gates the grant.
+  assign hold_pick = round_robin(axi_to_axi, rr_axi_mask_r);
+  assign hold_start = !hold_r && axi_to_axi != '0 && rb_free && ar_space &&
+      credits_r < CREDIT_W'(HOLD_CREDITS);
+  assign hold_end = hold_r && ((hold_ch_r & ch_grant) != '0 || (hold_ch_r & ch_req) == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r    <= 1'b0;
+      hold_ch_r <= '0;
+    end else if (hold_start) begin
+      hold_r    <= 1'b1;
+      hold_ch_r <= hold_pick;
+    end else if (hold_end) begin
+      hold_r <= 1'b0;
     end
   end
 
@@ -620,6 +687,23 @@ module mvd_dma
 
   a_one_grant :
   assert property ($onehot0(ch_grant));
+
+  a_grant_fits :
+  assert property ((ch_grant & ~eligible) == '0 && sched_valid == (ch_grant != '0));
+
+  a_grant_when_any_fits :
+  assert property (eligible != '0 |-> sched_valid);
+
+  a_hold_one_channel :
+  assert property (hold_r |-> $onehot(hold_ch_r));
+
+  a_hold_axi_to_axi :
+  assert property (hold_r && (hold_ch_r & ch_req) != '0 |-> (hold_ch_r & axi_to_axi) != '0);
+
+  // No other channel takes a credit that the holder needs
+  a_hold_keeps_credits :
+  assert property (hold_r && (hold_ch_r & ch_grant) == '0 && credit_take != '0 |->
+                   credits_r - credit_take >= CREDIT_W'(HOLD_CREDITS));
 
   a_manager_known :
   assert property (!$isunknown({o_m_awvalid, o_m_wvalid, o_m_arvalid, o_m_bready, o_m_rready}));
