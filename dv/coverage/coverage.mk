@@ -6,7 +6,12 @@
 # Every Verilator run of a test writes its own coverage file, named after the
 # test. A test that runs its bench several times adds a suffix, as
 # <test>.<suffix>.dat.
-VL_COVERAGE   := --coverage-line --coverage-user dv/coverage/coverage.vlt
+#
+# Every Verilator build of the tests takes these options. Its C++ is compiled
+# without optimization, because the counted code of a unit bench took up to
+# ten minutes to compile at the default -Os and its run takes seconds.
+VL_BUILD_OPT  := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+VL_COVERAGE   := --coverage-line --coverage-user dv/coverage/coverage.vlt $(VL_BUILD_OPT)
 COVERAGE_DIR   = $(BUILD_DIR)/coverage
 COVERAGE_RUNS  = $(abspath $(BUILD_DIR))/coverage/runs
 COVERAGE_FILE  = +verilator+coverage+file+$(COVERAGE_RUNS)/$(1).dat
