@@ -227,21 +227,24 @@ prove-%:
 # -----------------------------------------------------------------------------
 
 # A mutant changes only the RTL, so every row runs the product build of the
-# reference model, built once here
+# reference model, built once here. A test that passed in the results of
+# the product after the last source change needs no baseline run.
 .PHONY: mutants mutants-ci mutant-build
 mutants mutants-ci: export MODEL_BUILD_DIR := $(abspath $(MODEL_BUILD_DIR))
 
 mutants: model-build
-	python3 mutants/run.py --all --jobs $(JOBS)
+	python3 mutants/run.py --all --jobs $(JOBS) --results $(RESULTS_DIR)
 
 mutants-ci: model-build
-	python3 mutants/run.py --ci mutants/ci_units.txt --jobs $(JOBS)
+	python3 mutants/run.py --ci mutants/ci_units.txt --jobs $(JOBS) --results $(RESULTS_DIR)
 
-# Build check of a mutated copy of the RTL folder, so that a
-# fault that breaks the build is never counted as caught
+# Build check of a mutated copy of the RTL folder, so that a fault that
+# breaks the build is never counted as caught. The copy must elaborate in
+# slang and in the simulator that runs the mutant tests. Both take about a
+# second, where a Verilator pass over the core took half a minute per row.
 mutant-build:
-	verilator --lint-only -Wno-fatal -F $(RTL_DIR)/mvd_top.f -y $(RTL_DIR)/macros \
-	  --top-module mvd_top
+	slang --libext .sv -F $(RTL_DIR)/mvd_top_sim.f --top mvd_top
+	$(call UNIT_ELAB_CMD,mvd_top,-F $(RTL_DIR)/mvd_top_sim.f)
 
 # -----------------------------------------------------------------------------
 # Synthesis

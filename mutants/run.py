@@ -10,12 +10,14 @@ build/mutants/<id>/, checked to build, and run against its test through
 `make sim TEST=... RTL_DIR=...`. A row is killed only when the test ran and
 failed. A build error, a wall-clock time-out or a missing result is never a
 kill. The test is first run once on the unchanged RTL, and rows whose test
-fails there are not judged.
+fails there are not judged. With --results, a test that passed in that
+folder after the last change of any source is taken as its own baseline.
 """
 
 import argparse
 import csv
 import io
+import os
 import re
 import shutil
 import concurrent.futures
@@ -77,6 +79,28 @@ def run_test(args, test, rtl_dir, work_dir):
     if not result_file.exists():
         return "error"
     return result_file.read_text().strip()
+
+
+def newest_source(root, skip):
+    """Latest change of any file under root, outside the folders named in skip."""
+    newest = 0.0
+    for folder, names, files in os.walk(root):
+        names[:] = [name for name in names if name not in skip]
+        for name in files:
+            newest = max(newest, os.stat(os.path.join(folder, name)).st_mtime)
+    return newest
+
+
+def earlier_pass(results, test, newest):
+    """True when the test passed in the results folder after every source change."""
+    if results is None:
+        return False
+    result_file = results / f"{test}.result"
+    try:
+        return (result_file.stat().st_mtime > newest
+                and result_file.read_text().strip() == "PASS")
+    except OSError:
+        return False
 
 
 def module_name(path):
@@ -147,6 +171,8 @@ def main():
     parser.add_argument("--timeout", default=600, type=int, help="seconds for one make call")
     parser.add_argument("--update", action="store_true", help="write statuses into the table")
     parser.add_argument("--jobs", default=1, type=int, help="rows run at once")
+    parser.add_argument("--results", type=Path,
+                        help="results folder of the test step, read for the baselines")
     args = parser.parse_args()
 
     if args.ci:
@@ -184,13 +210,21 @@ def main():
 
     # Baselines first, one per test, so that rows never race on them
     tests = sorted({row["test"] for row in pending if row["test"]})
+    newest = newest_source(args.root, {".git", "build", "__pycache__", args.work.parts[0]})
+    reused = [test for test in tests if earlier_pass(args.results, test, newest)]
+    for test in reused:
+        baselines[test] = "PASS"
+        print(f"baseline {test}: PASS in {args.results}", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        base_dirs = {test: (args.root / args.work / f"baseline-{test}").resolve() for test in tests}
+        base_dirs = {test: (args.root / args.work / f"baseline-{test}").resolve()
+                     for test in tests if test not in reused}
         for path in base_dirs.values():
             path.mkdir(parents=True, exist_ok=True)
-        futures = {test: pool.submit(run_test, args, test, args.rtl.resolve(), base_dirs[test])
-                   for test in tests}
-        baselines.update({test: future.result() for test, future in futures.items()})
+        futures = {test: pool.submit(run_test, args, test, args.rtl.resolve(), path)
+                   for test, path in base_dirs.items()}
+        for test, future in futures.items():
+            baselines[test] = future.result()
+            print(f"baseline {test}: {baselines[test]} on the unchanged RTL", flush=True)
 
         verdicts = {row["id"]: pool.submit(judge, args, row, baselines) for row in pending}
         for row in selected:
