@@ -169,8 +169,9 @@ test-%_l4:
 # ------------------------------------------------------------------------------
 
 # Each seed holds 200 trials, and the checker reads the simulator's commit log
-# and stimulus of every run. The tests run first, and a failed comparison of
-# a run does not stop its latency from being measured.
+# and stimulus of every run. A test runs first unless the test step has just
+# run it, and a failed comparison of a run does not stop its latency from
+# being measured.
 IRQ_LATENCY_SEEDS  := 1 2 3 4 5
 TRIG_LATENCY_SEEDS := 1 2 3 4 5
 LATENCY_WORK        = $(abspath $(BUILD_DIR))/tests
@@ -191,9 +192,24 @@ LATENCY_TESTS        = $(IRQ_LATENCY_TESTS) $(TRIG_LATENCY_TESTS) $(STARTL_TESTS
 # With LATENCY_RUN=no a trial target only checks the logs already written.
 LATENCY_RUN ?= yes
 
+# Sources whose change makes a run's logs stale
+LATENCY_SOURCES = $(RTL_DIR) dv tools Makefile
+
+# A run is taken as it stands when it has a result and a commit log and no
+# source is newer than its result. Any other run is made again.
+latency-run-%:
+	@result=$(RESULTS_DIR)/$*.result; \
+	if [ -f $$result ] && [ -f $(LATENCY_WORK)/$*/work/sim_main.commit ] && \
+	  [ -z "$$(find $(LATENCY_SOURCES) -name __pycache__ -prune -o -type f -newer $$result \
+	    -print -quit)" ]; then \
+	  echo "$* read from the run of $$(date -r $$result '+%F %T')"; \
+	else \
+	  $(MAKE) --no-print-directory test-$*; \
+	fi
+
 .PHONY: latency irq-latency trig-latency startl-latency
 latency:
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(LATENCY_TESTS))
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix latency-run-,$(LATENCY_TESTS))
 	@failed=0; \
 	for trial in startl irq trig; do \
 	  $(MAKE) --no-print-directory $$trial-latency LATENCY_RUN=no || failed=1; \
@@ -202,21 +218,21 @@ latency:
 
 startl-latency:
 ifeq ($(LATENCY_RUN),yes)
-	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-,$(STARTL_TESTS))
+	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix latency-run-,$(STARTL_TESTS))
 endif
 	python3 dv/check_latency.py startl --min-trials 10 \
 	  $(foreach test,$(STARTL_TESTS),--run $(LATENCY_WORK)/$(test)/work/$(test).load:$(LATENCY_WORK)/$(test)/work/sim_main.commit)
 
 irq-latency:
 ifeq ($(LATENCY_RUN),yes)
-	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-,$(IRQ_LATENCY_TESTS))
+	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix latency-run-,$(IRQ_LATENCY_TESTS))
 endif
 	python3 dv/check_latency.py irq --ivec 0x700 --min-trials 1000 \
 	  $(foreach seed,$(IRQ_LATENCY_SEEDS),--run $(LATENCY_WORK)/rand_irqlat_$(seed)/work/rand_irqlat_$(seed).stim:$(LATENCY_WORK)/rand_irqlat_$(seed)/work/sim_main.commit)
 
 trig-latency:
 ifeq ($(LATENCY_RUN),yes)
-	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-,$(TRIG_LATENCY_TESTS))
+	-@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix latency-run-,$(TRIG_LATENCY_TESTS))
 endif
 	python3 dv/check_latency.py trig --min-trials 1000 \
 	  $(foreach seed,$(TRIG_LATENCY_SEEDS),--run $(LATENCY_WORK)/rand_triglat_$(seed)/work/rand_triglat_$(seed).stim:$(LATENCY_WORK)/rand_triglat_$(seed)/work/sim_main.commit:$(LATENCY_WORK)/rand_triglat_$(seed)/work/rand_triglat_$(seed).s)
