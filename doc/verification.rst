@@ -353,6 +353,10 @@ interrupts and without a first packet that pops an empty queue, finds every
 kernel packet in the simulator's log exactly 2 cycles after the ``start_l``
 issues, for resident, partly resident and absent kernels alike.
 
+A program that has a result and a commit log newer than every source is not
+run again, so after ``make test`` the trials read the logs of that step's runs
+and run only the seeds that are not in the test lists.
+
 5 Testbench Memory on the AXI Manager Port
 ==========================================
 
