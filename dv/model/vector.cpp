@@ -630,9 +630,10 @@ void Model::exec_vl_mmrf(uint32_t word) {
   auto byte_address = [half, offset](int k) { return half | ((offset + uint32_t(k)) & 0x1FFFF); };
   check_vmem_span(byte_address, count);
 
+  // Port slot, parity and background regions
   std::vector<uint32_t> bytes;
   for (int k = 0; k < count; ++k) bytes.push_back(byte_address(k));
-  watch_access(true, op == 0x04, bytes);
+  vmem_access(op == 0x04, half | offset, bytes, bytes);
 
   if (op == 0x03) {
     uint8_t data[VLEN_MAX] = {};
