@@ -471,7 +471,9 @@ background START, before *E* and during the run, to a file named with
 simulation, which times the background channels from these cycles with the
 engine of section 7.4 and compares CNT_DMA_BEATS (section 2.11). The record is
 stimulus, like ``i_irq``: the model computes every beat and the end of every
-background transfer from it.
+background transfer from it. The testbench starts a channel again only after
+it has read the channel's end, so a recorded START of a channel that the
+model's engine still runs fails the test.
 
 7 DMA Results
 =============

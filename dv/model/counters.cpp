@@ -160,6 +160,13 @@ bool Model::counters_dma_beats(uint32_t &beats) {
       counters_.beats_unknown = "a program DMA channel beside the background DMA";
       return false;
     }
+    // The testbench starts a channel again only once it has read its end, so
+    // a START that finds the channel busy shows timing that the run did not have
+    if (!dma_.background_conflict.empty()) {
+      messages.push_back("CNT_DMA_BEATS beside the background DMA: " + dma_.background_conflict);
+      fatal_ = true;
+      return false;
+    }
     beats += counters_.previous[CNT_DMA_BEATS] + counters_.now[CNT_DMA_BEATS];
     if (held.run) beats += uint32_t(dma_.drain_beats);
     return true;

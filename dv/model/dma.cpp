@@ -729,7 +729,17 @@ void Model::dma_background_step() {
   DmaEngine &engine = dma_.engine;
   while (dma_.background_next < starts.size() && starts[dma_.background_next].first <= cycle_) {
     const auto &start = starts[dma_.background_next++];
-    if (start.first != cycle_ || engine.busy(start.second)) continue;
+    if (start.first != cycle_) continue;
+    if (engine.busy(start.second)) {
+      if (dma_.background_conflict.empty()) {
+        char text[96];
+        std::snprintf(text, sizeof text,
+                      "background START of channel %d in cycle %lld while the engine still runs it",
+                      start.second, (long long)start.first);
+        dma_.background_conflict = text;
+      }
+      continue;
+    }
     uint32_t reg[DMA_REGISTERS];
     background_registers(start.second, reg);
     engine.start(start.second, cycle_, reg, true);
@@ -749,7 +759,8 @@ void Model::dma_background_finish() {
     dma_.drain_beats += counters_.now[CNT_DMA_BEATS];
     counters_.now[CNT_DMA_BEATS] = 0;
   }
-  if (!dma_.engine.idle()) counters_.beats_unknown = "background channels still busy";
+  if (!dma_.engine.idle() && dma_.background_conflict.empty())
+    dma_.background_conflict = "background channels still busy after the halt";
   cycle_ = halt;
 }
 

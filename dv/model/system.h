@@ -164,6 +164,9 @@ struct Dma {
   std::vector<std::pair<int64_t, int>> background_starts;
   size_t background_next = 0;
   bool background_timed = false;
+
+  // First recorded START that found its channel still busy in the engine
+  std::string background_conflict;
 };
 
 struct System {
