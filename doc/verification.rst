@@ -1363,30 +1363,37 @@ TIMEOUT, ERROR and a missing status file fail the target, which prints the
 verdict of every proof and the log to read.
 
 The proofs of the following table run at 4 lanes where the unit has a lane
-count. The times are processor time, measured with ``make prove`` and
-``JOBS=3`` on a machine shared with other jobs, where the elapsed time was two
-to five times longer.
+count. The times are processor time, measured with ``make prove`` in a
+clean-clone run of ``.ci/run`` on 8 cores shared with other jobs.
 
-==================  ====================================  ==============  ========  ==========
-Proof               Property                              Method          Depth     Time (s)
-==================  ====================================  ==============  ========  ==========
-``couple_order``    every SU and kernel packet issues     BMC             11        182
-                    once and in order, any program
-``couple_resume``   the same through suspend and resume,  BMC             17        178
-                    fixed program
-``shuf_template``   a ``vshuf`` of a template gives the   BMC             9         322
-                    pattern last written to it
-``shuf_pattern``    decompression and crossbar give the   induction       all       59
-                    template's pattern
-``mmrf_readback``   MMRF words read back as written, by   PDR             all       note
-                    row and column
-``vmem_unaligned``  unaligned loads and stores match a    BMC             11        468
-                    byte array
-==================  ====================================  ==============  ========  ==========
+==========================  ====================================  ==============  ========  ==========
+Proof                       Property                              Method          Depth     Time (s)
+==========================  ====================================  ==============  ========  ==========
+``couple_order``            every SU and kernel packet issues     BMC             11        104
+                            once and in order, any program, and
+                            no request waits at the queue head
+                            on a kernel that waits for its copy
+``couple_resume``           the same through suspend and resume,  BMC             17        113
+                            fixed program
+``couple_copy``             the head invariant on the I-Buff      PDR             all       109
+                            with its request sources abstracted
+``couple_copy_wait``        a copy ends within the bound, for     BMC             33        197
+                            kernels of 1 or 2 packets (B = 22)
+``couple_progress``         a held ``start_l`` issues within the  BMC             34        168
+                            bound, a resumed kernel 2 cycles
+                            after it is resident
+``couple_copy_cover``       long waits for a copy are reached     cover           30        14
+``couple_progress_cover``   long waits of both kinds are reached  cover           30        10
+``shuf_template``           a ``vshuf`` of a template gives the   BMC             9         195
+                            pattern last written to it
+``shuf_pattern``            decompression and crossbar give the   induction       all       34
+                            template's pattern
+``mmrf_readback``           MMRF words read back as written, by   PDR             all       305
+                            row and column
+``vmem_unaligned``          unaligned loads and stores match a    BMC             11        299
+                            byte array
+==========================  ====================================  ==============  ========  ==========
 
-``mmrf_readback`` passed in 576 s of elapsed time in an earlier run on this
-branch on the same machine. In the run of the table it reached the 30-minute
-limit that the scripts then held, which is now one hour.
 
 A harness reads the design's own files, except that each replaces the RAM
 wrapper by a small formal model of its own (sections 9.2 and 9.3), because the
@@ -1535,6 +1542,14 @@ Checker                        Bound into                  Property
                                                            words last written, by row or column
 ``tb_vmem_check``              ``mvd_vmem``                load bytes equal a byte array of the
                                                            VMEM at any offset
+``a_head_waits_on_running``    ``mvd_couple``              a request waits at the queue head only
+                                                           on a running kernel that does not wait
+                                                           for its copy
+``a_copy_progress``            ``mvd_couple``              a held ``start_l`` or resumed kernel is
+                                                           copied within 778 free IMEM cycles of
+                                                           one unbroken stretch
+``a_resume_after_copy``        ``mvd_seq``                 a resumed kernel issues 2 cycles after
+                                                           it becomes resident
 =============================  ==========================  ========================================
 
 ``tb_template_check``, ``tb_mmrf_check`` and ``tb_vmem_check`` are in
