@@ -31,6 +31,17 @@ from an instruction buffer while the scalar unit runs on. The target is
                   AXI4 mgr 256 ◄── mvd_dma (8 channels, 3-D) ──► DMEM (read and write ports)
 ```
 
+## Release 1.0
+
+This revision is release 1.0. Every unit of the requirements is built, wired
+into `mvd_top` and tested there against the reference model, the receive
+chain runs symbol after symbol across both VMEM halves, every unit passes
+`make pnr` at both corners with its routed netlist proved equal to its RTL,
+and programs run on the synthesized netlist of the core. The known issues
+below are missed figures, checks not run and documented limits, and none of
+them is a known hang or data corruption. The results of this revision are
+given under Results and Layout.
+
 ## Features
 
 Every unit below is built, wired into `mvd_top` and tested there against the
@@ -58,25 +69,31 @@ reference model.
 - Shuffle unit: 64 templates of binary source indices, expanded into one-hot
   byte selects that drive a 64 x 64 byte crossbar at byte, halfword and word
   grain, written by `vtm.wr` and by the AXI subordinate (`doc/shuffle.rst`).
-- Vector memory: 256 KiB in two halves of 16 banks, unaligned 64-byte access at
-  any byte offset with wrap inside a half, access sizes and predicates, the VAGU
-  with linear, stride, circular and bit-reversed post-modify, byte parity with a
-  precise trap, and delayed-store buffers.
+- Vector memory: 256 KiB in two halves of 16 banks of 8 KiB, unaligned 64-byte
+  access at any byte offset with wrap inside a half, access sizes and
+  predicates, the VAGU with linear, stride, circular and bit-reversed
+  post-modify, byte parity with a precise trap, and delayed-store buffers. The
+  even and odd lines of the 16 banks of a half are held in two RAMs of
+  register-file macros with a bit write mask, because an access reaches only
+  lines L and L + 1 (`doc/vector_memory.rst`, section 1).
 - Coupling control: tight and loose mode with `start_l`, `wait` and `vrel`, a
   128-packet I-Buff filled by a prefetch engine in the IMEM cycles that fetch
   leaves free, a table of four resident kernels, a micro-control sequencer with
   its own two loops, a 16-word broadcast queue, the coupling traps, and
-  interrupt entry that suspends a kernel and `rti` that resumes it
-  (`doc/coupling.rst`).
+  interrupt entry that suspends a kernel and `rti` that resumes it. A trigger
+  prefetch that would wait on a kernel which itself waits for its copy is
+  dropped, and a held `start_l` or a resumed kernel is copied within a stated
+  number of free IMEM cycles (`doc/coupling.rst`, sections 3.3 to 3.5).
 - Trigger and interrupt unit: 32 edge-triggered lines with enables and fixed
   priority, `o_irq` to the SoC, and 8 trigger entries that start a kernel 4
   cycles after `i_sys_time` reaches their time or record a late event
   (`doc/tiu.rst`).
 - DMA: 8 channels with 3-D descriptors, a 256-bit AXI4 manager with INCR
   bursts of up to 16 beats, no 4 KiB crossing and at most 16 bursts in flight,
-  round-robin service, local ports to the VMEM and DMEM in the bank cycles the
-  core leaves idle, and done and error status with events to the interrupt
-  lines. The cycle of every step, of DONE, STATUS, the events and `o_irq` is
+  round-robin service in two source classes with a credit hold, so that a
+  channel from AXI to AXI gets its share beside one-sided channels, local
+  ports to the VMEM and DMEM in the bank cycles the core leaves idle, and done
+  and error status with events to the interrupt lines. The cycle of every step, of DONE, STATUS, the events and `o_irq` is
   architected from the manager-port handshakes and the free memory cycles
   (`doc/dma.rst`, section 7).
 - Debug: CTRL.HALT, RUN and STEP stop and resume both streams at one packet
@@ -84,16 +101,25 @@ reference model.
   two watchpoints on a DMEM or VMEM byte range, and DBG_CAUSE
   (`doc/interface.rst`, section 2.8).
 - 64-bit AXI4 subordinate for loading and reading IMEM, DMEM, VMEM and the
-  templates, with INCR, FIXED and WRAP bursts, narrow and unaligned beats, and
+  templates, with INCR, FIXED and WRAP bursts, narrow and unaligned beats,
+  which shares the free cycles of the DMEM and VMEM with the DMA and is
+  granted by the second free cycle of its half (`doc/interface.rst`, section
+  4.1), and
   an APB4 port for run, halt, step, trap status, parity injection, breakpoints
   and watchpoints, the DMA and TIU register windows and debug counters.
   `include/mvd_regs.h` gives every APB register and CSR number.
+- Every output port is known from the first clock edge in reset, but for two
+  payloads that carry memory bytes never written (`doc/interface.rst`,
+  section 1).
 - Receive-chain kernels in the core's assembly, as test programs: `kb_fft`
-  (the 4096-point radix-4 FFT with block floating point, 90 packets run by the
+  (the 4096-point radix-4 FFT with block floating point, 92 packets run by the
   sequencer), `kb_chest` (least-squares channel estimation at the pilots,
   started by a trigger), `kb_eq` (maximum-ratio combining of four antennas
   with linear interpolation of the channel) and a scalar QPSK and 16-QAM hard
-  demap (`doc/verification.rst`, sections 8 and 11).
+  demap. Each kernel takes its data and scratch in either VMEM half, and
+  `rx_steady` runs symbol after symbol in alternating halves with the DMA
+  moving the next symbol in and the results out (`doc/verification.rst`,
+  sections 8 and 11).
 
 ## Running
 
@@ -111,43 +137,53 @@ The CI entry is `bash .ci/run`, which runs the test command
 | `make prove` | every SymbiYosys proof in `formal/` |
 | `make mutants`, `make mutants-ci` | the mutant table, all rows or those of `mutants/ci_units.txt` |
 | `make fft-seeds` | the FFT benchmark on seeds 1 to 30 in the simulator |
-| `make rx-chain` | the chained demap beside the FFT, and each of the two alone |
+| `make rx-chain` | the chained demap beside the FFT, and each of the two alone, with the FFT data in each half |
+| `make rx-steady` | four symbols through the receive chain in alternating halves, with the cycles per symbol |
 | `make synth`, `make synth-unit UNIT=m` | synthesis and timing of the core or of one unit |
 | `make pnr`, `make pnr-unit UNIT=m` | layout of the units of `syn/pnr/units.mk` with the equivalence check, outside CI |
-| `make netlist-sim` | the synthesized core from unknown values through reset, and a program on the netlist (which does not run yet) |
+| `make pnr-table` | the layout table of every unit, failing on a missing report |
+| `make netlist-sim` | the synthesized core from unknown values through reset (`make netlist-reset-x`), and programs on the netlist (`make netlist-test`) |
 
 Which tool runs each step, with its version, is given in `tools/README.rst`.
 
 ## Results
 
-The figures below were measured on this revision. Each names the make target
-that measured it.
+The figures below were measured on this revision unless a row says
+otherwise. Each names the make target that measured it.
 
 | Measure | Result | Target |
 | --- | --- | --- |
-| Unit and top-level tests, simulator and Verilator | 483 passed, 0 failed | `make test` |
-| Top-level programs compared with the model cycle by cycle (commit log, memory image and every debug counter), beside background DMA at full rate unless the program drives the DMA itself | 290 programs, of which 50 are random on fixed seeds and 23 poll or wait for their own DMA with the model timing every transfer; 9 more break a rule on purpose and run on the model alone | `make test` |
+| Unit and top-level tests, simulator and Verilator | 525 passed, 0 failed | `make test` |
+| Top-level programs compared with the model cycle by cycle (commit log, memory image and every debug counter), beside background DMA at full rate unless the program drives the DMA itself | 325 programs, of which 68 are random on fixed seeds and 29 poll or wait for their own DMA with the model timing every transfer; 9 more break a rule on purpose and run on the model alone | `make test` |
 | Random programs of every area at 4 lanes | 29 programs compared cycle by cycle | `make test` |
-| Line and branch coverage of the RTL over every Verilator run, and the test plan's cover points | 97.9% of lines and 99.8% of branches (targets 90% and 90%), 429 of 429 cover bins | `make coverage` |
+| Line and branch coverage of the RTL over every Verilator run, and the test plan's cover points | 98.0% of lines and 99.8% of branches (targets 90% and 90%), 429 of 429 cover bins | `make coverage` |
 | `start_l` to first kernel packet, kernels resident, partly resident and absent | 2 cycles in all 18 `start_l` of 8 programs | `make latency` |
 | Interrupt line rise to first handler packet, 1,000 randomized trials in tight mode, with a kernel running and during `wait`, `start_l` and empty-pop holds | 6 cycles in every trial | `make latency` |
 | `i_sys_time` reaching an armed time to first kernel packet, 1,000 randomized trials with the time stepping by 1, by 2 to 5, and in mixed steps and holds | 4 cycles in every trial | `make latency` |
-| 4096-point radix-4 FFT with block floating point as the 90-packet kernel `kb_fft`, VMEM to VMEM, QPSK input at -12 dBFS, cycles from the `start_l` to the commit of the last store | 2,237 cycles and 66.13 dB SQNR against NumPy (targets 2,500 cycles and 60 dB) | `make sim TEST=fft4096` |
-| The same over seeds 1 to 30, every seed on the simulator | 2,237 cycles for every seed, worst 60.95 dB, mean 63.29 dB | `make fft-seeds` |
-| Scalar demap of the previous symbol beside `kb_fft` of the current one, and each run alone | FFT alone 2,240 cycles, demap alone 2,005, the pair 2,240: the pair takes 1.000 times the longer kernel (target at most 1.05) | `make rx-chain` |
-| One OFDM symbol of four antennas: four FFTs, `kb_chest` on its trigger, `kb_eq`, the demap of the previous symbol, the next symbol and the results moved by the DMA | 14,219 cycles per symbol (budget about 15,000), the four FFTs in 8,970; FFT 59.7 to 62.7 dB per antenna, combining 56.7 dB, every demapped bit right | `make sim TEST=rx_symbol` |
-| DMA full rate, AXI to VMEM and VMEM to AXI at once with free banks | a beat each way in each of 497 consecutive cycles | `make sim TEST=dma_full_rate_vmem` |
-| DMA full rate, AXI to DMEM and DMEM to AXI at once in different halves | a beat each way in each of 617 consecutive cycles | `make sim TEST=dma_full_rate_dmem` |
+| 4096-point radix-4 FFT with block floating point as the 92-packet kernel `kb_fft`, VMEM to VMEM, QPSK input at -12 dBFS, cycles from the `start_l` to the commit of the last store | 2,239 cycles and 66.13 dB SQNR against NumPy with the data in half 0 and scratch in half 1, and the same with the halves swapped (targets 2,500 cycles and 60 dB) | `make sim TEST=fft4096`, `make sim TEST=fft4096_h1` |
+| The same over seeds 1 to 30, data in half 0, every seed on the simulator | 2,239 cycles for every seed, worst 60.95 dB, mean 63.29 dB | `make fft-seeds` |
+| Scalar demap of the previous symbol beside `kb_fft` of the current one, and each run alone, with the FFT data in each half | FFT alone 2,242 cycles, demap alone 2,005, the pair 2,242: the pair takes 1.000 times the longer kernel (target at most 1.05), in both placements | `make rx-chain` |
+| One OFDM symbol of four antennas: four FFTs, `kb_chest` on its trigger, `kb_eq`, the demap of the previous symbol, the next symbol and the results moved by the DMA | 14,230 cycles per symbol (budget about 15,000), the four FFTs in 8,978; FFT 59.7 to 62.7 dB per antenna, combining 56.7 dB, every demapped bit right | `make sim TEST=rx_symbol` |
+| Four symbols of four antennas in alternating VMEM halves: the next symbol in and the results out by the program's own DMA channels timed by the model, the demap of the previous symbol beside the kernels from the words the DMA moved into the DMEM, `kb_chest` on its trigger in every symbol, antenna gains that make the FFT exponents differ | 14,113 cycles per symbol in steady state, symbols 1 and 2 (budget about 15,000 for four FFTs with room for channel estimation): four FFTs 8,978, `kb_chest` 1,188, `kb_eq` 3,620; FFT 58.0 to 63.8 dB over the 16 antenna symbols, *z* / *g* 45.6 to 51.8 dB against NumPy (at least 40 dB), all 7,680 demapped resource elements equal to NumPy with no bit error, the demap beside the FFT within 1.000 of the FFT alone in both halves, `kb_chest` 4 cycles after its armed time in every symbol | `make rx-steady` |
+| DMA full rate, AXI to VMEM and VMEM to AXI at once with free banks | a beat each way in each of 496 consecutive cycles | `make sim TEST=dma_full_rate_vmem` |
+| DMA full rate, AXI to DMEM and DMEM to AXI at once in different halves | a beat each way in each of 616 consecutive cycles | `make sim TEST=dma_full_rate_dmem` |
 | AXI bursts in flight with a 40-cycle AXI latency | 16, never more | `make sim TEST=dma_inflight_limit` |
-| Every SU packet and kernel packet issues once and in order across `start_l`, `wait`, `vrel`, `ibpf`, `bpush`, `bpop`, loops, interrupts, `rti` and trigger starts, for every program of a 16-packet IMEM, 4 lanes | proved to depth 11, and to depth 17 through kernel suspend and resume for a fixed program | `make prove` |
+| A 16-burst AXI-to-AXI copy beside four one-sided channels at full rate: bursts of other channels between two of its own (limit 14), and with ARREADY high one cycle in ten beside a local and an AXI-to-VMEM channel (limit 2, the DMA datasheet's class share) | 0 to 1, and at most 1 | `make sim TEST=dma_axi_share`, `make sim TEST=dma_class_share` |
+| AXI subordinate reads and writes of the DMEM and VMEM while the DMA uses both halves at full rate, core halted | longest wait 9 cycles for a read and 4 for a write, 2 more than with the DMA idle (limit +2) | `make sim TEST=bus_sub_wait` |
+| Every output port known in every cycle from the first clock edge in reset, but for the two payloads that the Interface, section 1, exempts | every program and bus test in the simulator | `make test` |
+| Every SU packet and kernel packet issues once and in order across `start_l`, `wait`, `vrel`, `ibpf`, `bpush`, `bpop`, loops, interrupts, `rti` and trigger starts, and no request waits at the prefetch queue head on a kernel that waits for its copy, for every program of a 16-packet IMEM, 4 lanes | proved to depth 11, and to depth 17 through kernel suspend and resume for a fixed program | `make prove` |
+| The head invariant on the I-Buff with its request sources abstracted | proved for all depths (property-directed reachability) | `make prove` |
+| A held `start_l` or a resumed kernel copied within the bound of the Coupling Control, section 3.5, and a resumed kernel issuing 2 cycles after it is resident, kernels of 1 or 2 packets | proved to depth 33 and 34 (bound 22 free cycles at that size) | `make prove` |
 | A shuffle by template *t* gives the pattern last written to *t* by `vtm.wr` or the AXI subordinate, 4 lanes | proved to depth 9 | `make prove` |
 | Decompressed template equals its expanded pattern, every grain, 4 lanes | proved for all depths (induction) | `make prove` |
 | MMRF words read back by row and column after row and column writes, every order, 4 lanes | proved for all depths (property-directed reachability) | `make prove` |
 | Unaligned VMEM loads and stores against a byte-array model, 4 lanes | proved to depth 11 | `make prove` |
-| Mutants (54 one-line faults, 27 in control logic) | 54 killed, none waived | `make mutants-ci` |
-| Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +57 ps, 953,726 cells, 244 macros, 607,191 um2 | `make synth` |
+| Mutants (54 one-line faults) | 54 killed, none waived | `make mutants-ci` |
+| Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +52 ps, 945,553 cells, 404 macros, 256,820 um2 (was 607,191 um2 with 244 macros before the VMEM took register-file macros) | `make synth` |
+| VMEM (16 lanes, 2,048 lines per half) | 288 `fakeregfile_128x64` macros and 92,118 um2, was 128 `fakeram7_2048x39` and 440,760 um2; slack +42 ps | `make synth-unit UNIT=mvd_vmem` |
 | Lint (Verilator `-Wall`, slang, format) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
-| `bash .ci/run` on a clean clone, 8 cores | 489 passed, 0 failed in 32 minutes, of which the test step took 24 | `.ci/run` |
+| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`, 2 jobs) | 531 passed, 0 failed (525 tests and 6 steps) in 58 minutes (limit 90), of which the test step took 54; 113 processor minutes | `.ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | 19.5 minutes, of which the test step took 17.6, on the revision before the last model fix, with other jobs on the machine (530 passed, 1 failed: `rx_eq`, which that fix mended) | `.ci/run` |
 
 Each proof's property also runs as an assertion in every top-level simulation.
 
@@ -157,74 +193,124 @@ document, section Latency trials).
 
 ## Layout
 
-`make pnr` lays out the units of `syn/pnr/units.mk` one after another at
-425 MHz, at the slow (WC) and fast (BC) corners, and proves each routed netlist
+`make pnr` lays out every unit of `mvd_top` (`syn/pnr/units.mk`) one after
+another at 425 MHz, at the slow (WC) and fast (BC) corners, with separate
+minimum and maximum delays on every port, and proves each routed netlist
 equal to its RTL. The lane array runs at 1 lane, the vector memory at 4 lanes
 and 512 lines, the shuffle unit and the MMRF at 4 lanes (`syn/README.rst`,
-section 6). The runs that reached the end are listed below
-(slack in ps, printed by `syn/pnr/layout_table.py`).
+section 6). All sixteen units were laid out to the end on the RTL of this
+revision, with every net routed, no router DRC violation and no negative
+setup or hold slack at either corner, and the table below was printed by
+`make pnr-table` (areas in square micrometres with the macros, slack in ps).
 
-| Run | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mvd_csr | 2,087 | 0 | 207.4 | 17.9 | 587.0 | 11.2 | 0 | 0 | proved |
-| mvd_fetch | 36,273 | 8 | -52.5 | 39.9 | 513.0 | 17.5 | 0 | 0 | proved |
-| mvd_lane_array, 1 lane | 47,220 | 0 | 138.4 | 59.9 | 556.2 | 26.9 | 0 | 0 | proved |
-| mvd_dispatch | 4,005 | 0 | 145.9 | 26.6 | 553.2 | 14.7 | 0 | 0 | proved |
-| mvd_ctrl | 1,912 | 0 | 312.6 | 18.5 | 639.9 | 12.5 | 0 | 0 | proved |
-| mvd_dbg | 1,652 | 0 | 487.7 | 25.5 | 729.7 | 17.3 | 0 | 0 | proved |
-| mvd_counters | 2,784 | 0 | 482.4 | 56.1 | 720.7 | 26.9 | 0 | 0 | proved |
-| mvd_tiu | 11,057 | 0 | 351.6 | 69.9 | 658.6 | 25.8 | 0 | 0 | proved |
+| Run | Cells | Macros | Cell area | Die area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| mvd_csr | 1,951 | 0 | 218.6 | 623.5 | 127.3 | 14.0 | 524.6 | 26.5 | 0 | 0 | proved |
+| mvd_fetch | 27,820 | 8 | 25,242.1 | 63,115.5 | 96.3 | 27.0 | 487.6 | 16.5 | 0 | 0 | proved |
+| mvd_vmem, 4 lanes, 512 lines | 45,810 | 24 | 11,894.1 | 28,628.6 | 71.9 | 35.3 | 455.3 | 21.2 | 0 | 0 | proved |
+| mvd_scalar | 79,124 | 64 | 27,001.9 | 63,965.5 | 47.6 | 40.9 | 420.3 | 24.1 | 0 | 0 | proved |
+| mvd_lane_array, 1 lane | 46,260 | 0 | 5,231.9 | 13,499.4 | 111.5 | 47.1 | 570.2 | 16.4 | 0 | 0 | proved |
+| mvd_dispatch | 3,866 | 0 | 419.7 | 1,040.4 | 97.4 | 18.0 | 506.9 | 25.2 | 0 | 0 | proved |
+| mvd_ctrl | 1,790 | 0 | 190.4 | 557.6 | 251.1 | 15.7 | 596.7 | 33.1 | 0 | 0 | proved |
+| mvd_dbg | 1,605 | 0 | 175.8 | 564.6 | 449.9 | 30.4 | 690.2 | 38.6 | 0 | 0 | proved |
+| mvd_counters | 2,616 | 0 | 306.0 | 932.1 | 450.4 | 39.0 | 674.8 | 40.3 | 0 | 0 | proved |
+| mvd_tiu | 10,316 | 0 | 1,323.9 | 3,409.7 | 259.6 | 27.5 | 577.1 | 15.9 | 0 | 0 | proved |
+| mvd_axi_sub | 12,815 | 0 | 1,476.3 | 3,469.6 | 643.6 | 18.5 | 781.7 | 24.4 | 0 | 0 | proved |
+| mvd_couple | 18,634 | 4 | 3,324.8 | 8,214.5 | 58.4 | 13.7 | 461.6 | 12.8 | 0 | 0 | proved |
+| mvd_vissue | 1,449 | 0 | 159.5 | 388.2 | 1,329.5 | 11.2 | 1,476.0 | 30.0 | 0 | 0 | proved |
+| mvd_dma | 62,986 | 16 | 11,873.0 | 28,216.6 | 85.9 | 30.1 | 475.1 | 13.6 | 0 | 0 | proved |
+| mvd_shuf, 4 lanes | 25,832 | 24 | 8,349.5 | 20,209.5 | 433.9 | 35.6 | 649.8 | 17.8 | 0 | 0 | proved |
+| mvd_mmrf, 4 lanes | 10,711 | 0 | 1,333.4 | 3,374.7 | 598.0 | 31.8 | 751.1 | 18.3 | 0 | 0 | proved |
 
-The runs of the fetch unit and the lane array were made before their timing
-changes of this revision, and those of the counters and the TIU before the
-change of their CSR read in the commit cycle of a write.
+The port budgets are timed against a virtual clock that follows the unit's
+own clock tree, so that ports and registers see one balanced tree as inside
+the core, and the register-file macros are read with their M4 obstruction
+over the whole macro (`syn/README.rst`, sections 6.2 and 6.3). Each run was
+made with `make pnr-unit` on 3 cores. Nine units without register-file
+macros were laid out before that obstruction was added, which does not
+change them.
+
+The synthesized core passes the netlist checks of `make netlist-sim`
+(`syn/README.rst`, section 7): started from unknown values it leaves reset
+with all 34 output ports known in each of 500 cycles (`make netlist-reset-x`),
+and four programs (`couple_bcq_kernel` and `couple_startl_resident`, which
+start kernels of two to six packets, and `dma_poll_dmem` and `dma_pairs_axi`)
+match the model's commit log on the 16-lane netlist (`make netlist-test`).
 
 ## Known Issues
 
-Each line below is a missed target, a step not finished, a check not run, or a
-weakness that a test, a probe or reasoning found.
+Each line below is a missed target, a check not run, a documented limit, or a
+weakness that a test, a probe, a review or reasoning found. None of them is a
+known hang or data corruption.
 
-- `bash .ci/run` took 32 minutes on 8 cores, above the aim of 30, and its
-  test step 24 minutes, above the aim of about 10. The longest single job is
-  the Verilator build of the system testbench with line, branch and cover
-  point counting (about 11 minutes beside the other jobs, at -O0). The run on
-  a machine with 2 cores was not measured and will take well over an hour.
-- `make pnr` is not finished, so release 1.0 is not stated. Eight of the
-  fifteen units of `syn/pnr/units.mk` were laid out to the end at both
-  corners with the routed netlist proved equal to the RTL. `mvd_fetch` missed
-  setup at the slow corner in both of its runs (best figure -6.9 ps, on paths
-  from the CSR write port, which were shortened in the RTL afterwards and have
-  not been laid out again). `mvd_vmem` at 4 lanes and 512 lines missed setup
-  by 204 ps on the parity trap output and hold on 2,711 input-fed registers
-  after global routing (one run). `mvd_scalar` was stopped before routing.
-  `mvd_axi_sub`, `mvd_couple`, `mvd_vissue`, `mvd_shuf`, `mvd_mmrf` and
-  `mvd_dma` were not laid out (`syn/README.rst`, section 6.4).
-- No program runs on the synthesized netlist yet. The trace nets that the
-  testbench reads now survive synthesis, but the netlist top that
-  `syn/sim/netlist_top.py` builds still looks them up under the unit output
-  names and stops (`make netlist-build`). The reset check from unknown values
-  passes (`make netlist-reset-x`).
-- The `make synth` figure of the core was taken before the last change of
-  `mvd_ibuf`, whose own unit run meets with 41 ps.
-- A trigger prefetch that overlaps a kernel which must be copied again after
-  `rti` can hang the core without a trap: the trigger prefetch waits at the
-  queue head for that kernel to end, while the kernel waits for its copy
-  (design review record, section 6, finding 1, open). A second open point of
-  that review is which entry leaves a full resident table when an accepted
-  request removes an overlapping entry in the cycle a descriptor enters.
-- The FFT's SQNR margin is 0.95 dB at the worst of 30 seeds, because the block
-  floating point scale steps by powers of two. `kb_fft` needs its data in VMEM
-  half 0 and its scratch in half 1, so the next symbol, which the DMA brings
-  into half 1, cannot be transformed in place there. The chain and symbol
-  programs, which run beside the background DMA, demap a window that their load
-  image places in the DMEM, and only `rx_dma_demap` takes its demap input
-  from the DMA. The combining is not exercised with unequal FFT exponents.
-- DMA: program channels that run beside the background DMA are not timed by the
-  model, so 16 programs compare no CNT_DMA_BEATS. A two-sided AXI-to-AXI burst
-  needs two credits at once, so beside the one-sided background bursts such a
-  channel moves slowly (16 bursts took about 31,000 cycles in a probe). The
-  32-bit wrap of the counters is covered by the counter unit testbench only,
-  because the counters are read-only and a wrap takes 2^32 events.
+- `bash .ci/run` took 58 minutes on 2 cores, within the 90-minute limit, and 19.5 minutes on 8 cores, within the aim of 30. Its test step took 54 and 17.6 minutes, above the aim of about 10 for lint, elaboration and test. The 8-core run was made on the revision before the last model fix and shared the machine with other jobs. Most of the test step on 2 cores is the Verilator build of the system testbench (about 20 minutes) and the 85 Verilator program runs.
+- Coupling control: the bound of 778 free IMEM cycles for the copy of a held
+  `start_l` or a resumed kernel holds for one unbroken stretch of its wait. A
+  blocked cycle, an accepted `ibpf` or trigger prefetch, or a trigger start
+  ends the stretch, so a stream of such events, triggers armed over the APB
+  included, can delay the kernel without bound (Coupling Control, sections
+  3.5 and 10). A free cycle is one in which fetch does not read the kernel's
+  IMEM block, so an SU that keeps reading that block in loose mode delays the
+  copy for as long. A trigger prefetch of exactly the held `start_l`'s kernel
+  is dropped, and the `start_l` requests its kernel again a few cycles later.
+- Proofs: the head invariant of the prefetch queue is proved over every
+  program of a 16-packet IMEM to depth 11 and without bound on the I-Buff
+  with its request sources abstracted. The progress bound is proved for
+  kernels of one or two packets in the first 8 I-Buff entries (depths 33 and
+  34, with B = 22), and its harness leaves out traps, nested interrupts and
+  debug halts. The full bound of 778 is checked by an assertion in every
+  simulation only. The issue-order proof takes no trapping packet and cannot
+  tell I-Buff entries copied from addresses with the same low bits. Resume
+  after `rti` is proved to depth 17 for one fixed program. The template proof
+  (depth 9) takes reset only at the start. The unaligned-access proof is
+  bounded at depth 11 at 4 lanes with 4 lines per half, reads a flop copy of
+  the bank RAM, and leaves post-modify, the external ports and parity
+  injection out. Registers without reset start at zero in the proofs.
+- DMA: the model does not time the AXI subordinate, so its share of the free
+  cycles (one held cycle per waiting request) is checked at the ports only,
+  by `bus_sub_wait` and `bus_sub_busy`, with the core halted or keeping one
+  half busy, not with the core running freely. The DMEM phase of
+  `bus_sub_busy` gives the same count with the sharing rule of this revision
+  and with the one before it. The class share is checked at the ports against
+  a limit of 2 bursts (`dma_class_share`), and the bound of 16 consecutive
+  fitting cycles in the unit bench only. Program channels that run beside the
+  background DMA are not timed by the model, so 16 programs compare no
+  CNT_DMA_BEATS. The testbench's background fills before RUN go through the
+  subordinate while background channels run, which the model does not time.
+  The 32-bit wrap of the counters is covered by the counter unit testbench
+  only, because the counters are read-only and a wrap takes 2^32 events.
+- The IMEM prefetch still goes ahead of the AXI subordinate on an IMEM block
+  without a limit, and the core keeps its priority on every memory port, so a
+  program that uses a port in every cycle stalls the subordinate for as long
+  as it runs (Interface, section 4.1). An IMEM packet written over AXI while
+  it is being fetched may be fetched with its old contents, and partial-packet
+  IMEM writes take a read-merge-write.
+- Receive chain: the FFT's SQNR margin is 0.95 dB at the worst of 30 seeds,
+  because the block floating point scale steps by powers of two, and the 30
+  seeds run with the data in half 0 (half 1 on seed 1). Each symbol of
+  `rx_steady` demaps a window of 2,048 subcarriers (1,920 resource elements),
+  not all 3,840 data subcarriers, because the whole symbol's demap does not fit
+  beside the kernels in the budget. The three kernels (256 packets) do not fit
+  in the I-Buff together, so each symbol copies them again (about 300 idle
+  SIMD cycles). The trigger times of `rx_steady` are placed from model runs,
+  and its generator fails if a `kb_chest` misses its time. Both VMEM halves
+  are nearly full in that program. The steady-state figure covers symbols 1
+  and 2. `rx_symbol` and the chain programs still demap a window that their
+  load image places in the DMEM. A predicated-off FFT store addresses up to
+  192 bytes past its buffer, which the model reports as a program error inside
+  a running DMA transfer, so buffers are placed apart from DMA targets.
+- The 16 banks of 8 KiB of each VMEM half are stored by line parity in two
+  RAMs of 72 register-file macros each, not as 16 separate RAMs, because an
+  access reaches only lines L and L + 1. Every bit of the VMEM write data
+  drives 16 macro pins, so with ideal clocks and wire loads by fan-out the core
+  misses by 2,815 ps before buffering (`make synth`, whose estimate with
+  buffers meets).
+- Layout: the port clock carries one early and one late latency for both
+  corners, so hold at the inputs is pessimistic at the slow corner. The layout
+  reads copies of the register-file macro abstracts with the M4 obstruction
+  over the whole macro. The GDS merge is not run. Four units of more than
+  40,000 cells are laid out whole. The netlist programs run without delays
+  on seed 1.
 - At 4 lanes the background DMA is off, the DMA's VMEM endpoint is not compared,
   and the model reports a vector access above 32 KiB of a half instead of
   aliasing it. That the AXI subordinate reaches only bytes 0 to 15 of each
@@ -238,21 +324,9 @@ weakness that a test, a probe or reasoning found.
   `mvd_tiu`, so these lines are reported as unhit (`mvd_decode`, `mvd_loop_ctl`,
   `mvd_axi_sub`, `mvd_tiu`). A `csrr` of CYCLE_HI and an APB write of CTRL with
   byte strobe 0 clear are not run.
-- Proofs: the issue-order proof is bounded at depth 11 for programs of a
-  16-packet IMEM that repeats every 16 packets, so it cannot tell an I-Buff
-  entry copied from an address with the same low bits, and it takes no trapping
-  packet. Resume after `rti` is proved to depth 17 for one fixed program. The
-  template proof (depth 9) takes reset only at the start. The unaligned-access
-  proof is bounded at depth 11 at 4 lanes with 4 lines per half and leaves
-  post-modify, the external ports and parity injection out. Registers without
-  reset start at zero in the proofs.
 - The model checks the loop rule only against the next two addresses in
   issue order, so a loop packet at the END of the active loop that it rewrites,
   with a two-packet body, is not reported.
-- `mvd_dma` meets with 2 ps by the synthesis estimate, on CSR read paths. The
-  VMEM uses 9 of the 39 bits of each of its 128 `fakeram7_2048x39` macros. The
-  last flags `o_s_rlast` and `o_m_wlast` are unknown after reset while their
-  valid is low.
 - Debug: a watchpoint match whose own packet takes a precise trap still blocks
   issue in *t* + 3, as the specification states. An APB write of START_PC with
   every byte strobe clear still ends a breakpoint's pass-over of the SU.
@@ -267,13 +341,13 @@ weakness that a test, a probe or reasoning found.
   rewrites an active loop whose END is in the next two packets, or an LP CSR
   write fewer than 6 cycles before the END is fetched, takes effect late. The
   model reports both as program errors.
-- An IMEM packet written over AXI while it is being fetched may be fetched with
-  its old contents. Partial-packet IMEM writes take a read-merge-write, so their
-  throughput is below one beat per cycle. The AXI subordinate waits without
-  bound while the core uses a memory port in every cycle or the DMA uses both
-  DMEM halves at full rate.
 - The Verilator testbench builds use `-Wno-fatal`, so testbench style warnings
-  do not fail them.
+  do not fail them. The known-output assertion runs in the four-state
+  simulator only.
+- Mutants: the mutant build check elaborates a mutated copy in slang and the
+  simulator, not in Verilator, and the mutant baselines and latency trials
+  reuse the test step's runs by file times, so a test step run with another
+  SEED would still be reused.
 
 ## Folders
 
