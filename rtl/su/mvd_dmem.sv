@@ -11,7 +11,8 @@
 // The DMA reads and writes through ports of its own, so a DMA read and a DMA
 // write in different halves are served in one cycle. Where they meet on one
 // half they take turns. An AXI request that lost a free cycle to the DMA holds
-// back the DMA ports it would meet until its grant.
+// back the DMA ports it would meet in the next free cycle of its half, in
+// which it is granted.
 module mvd_dmem
   import mvd_pkg::*;
 #(

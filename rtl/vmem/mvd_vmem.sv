@@ -357,8 +357,8 @@ module mvd_vmem
   assign dma_half = i_vmem_dma_req.line[REQ_LINE_W-1];
   assign axi_half = i_vmem_axi_req.line[REQ_LINE_W-1];
 
-  // An AXI request that lost a free cycle to the DMA holds the port until its
-  // grant, so the DMA waits meanwhile
+  // An AXI request that lost a free cycle to the DMA takes the next free cycle
+  // of its half, and only in that cycle is the DMA held back
   mvd_mem_share u_share (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
