@@ -393,8 +393,8 @@ in *t* applies from *t* + 1. Every issue is counted, also that of a packet that 
 later trap cancels, and CNT_LATE_TRIG adds every late event of the cycle.
 
 A hold of ``wait``, ``start_l``, a full push or an empty pop is counted only in a
-cycle in which trap control does not block issue and no decode trap is
-reported, so the cycle that raises COUPLING is not a hold. CNT_HOLD_REFILL
+cycle in which trap control does not block issue and neither stream reports a
+decode trap, so the cycle that raises COUPLING is a hold of neither stream. CNT_HOLD_REFILL
 counts the cycles from the one after ``rti`` in which the resumed kernel is not
 yet resident, so a resident kernel counts none. After a RUN or STEP written in
 cycle *E*, ``o_halted`` is high up to *E* + 1 and low from *E* + 2.

@@ -323,11 +323,15 @@ handler, and START_PC takes the PC of the faulting packet. Otherwise the trap ha
 handler, while a suspended kernel stays suspended. ESTATUS.MODE holds the mode in
 which the faulting packet issued.
 
-A decode trap cancels nothing but its own packet, so a packet that the other
-stream issued in the same cycle completes. A precise trap cancels the packets of
-both streams issued in cycle *t* and later. For a kernel packet EPC is the SU's
-next unissued PC, taken at the boundary for a decode trap and in cycle *t* for a
-precise trap, so that the cancelled SU packet of cycle *t* is the one named.
+A decode trap cancels nothing but its own packet, so a packet that the other stream
+issued in the same cycle completes. When that packet is the SU's beside a kernel
+decode trap, it commits in *t* + 4, after the trap entry, and is ordered before the
+entry as a packet in flight at an interrupt entry is (section 6.2). Its write of
+STATUS.IE goes to ESTATUS, its write of EPC, ESTATUS or ESEQ is dropped, and its
+write of TVEC selects the handler. A precise trap cancels the packets of both
+streams issued in cycle *t* and later. For a kernel packet EPC is the SU's next
+unissued PC, taken at the boundary for a decode trap and in cycle *t* for a precise
+trap, so that the cancelled SU packet of cycle *t* is the one named.
 
 6.2 Interrupts
 --------------
@@ -335,34 +339,41 @@ precise trap, so that the cancelled SU packet of cycle *t* is the one named.
 A line of ``i_irq`` that is low in cycle *T* - 1 and high in cycle *T* sets its
 pending bit at the end of cycle *T*. Lines 29, 30 and 31 are also set by the
 internal DMA done, DMA error and late-trigger events. An enabled pending line is
-taken when IE is set, with line 0 the highest priority. From cycle *T* + 1 neither
-stream issues a packet of the interrupted context. The first unissued packet of
-each stream becomes its resume point, and nothing that has issued is cancelled.
-EPC, ESTATUS and ESEQ are written, CAUSE takes bit 31 and the line number
-(TVAL is unchanged), IE is cleared, and the handler's first packet,
-at IVEC + 4 x line, issues in cycle *T* + 6. The figure holds in every state,
+taken when IE is set, with line 0 the highest priority. For this decision a
+``csrw`` of STATUS sets or clears IE from the cycle after its issue, ahead of its
+commit point, while ``rti`` restores IE at its commit point. From cycle *T* + 1
+neither stream issues a packet of the interrupted context. The first unissued
+packet of each stream becomes its resume point, and nothing that has issued is
+cancelled. EPC, ESTATUS and ESEQ are written, CAUSE takes bit 31 and the line
+number (TVAL is unchanged), IE is cleared, and the handler's first packet, at
+IVEC + 4 x line, issues in cycle *T* + 6. The figure holds in every state,
 including holds, loops, ``wait`` and the cycle in which ``start_l`` issues. A trap
 taken at the end of *T* + 3 or earlier takes precedence, and the line stays
 pending.
 
-The handler runs in tight mode. While a kernel is suspended, ``wait`` completes
-once the handler's own vector operations drain, and ``start_l`` or ``vrel`` is a
-decode trap. A handler saves EPC, ESTATUS and ESEQ before it sets IE, after which
-a higher-priority line can preempt it. ``rti`` restores PC, STATUS and the
-suspended kernel, which resumes at its saved packet. If the kernel is no longer
-resident, the sequencer prefetches it again and holds until it arrives, and it
-requests the kernel again after every copy that is refused. A trigger prefetch that
-would overwrite a kernel waiting for its copy is dropped, so its entry is late
-unless the kernel is made resident again.
+The entry is ordered after every packet that issued before it. The last of them
+issues in the cycle before the line is taken (*T* for a line taken as it rises) and
+commits 4 cycles later, after the entry has written its registers, so its write of
+STATUS.IE goes to ESTATUS and not to STATUS, its write of EPC, ESTATUS or ESEQ is
+dropped in favour of the entry's value, and its write of IVEC selects the handler.
 
-An ``rti`` must issue with STATUS.IE clear, so a handler that has set IE clears
-it again before its ``rti``. This is because a line taken between the issue and
-the commit of the ``rti`` writes ESTATUS before the ``rti`` copies it into
-STATUS, and the new handler would then run with IE set and HANDLER clear. The
-``csrw`` that clears IE takes effect at its commit point (section 4.3), so it
-must issue 4 or more cycles before the ``rti``. It must also precede the restore
-of EPC, ESTATUS and ESEQ, because a line taken after the restore overwrites them.
-The reference model reports an ``rti`` issued with IE set as a program error.
+The handler runs in tight mode. While a kernel is suspended, ``wait`` completes once
+the handler's own vector operations drain, and ``start_l`` or ``vrel`` is a decode
+trap. A handler saves EPC, ESTATUS and ESEQ before it sets IE, after which any
+enabled pending line can preempt it, whatever its priority. ``rti`` restores PC,
+STATUS and the suspended kernel, which resumes at its saved packet. If the kernel is
+no longer resident, the sequencer prefetches it again and holds until it arrives,
+and it requests the kernel again after every copy that is refused. A trigger
+prefetch that would overwrite a kernel waiting for its copy is dropped, so its entry
+is late unless the kernel is made resident again.
+
+An ``rti`` must issue with IE clear as interrupt acceptance sees it, so a handler
+that has set IE clears it again in an earlier packet. This is because a line taken
+between the issue and the commit of the ``rti`` writes ESTATUS before the ``rti``
+copies it into STATUS, and the new handler would then run with IE set and HANDLER
+clear. The clear must also issue before the restore of EPC, ESTATUS and ESEQ, so
+that no line is taken once the restore has issued. The reference model reports an
+``rti`` issued with IE set as a program error.
 
 The kernel resumes when ESTATUS.MODE is loose and the valid bit of ESEQ is set.
 Its resume packet then issues 3 cycles after ``rti``, together with the SU's
