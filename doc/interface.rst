@@ -10,15 +10,17 @@ subordinate for control, a 64-bit AXI4 subordinate into the core memories and a
 256-bit AXI4 manager for the DMA. Every input is sampled and every output
 changes on the rising edge of ``i_clk``. Every output is 0 or 1 in every cycle
 after the first rising edge of ``i_clk`` with ``i_rst_n`` low, including the
-payload of a channel whose valid is low, which carries no meaning. The two
-exceptions are listed in the following table. They carry memory bytes, and a
-byte that has not been written since power-up has an undefined value, which
-the simulation models of the RAMs give as unknown.
+payload of a channel whose valid is low, which carries no meaning. The
+exceptions are listed in the following table. They depend on memory bytes, and
+a byte that has not been written since power-up has an undefined value and
+undefined parity, which the simulation models of the RAMs give as unknown.
 
 ==================  ==============================================================
-Output              Bits undefined for unwritten memory bytes
+Output              Undefined for memory bytes never written
 ==================  ==============================================================
 ``o_s_rdata``       in a cycle with ``o_s_rvalid`` high, and zero while it is low
+``o_s_rresp``       SLVERR or OKAY on a VMEM read beat that covers a byte never
+                    written
 ``o_m_wdata``       from the first cycle with ``o_m_wvalid`` high after reset, in
                     that beat and while the W register keeps it
 ==================  ==============================================================

@@ -51,6 +51,12 @@ DMEM, VMEM, IMEM    memories                                                unde
 A program must write a register before it reads it. The model reports a read of
 an undefined scalar or vector register as an error.
 
+A VMEM byte has undefined parity until it is first written. A core load whose
+access size covers such a byte can raise VMEM_PARITY whatever its predicate, a
+DMA read of it can end the channel with cause PARITY, and an AXI read of it can
+answer SLVERR. Software must write every VMEM byte that a load, a DMA read or
+an AXI read can reach before that access.
+
 3 Packets and Slots
 ===================
 

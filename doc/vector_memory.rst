@@ -183,6 +183,12 @@ only selects between the two halves.
 An external read checks all bytes of the line and returns the result in
 ``o_vmem_rerror``.
 
+A VMEM byte has undefined parity until it is first written. A core load whose
+access size covers such a byte can raise VMEM_PARITY whatever its predicate, a
+DMA read of it can end the channel with cause PARITY, and an AXI read of it can
+answer SLVERR. Software must write every VMEM byte that a load, a DMA read or
+an AXI read can reach before that access.
+
 6 External Ports
 ================
 

@@ -127,8 +127,8 @@ reference model.
   stream, and it drains a 256-byte FIFO onto a 32-bit ATB port with flush,
   overflow marking and periodic syncs (`doc/trace.rst`).
 - Every output port is known from the first clock edge in reset, but for two
-  payloads that carry memory bytes never written (`doc/interface.rst`,
-  section 1).
+  payloads that carry memory bytes never written and the AXI read response of
+  a VMEM beat that covers such a byte (`doc/interface.rst`, section 1).
 - Receive-chain kernels in the core's assembly, as test programs: `kb_fft`
   (the 4096-point radix-4 FFT with block floating point, 92 packets run by the
   sequencer), `kb_chest` (least-squares channel estimation at the pilots,
