@@ -137,6 +137,10 @@ An AXI address has 32 bits and wraps at 4 GiB. A VMEM address uses bits [17:0],
 with bit 17 selecting the half, and a DMEM address uses bits [15:0]. Higher bits
 of a local address are ignored, so a local transfer wraps inside its memory.
 
+At 4 lanes a VMEM address A reaches byte A[5:0] of line A[16:6] of half A[17],
+and only bytes 0 to 15 of each line exist. The other bytes are dropped by a
+write and read as zero.
+
 4.2 Alignment and Limits
 ------------------------
 

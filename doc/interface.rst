@@ -687,6 +687,10 @@ the result is written back. This read-merge-write takes five cycles when every
 grant is given, so single-beat writes to the IMEM run at a fraction of the rate
 of a burst that covers whole packets.
 
+At 4 lanes an address A of the VMEM region reaches byte A[5:0] of line A[16:6]
+of half A[17], and only bytes 0 to 15 of each line exist. The other bytes are
+dropped by a write and read as zero.
+
 Template bytes 48 to 63 have no storage. Beats there read zero and their writes
 are dropped without a request, and the response is OKAY. The template macros
 have no write mask either, so the template memory reads the template in the

@@ -441,9 +441,7 @@ known hang or data corruption.
   on seed 1.
 - At 4 lanes the background DMA is off, the DMA's VMEM endpoint is not compared,
   and the model reports a vector access above 32 KiB of a half instead of
-  aliasing it. That the AXI subordinate reaches only bytes 0 to 15 of each
-  64-byte AXI line at 4 lanes follows from the specification but is not stated
-  in it.
+  aliasing it.
 - The illegal-burst tests of the AXI subordinate compare, after an illegal
   write, the 128-byte block of its first byte and the 512-byte window of the
   test only, try each WRAP length at one size, and run on seed 1. After any
