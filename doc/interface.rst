@@ -175,10 +175,12 @@ Port            Dir    Width  Description                                      T
 A transfer is made in every cycle in which ``o_atvalid`` and ``i_atready`` are
 both high. ``o_atvalid`` stays high with ``o_atdata``, ``o_atbytes`` and
 ``o_atid`` unchanged until the transfer is made. Bits of ``o_atdata`` above the
-valid bytes are 0. ``o_afready`` is high for one cycle once every byte written
-before the flush request, and the FLUSH packet that the request writes, have
-been transferred, or after a dropped cycle once the next cycle that writes an
-OVERFLOW has been transferred (Instruction Trace datasheet, sections 7.3 and 7.4).
+valid bytes are 0. A flush waits for every byte written before the request and
+the FLUSH packet that the request writes, or after a dropped cycle for the next
+cycle that writes an OVERFLOW (Instruction Trace datasheet, sections 7.3 and
+7.4). ``o_afready`` is high for one cycle, 2 cycles after the transfer of the
+last byte that the flush waits for, and no earlier than 5 cycles after the
+cycle in which the request is taken.
 ``i_afvalid`` is taken as a new request from the cycle after ``o_afready``.
 While ``i_rst_n`` is low, ``o_atvalid`` and ``o_afready`` are low, every other
 output is 0, and ``i_atready`` and ``i_afvalid`` are ignored, so no transfer is

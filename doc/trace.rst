@@ -581,7 +581,7 @@ takes effect with the events of the cycle after the APB write.
 The periodic count starts again at 0 in the SYNC's cycle and adds the bytes of
 every later cycle that is written, stopping at 0xFFFF. The SYNC is requested in
 the cycle after the one whose bytes bring the count to PERIOD or more, and is
-written from the next cycle that allows one.
+written in the first cycle after the request that allows one.
 
 The SYNC after a precise trap carries the loop state that the trap restored.
 A decoder that started at a SYNC inside the trap's cancel window cannot remove
@@ -622,17 +622,18 @@ dropped event lies between the last packet before the OVERFLOW and its SYNC.
 
 ``i_afvalid`` requests a flush. The request is carried with the events of its
 cycle, so it closes both open atom packets after every older event and writes
-FLUSH with both positions, as a group 5 packet. ``o_afready`` is asserted for
-one cycle once every byte written up to and including the FLUSH has been
-accepted on the port. ``i_afvalid`` is sampled again in the cycle after
-``o_afready``.
+FLUSH with both positions, as a group 5 packet. The flush waits for every byte
+written up to and including the FLUSH. ``o_afready`` is high for one cycle, 2
+cycles after the transfer of the last byte that the flush waits for, and no
+earlier than 5 cycles after the cycle in which the request is taken.
+``i_afvalid`` is sampled again in the cycle after ``o_afready``.
 
 When the flush cycle is dropped, or the encoder is in the overflow state, no
-FLUSH is written. The flush then waits for the next cycle that writes an
-OVERFLOW, which in the overflow state is a lone OVERFLOW written as soon as one
-byte is free (or the recovery cycle with its SYNC), and completes once every
-byte of that cycle has left. A flushed stream therefore always ends with the
-mark of a drop that came before the request.
+FLUSH is written. The flush then waits for every byte of the next cycle that
+writes an OVERFLOW, which in the overflow state is a lone OVERFLOW written as
+soon as one byte is free (or the recovery cycle with its SYNC). A flushed
+stream therefore always ends with the mark of a drop that came before the
+request.
 
 7.4 Disable
 -----------
@@ -651,9 +652,8 @@ A flush, a disable and an overflow can meet in one cycle. A flush requested in
 the disable cycle writes its FLUSH ahead of the END of that cycle and waits for
 both. A flush in the disable cycle while the encoder is in the overflow state
 writes no lone OVERFLOW. When the disable cycle does not fit, or the encoder is
-in the overflow state, the flush waits for the OVERFLOW and END that follow and
-completes once both have left. A disable during a flush does not end the
-flush early.
+in the overflow state, the flush waits for the OVERFLOW and END that follow. A
+disable during a flush does not end the flush early.
 
 7.5 Stream Enables
 ------------------
@@ -666,10 +666,10 @@ stream enables, and the position of a stream that is off reads 0. A stream that
 is switched on while the trace runs writes nothing until the SYNC that this
 requests. A change of SU_EN, K_EN or TS_EN applies to the events of the cycle
 of the APB write, as clearing EN does. A change of either stream enable requests
-a SYNC, which carries both, so a
-decoder takes the enables from the last SYNC and rebuilds only the streams that
-are on. Between a stream being switched off and that SYNC, a position of that
-stream reads 0 and must not be checked.
+a SYNC, which is written from the cycle after the APB write at the earliest and
+carries both enables, so a decoder takes the enables from the last SYNC and
+rebuilds only the streams that are on. Between a stream being switched off and
+that SYNC, a position of that stream reads 0 and must not be checked.
 
 8 Rates
 =======

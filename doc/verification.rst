@@ -2595,16 +2595,13 @@ fails it.
 16.3 Figures taken from the RTL
 -------------------------------
 
-The Trace datasheet leaves the figures of the following table open. The
-reference takes them from the RTL and holds them fixed until the datasheet
-states them.
+The Trace datasheet leaves the figure of the following table open. The
+reference takes it from the RTL and holds it fixed until the datasheet states
+it.
 
 ========================  ======================================================
 Item                      Figure held
 ========================  ======================================================
-flush completion          ``o_afready`` 2 cycles after the transfer of the last
-                          byte the flush waits for, no earlier than 5 cycles
-                          after the flush cycle
 fit rule                  8 bytes of atoms counted in every cycle, also in a
                           cycle without a packet
 ========================  ======================================================
