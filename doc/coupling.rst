@@ -312,7 +312,8 @@ forwarded, so a pop issued in the commit cycle already takes the word. A pop
 takes the head at the issue of the popping packet, and the pops of one packet
 take successive words in the order CTL (``bpop`` or ``csrr`` of BCQ_DATA), V0,
 V1. A ``csrr`` of BCQ_DATA returns the head and pops it, and a ``csrr`` of
-BCQ_COUNT returns the words present for a pop.
+BCQ_COUNT returns the words present for a pop at the start of its issue cycle,
+with a push that commits in that cycle and without the pops of that cycle.
 
 The pointers and counts are listed in the following table.
 

@@ -255,7 +255,7 @@ The fields of CTRL are listed in the following table.
 =====  ==========  ====  =====  =======================================================
 Bit    Field       Acc   Reset  Description
 =====  ==========  ====  =====  =======================================================
-0      RUN         RW    0      write 1 to start at START_PC, reads 1 while running
+0      RUN         RW    0      write 1 to start at START_PC, reads as STATUS.RUNNING
 1      HALT        WO    0      write 1 to request a halt, reads 0
 2      STEP        WO    0      write 1 while halted to step, reads 0
 3      TRAP_HALT   RW    1      a trap halts the core instead of entering the handler
@@ -268,7 +268,7 @@ The fields of STATUS are listed in the following table.
 Bit    Field       Reset  Description
 =====  ==========  =====  ==============================================================
 0      HALTED      1      the level of ``o_halted``
-1      RUNNING     0      the core issues packets
+1      RUNNING     0      1 while ``o_halted`` is low
 2      TRAPPED     0      a trap halted the core, cleared by a RUN write
 3      MODE        0      1 in loose coupling
 4      SEQ_BUSY    0      the sequencer runs a kernel

@@ -359,11 +359,11 @@ fn    Name         Operation
 2     vbfp.clr     every sticky magnitude cleared
 ====  ===========  =============================================================
 
-A butterfly in the same packet as ``vbfp.red0`` or ``vbfp.red1`` is included in m,
-and its sticky update counts only the parts that its predicate writes. When V0 and
-V1 both reduce in one packet, both scale registers are written and BEXP adds both
-scales. A ``vbfp`` result takes precedence over a ``csrw`` of the same register
-that commits in the same cycle.
+A ``vbfp.red0`` or ``vbfp.red1`` includes in m every butterfly issued before it
+or in its own packet, and a butterfly's sticky update counts only the parts that
+its predicate writes. When V0 and V1 both reduce in one packet, both scale
+registers are written and BEXP adds both scales. A ``vbfp`` result takes
+precedence over a ``csrw`` of the same register that commits in the same cycle.
 ``vbfp`` takes no operands, and its register fields, grain and predicate are zero.
 
 5.6 Reductions and shuffles

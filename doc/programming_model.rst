@@ -100,29 +100,29 @@ A result may be read by a packet that issues the listed number of cycles after
 its producer, as given in the following table. A packet that issues earlier
 breaks the in-flight rule of section 4.4.
 
-============================================================  =========
-Operation                                                     Latency
-============================================================  =========
-Scalar ALU, ``movi``, ``movhi``, compare, predicate logic     1
-``jal`` link register                                         1
-SAGU base update (post-modify), ``csrr``                      1
-VAGU register update (post-modify, ``vaadd``, CSR write)      1
-Scalar MAC (``mul``, ``mac``, ``msu``, ``mulh``, ``mulhu``)   3
-Scalar load (DMEM)                                            3
-Store, seen by a load of the same bytes                       3
-Loop setup, seen by the loop end of section 4.5               3
-V-slot result: VRF, accumulator, vector predicate, SRF        4
-SC0, SC1, BEXP, sticky magnitude (``vbfp``), to a V slot      4
-SC0, SC1, BEXP (``vbfp`` or ``csrw``), to ``csrr``            5
-Template write, seen by ``vshuf``                             4
-MMRF write (V slot or vector load)                            6
-MMRF configuration (``mcfg``)                                 6
-Vector load to the VRF                                        6
-``start_l`` to first kernel packet issue                      2
-``i_irq`` rise to first handler packet issue                  6
-``i_sys_time`` reaching an armed time to first kernel issue   4
-Taken branch to target issue                                  3
-============================================================  =========
+==================================================================  =========
+Operation                                                           Latency
+==================================================================  =========
+Scalar ALU, ``movi``, ``movhi``, compare, predicate logic           1
+``jal`` link register                                               1
+SAGU base update (post-modify), ``csrr``                            1
+VAGU register update (post-modify, ``vaadd``, CSR write)            1
+Scalar MAC (``mul``, ``mac``, ``msu``, ``mulh``, ``mulhu``)         3
+Scalar load (DMEM)                                                  3
+Store, seen by a load of the same bytes                             3
+Loop setup, seen by the loop end of section 4.5                     3
+V-slot result: VRF, accumulator, vector predicate, SRF              4
+``vbfp`` write of SC0, SC1, BEXP or sticky magnitude, to a V slot   4
+SC0, SC1, BEXP (``vbfp`` or ``csrw``), to ``csrr``                  5
+Template write, seen by ``vshuf``                                   4
+MMRF write (V slot or vector load)                                  6
+MMRF configuration (``mcfg``)                                       6
+Vector load to the VRF                                              6
+``start_l`` to first kernel packet issue                            2
+``i_irq`` rise to first handler packet issue                        6
+``i_sys_time`` reaching an armed time to first kernel issue         4
+Taken branch to target issue                                        3
+==================================================================  =========
 
 Consecutive ``vcmac`` operations into one accumulator are exempt from the
 latency. A ``vcmac`` may issue in any cycle after an earlier ``vcmac`` to the same
