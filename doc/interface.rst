@@ -10,15 +10,17 @@ subordinate for control, a 64-bit AXI4 subordinate into the core memories and a
 256-bit AXI4 manager for the DMA. Every input is sampled and every output
 changes on the rising edge of ``i_clk``. Every output is 0 or 1 in every cycle
 after the first rising edge of ``i_clk`` with ``i_rst_n`` low, including the
-payload of a channel whose valid is low, which carries no meaning. The two
-exceptions are listed in the following table. They carry memory bytes, and a
-byte that has not been written since power-up has an undefined value, which
-the simulation models of the RAMs give as unknown.
+payload of a channel whose valid is low, which carries no meaning. The
+exceptions are listed in the following table. They depend on memory bytes, and
+a byte that has not been written since power-up has an undefined value and
+undefined parity, which the simulation models of the RAMs give as unknown.
 
 ==================  ==============================================================
-Output              Bits undefined for unwritten memory bytes
+Output              Undefined for memory bytes never written
 ==================  ==============================================================
 ``o_s_rdata``       in a cycle with ``o_s_rvalid`` high, and zero while it is low
+``o_s_rresp``       SLVERR or OKAY on a VMEM read beat that covers a byte never
+                    written
 ``o_m_wdata``       from the first cycle with ``o_m_wvalid`` high after reset, in
                     that beat and while the W register keeps it
 ==================  ==============================================================
@@ -173,10 +175,12 @@ Port            Dir    Width  Description                                      T
 A transfer is made in every cycle in which ``o_atvalid`` and ``i_atready`` are
 both high. ``o_atvalid`` stays high with ``o_atdata``, ``o_atbytes`` and
 ``o_atid`` unchanged until the transfer is made. Bits of ``o_atdata`` above the
-valid bytes are 0. ``o_afready`` is high for one cycle once every byte written
-before the flush request, and the FLUSH packet that the request writes, have
-been transferred, or after a dropped cycle once the next cycle that writes an
-OVERFLOW has been transferred (Instruction Trace datasheet, sections 7.3 and 7.4).
+valid bytes are 0. A flush waits for every byte written before the request and
+the FLUSH packet that the request writes, or after a dropped cycle for the next
+cycle that writes an OVERFLOW (Instruction Trace datasheet, sections 7.3 and
+7.4). ``o_afready`` is high for one cycle, 2 cycles after the transfer of the
+last byte that the flush waits for, and no earlier than 5 cycles after the
+cycle in which the request is taken.
 ``i_afvalid`` is taken as a new request from the cycle after ``o_afready``.
 While ``i_rst_n`` is low, ``o_atvalid`` and ``o_afready`` are low, every other
 output is 0, and ``i_atready`` and ``i_afvalid`` are ignored, so no transfer is
@@ -251,7 +255,7 @@ The fields of CTRL are listed in the following table.
 =====  ==========  ====  =====  =======================================================
 Bit    Field       Acc   Reset  Description
 =====  ==========  ====  =====  =======================================================
-0      RUN         RW    0      write 1 to start at START_PC, reads 1 while running
+0      RUN         RW    0      write 1 to start at START_PC, reads as STATUS.RUNNING
 1      HALT        WO    0      write 1 to request a halt, reads 0
 2      STEP        WO    0      write 1 while halted to step, reads 0
 3      TRAP_HALT   RW    1      a trap halts the core instead of entering the handler
@@ -264,7 +268,7 @@ The fields of STATUS are listed in the following table.
 Bit    Field       Reset  Description
 =====  ==========  =====  ==============================================================
 0      HALTED      1      the level of ``o_halted``
-1      RUNNING     0      the core issues packets
+1      RUNNING     0      1 while ``o_halted`` is low
 2      TRAPPED     0      a trap halted the core, cleared by a RUN write
 3      MODE        0      1 in loose coupling
 4      SEQ_BUSY    0      the sequencer runs a kernel
@@ -684,6 +688,10 @@ written in one request. Otherwise the packet is read, the new bytes are merged i
 the result is written back. This read-merge-write takes five cycles when every
 grant is given, so single-beat writes to the IMEM run at a fraction of the rate
 of a burst that covers whole packets.
+
+At 4 lanes an address A of the VMEM region reaches byte A[5:0] of line A[16:6]
+of half A[17], and only bytes 0 to 15 of each line exist. The other bytes are
+dropped by a write and read as zero.
 
 Template bytes 48 to 63 have no storage. Beats there read zero and their writes
 are dropped without a request, and the response is OKAY. The template macros
