@@ -136,8 +136,8 @@ datasheet, section 9), and no CSR number reaches them.
 Offset   Name           Acc   Fields
 =======  =============  ====  ==========================================================
 0x000    ID             RO    0x4D56_4401
-0x004    CTRL           RW    [0] RUN (write 1 starts, reads running), [1] HALT (write 1
-                              requests a halt), [2] STEP, [3] TRAP_HALT (reset 1)
+0x004    CTRL           RW    [0] RUN (write 1 starts, reads as STATUS.RUNNING), [1] HALT
+                              (write 1 requests a halt), [2] STEP, [3] TRAP_HALT (reset 1)
 0x008    STATUS         RO    [0] HALTED, [1] RUNNING, [2] TRAPPED, [3] MODE,
                               [4] SEQ_BUSY
 0x00C    TRAP_CAUSE     RO    [4:0] cause of the last trap
