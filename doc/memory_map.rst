@@ -70,7 +70,8 @@ Number   Name          Acc   Fields
 0x000    STATUS        RW    [0] IE, [1] MODE (1 = loose, RO), [2] HANDLER (RO),
                              [3] SEQ_BUSY (RO), [4] SUSPENDED (RO)
 0x001    EPC           RW    [10:0] resume PC of the SU
-0x002    ESTATUS       RW    STATUS at trap or interrupt entry
+0x002    ESTATUS       RW    STATUS at trap or interrupt entry, as the packets issued
+                             before the entry leave it
 0x003    ESEQ          RW    [10:0] resume packet, [11] suspended kernel valid,
                              [29:12] kernel descriptor
 0x004    CAUSE         RO    [4:0] trap cause, [31] interrupt, [4:0] line for an

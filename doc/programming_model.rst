@@ -331,11 +331,11 @@ which the faulting packet issued.
 
 A decode trap cancels nothing but its own packet, so a packet that the other stream
 issued in the same cycle completes. When that packet is the SU's beside a kernel
-decode trap, it commits in *t* + 4, after the trap entry, and is ordered before the
-entry as a packet in flight at an interrupt entry is (section 6.2). Its write of
-STATUS.IE goes to ESTATUS, its write of EPC, ESTATUS or ESEQ is dropped, and its
-write of TVEC selects the handler. A precise trap cancels the packets of both
-streams issued in cycle *t* and later. For a kernel packet EPC is the SU's next
+decode trap, it commits in *t* + 4, after the boundary, and is ordered before it as
+section 6.2 gives for a packet in flight at an interrupt entry, whether or not
+CTRL.TRAP_HALT is set. Its write of TVEC selects the handler, and its write of ESEQ
+takes effect, because a trap writes no ESEQ. A precise trap cancels the packets of
+both streams issued in cycle *t* and later. For a kernel packet EPC is the SU's next
 unissued PC, taken at the boundary for a decode trap and in cycle *t* for a precise
 trap, so that the cancelled SU packet of cycle *t* is the one named.
 
@@ -359,19 +359,24 @@ pending.
 
 The entry is ordered after every packet that issued before it. The last of them
 issues in the cycle before the line is taken (*T* for a line taken as it rises) and
-commits 4 cycles later, after the entry has written its registers, so its write of
-STATUS.IE goes to ESTATUS and not to STATUS, its write of EPC, ESTATUS or ESEQ is
-dropped in favour of the entry's value, and its write of IVEC selects the handler.
+commits 4 cycles later, after the entry has written its registers. The entry
+therefore starts from STATUS as that packet leaves it, with the IE of its ``csrw``
+of STATUS or the IE and HANDLER that its ``rti`` restores. ESTATUS takes that
+STATUS, and the entry then clears IE and sets HANDLER in it (a trap that halts the
+core leaves HANDLER as it is). The packet's commit changes neither STATUS nor a
+register that the entry writes (EPC, ESTATUS and ESEQ), its write of IVEC selects
+the handler, and its other writes take effect as usual.
 
 The handler runs in tight mode. While a kernel is suspended, ``wait`` completes once
 the handler's own vector operations drain, and ``start_l`` or ``vrel`` is a decode
 trap. A handler saves EPC, ESTATUS and ESEQ before it sets IE, after which any
-enabled pending line can preempt it, whatever its priority. ``rti`` restores PC,
-STATUS and the suspended kernel, which resumes at its saved packet. If the kernel is
-no longer resident, the sequencer prefetches it again and holds until it arrives,
-and it requests the kernel again after every copy that is refused. A trigger
-prefetch that would overwrite a kernel waiting for its copy is dropped, so its entry
-is late unless the kernel is made resident again.
+enabled pending line can preempt it, whatever its priority. A handler that must not
+be preempted by lower lines clears their enables in IRQ_ENABLE before it sets IE.
+``rti`` restores PC, STATUS and the suspended kernel, which resumes at its saved
+packet. If the kernel is no longer resident, the sequencer prefetches it again and
+holds until it arrives, and it requests the kernel again after every copy that is
+refused. A trigger prefetch that would overwrite a kernel waiting for its copy is
+dropped, so its entry is late unless the kernel is made resident again.
 
 An ``rti`` must issue with IE clear as interrupt acceptance sees it, so a handler
 that has set IE clears it again in an earlier packet. This is because a line taken
@@ -380,6 +385,12 @@ copies it into STATUS, and the new handler would then run with IE set and HANDLE
 clear. The clear must also issue before the restore of EPC, ESTATUS and ESEQ, so
 that no line is taken once the restore has issued. The reference model reports an
 ``rti`` issued with IE set as a program error.
+
+``rti`` restores IE and HANDLER from ESTATUS at its commit point, *r* + 4 for an
+``rti`` issued in *r*. Its target issues in *r* + 3 and a ``csrr`` of STATUS there
+already reads the restored bits, so the restore is never a write in flight for
+the packets after the ``rti``. Interrupt acceptance sees the restore from *r* + 4,
+and a ``csrw`` of STATUS issued after the ``rti`` overrides it.
 
 The kernel resumes when ESTATUS.MODE is loose and the valid bit of ESEQ is set.
 Its resume packet then issues 3 cycles after ``rti``, together with the SU's
