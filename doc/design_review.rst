@@ -824,3 +824,166 @@ it is reached again (each of the four boundaries run on the RTL for both). A
 again within 8 cycles and breaks the ``csrw`` rule, and a ``csrw`` of LP0_COUNT
 in the packet after a ``loop lp0`` breaks the in-flight rule. The model reports
 both.
+
+11 Review of the Interrupt Entry Order and Hold Count Rules
+===========================================================
+
+The change that lets interrupt acceptance see a ``csrw`` of STATUS.IE from the
+cycle after its issue, orders an entry after the packet still in flight, asks
+for the clear of IE before the restores and ``rti``, and counts no hold in a
+decode-trap cycle had the same review. A reviewer who had no part in the change
+read the requirements, the plan, the Programming Model (all of it, with
+sections 6.1 and 6.2 as changed), the Front End datasheet (section 4), the
+Coupling Control datasheet (sections 5 and 6), the Interface (section 2.6) and
+the Memory Map (section 4), and worked the cases below through them cycle by
+cycle. For context the Front End datasheet (sections 3.1 and 3.3), the Coupling
+Control datasheet (sections 2 and 4), the Trigger and Interrupt Unit datasheet
+(section 3), the Instruction Trace datasheet (sections 2 and 3.7) and the
+Verification document (sections 2.11, 12.2, 12.7 and 15.2) were also read. The
+RTL, the reference model and the tests were not read, and no test was run. The
+findings are listed in the following table.
+
+===  ==============================================  ========  ==================================================  ==================================
+#    Failing case                                    Severity  Fix or outcome                                      Coverage
+===  ==============================================  ========  ==================================================  ==================================
+8    A ``csrw`` of STATUS that clears IE issues in   high      Proposed: the Front End, section 4.2, gives the     none yet (a test must run the
+     c, and line 0 rises in c. The Programming                 view of IE of the Programming Model, section 6.2    clear and the set of IE with the
+     Model, section 6.2, takes no line from c + 1.             (a ``csrw`` of STATUS from age 1, the restore of    line rising in c - 2 to c + 2 and
+     The Front End datasheet, section 4.2, which               ``rti`` at age 4) in place of the forward, and      compare STATUS, ESTATUS and EPC,
+     the change left as it was, still forwards a               states that a commit in the cycle after an entry    and a restore of EPC in flight at
+     ``csrw`` to IE for interrupt acceptance only              writes its IE into ESTATUS and drops its write of   an entry)
+     in its commit cycle and orders a boundary only            EPC, ESTATUS or ESEQ. The Memory Map, section 4,
+     after an older commit. By that text the entry             says that ESTATUS then takes the IE of that
+     is taken at the end of c + 3, the ``csrw``                commit.
+     then clears IE in the handler's STATUS and
+     ESTATUS keeps IE set, so the program's clear
+     is lost as it was before the change. The same
+     paragraph gives ESTATUS as STATUS at the
+     boundary and drops no write of EPC, ESTATUS or
+     ESEQ, so a write of EPC in flight still lands
+     on the value that the entry wrote.
+9    IE is set and lines 0 and 1 are enabled. Line   medium    Proposed: ``csrr`` and interrupt acceptance see     none yet (a test must run line 0
+     0 is taken just before a ``csrw`` of STATUS               the STATUS that ``rti`` restores from r + 3, the    taken with EPC at a ``csrw`` of
+     that clears IE, so EPC names the ``csrw``, and            issue cycle of its target, one cycle ahead of its   STATUS that clears IE and at a
+     line 1 rises in the handler, whose ``rti``                commit. A line accepted in r + 3 is taken at the    ``csrr`` of STATUS, with line 1
+     issues in r. The ``csrw`` issues in r + 3 and             end of r + 5, after the restore has committed, so   pending, and a kernel decode trap
+     clears IE for acceptance from r + 4, the cycle            the hazard of section 6.2 does not return, and a    whose EPC is a ``csrw`` that sets
+     in which the ``rti`` sets IE again at its                 ``csrw`` at the target then acts after the          IE)
+     commit point (the Front End, section 3.3, puts            restore. Section 4.4 states that the restore is
+     both in that cycle). No order is given, so                not a write in flight.
+     line 1 is taken at r + 4, after the clear has
+     issued, or only when the program sets IE
+     again. Where the ``csrw`` sets IE and the
+     ``rti`` restores it clear, as after a kernel
+     decode trap taken with IE clear whose EPC is
+     that ``csrw``, one reading takes the pending
+     line only at the next write of IE. A ``csrr``
+     of STATUS at EPC in tight mode issues in r + 3
+     and reads 0x4, the handler's STATUS, where it
+     read 0x1 without the interrupt, although
+     section 4.4 says that an interrupt never
+     changes what a packet reads. Section 4.4 also
+     does not say whether the restore is a write in
+     flight, which decides whether the model
+     reports these packets and a clear of IE 1 to 3
+     packets before the ``rti``, which section 6.2
+     now allows.
+10   The program runs in loose mode with the         medium    Proposed: section 6.1 states that an ``rti``        none yet (a test must run that
+     sequencer idle and IE set. The handler of line            beside a kernel decode trap writes its whole        handler with line 5 pending and
+     3, entered with no kernel suspended, starts               restore of STATUS (IE and HANDLER) into ESTATUS     check EPC, ESTATUS and the STATUS
+     kernel K with ``start_l`` and issues ``rti``              and restores nothing for acceptance, so IE stays    after the trap handler's ``rti``)
+     in t beside a packet of K that is ILLEGAL,                clear until the trap handler sets it.
+     while line 5 is pending. The trap is taken at
+     the end of t + 3 with EPC at the target of the
+     ``rti``, and the ``rti`` commits in t + 4.
+     Section 6.2 has the ``rti`` set IE for
+     acceptance at its commit point, so line 5 is
+     accepted in t + 4, and its entry at the end of
+     t + 6 overwrites the trap's EPC and ESTATUS
+     before the trap handler's first packet issues.
+     Section 6.1 sends the IE of the ``rti`` to
+     ESTATUS but does not say where its clear of
+     HANDLER goes. If it reaches STATUS or is lost,
+     the trap handler's ``rti`` returns to the
+     program with HANDLER set from ESTATUS, and
+     every later trigger entry is late.
+11   IVEC holds 0x100, the packet issued in T        medium    Proposed: the Front End, section 4.2, forwards a    none yet (a test must run a
+     writes IVEC = 0x200 and line 2 rises in T.                write of IVEC or TVEC at age 3 to an entry taken    ``csrw`` of IVEC in T with the
+     Section 6.2 now has that write select the                 at the end of that cycle, so ``o_entry_pc``, fetch  line rising in T, and of TVEC
+     handler, so the handler's first packet is                 and the trace ENTRY all carry the handler of        beside a kernel decode trap, with
+     0x208 in T + 6. The write commits in T + 4,               section 6.2.                                        the trace decoded)
+     after the boundary at the end of T + 3. The
+     Front End, section 4.2, forwards IVEC and TVEC
+     only to an entry taken at the end of the
+     commit cycle, so by it the handler is 0x108,
+     and the Instruction Trace datasheet, section
+     2, takes the handler PC of ENTRY from the
+     boundary cycle, before the write commits. A
+     write of TVEC beside a kernel decode trap is
+     the same case.
+12   Lines 1 and 5 are enabled. The handler of line  medium    Proposed: either hold the lines of equal or lower   none yet (a test must run the
+     1 saves EPC, ESTATUS and ESEQ and sets IE, and            priority than the one being served while HANDLER    handler of line 1 with IE set and
+     line 5 rises. The plan, section 4.4, has a                is set, with that line saved in ESTATUS and         line 5 rising, and check which
+     handler that enables nesting preempted by a               restored by ``rti``, as the plan says, or keep the  handler runs first)
+     higher-priority line, so line 5 waits for the             text, list the plan's nesting by priority as a
+     ``rti`` of line 1. Section 6.2 now takes line             known limitation, and add to the protocol that a
+     5 at once, whatever its priority, and the                 handler clears the enables of lower lines in
+     handler protocol names no way to hold back                IRQ_ENABLE before it sets IE and restores them
+     lower lines.                                              after its clear of IE.
+13   The SU packet beside a kernel decode trap       low       Proposed: beside a trap entry the packet's write    none yet (a test must run a
+     writes ESEQ. Section 6.1 drops the write, but             of ESEQ lands, and only the registers that the      ``csrw`` of ESEQ beside an ILLEGAL
+     a trap entry writes no ESEQ (section 6.1 and              entry writes (EPC and ESTATUS) drop the packet's    kernel packet and read ESEQ in the
+     the Front End, section 4.2), so nothing                   writes.                                             trap handler)
+     replaces it, against the rule of the same
+     paragraph that the packet is ordered before
+     the entry. A program that clears the valid bit
+     of an ESEQ left by an earlier interrupt in
+     that packet keeps the stale kernel, and the
+     trap handler's ``rti``, with ESTATUS.MODE
+     loose, resumes it (the Coupling Control
+     datasheet, section 6.3).
+14   CTRL.TRAP_HALT is set, its reset value, and IE  low       Proposed: section 6.1 states that the packet is     none yet (a test must run that
+     is clear. The SU packet beside a kernel decode            ordered before the boundary whether or not          packet with TRAP_HALT set and a
+     trap sets IE. The boundary writes ESTATUS and             TRAP_HALT is set, so its IE goes to ESTATUS.        line pending, and compare STATUS
+     clears IE but enters no handler, and section                                                                  after RUN)
+     6.1 gives the order of the packet only against
+     a trap entry. If its IE goes to ESTATUS the
+     program resumes after RUN with IE clear, and
+     if it goes to STATUS with IE set, so a pending
+     line is taken from E + 2 or not until the
+     program sets IE again.
+===  ==============================================  ========  ==================================================  ==================================
+
+The following cases were worked through with no finding. A ``csrw`` that clears
+IE in c meets a line rising in c - 1 or earlier after the line is accepted, so
+it does not issue and becomes the resume point, and a line rising in c or later
+stays pending. A ``csrw`` that sets IE in c makes a pending line accepted in
+c + 1, with the entry at the end of c + 3, the handler in c + 6 and the set in
+ESTATUS. With the line rising in c + 1 the ``csrw`` commits in the boundary
+cycle, and ESTATUS takes it through STATUS. A handler that clears IE 1, 2, 3 or
+4 packets before its ``rti`` has IE clear for acceptance from the cycle after
+the clear until the ``rti`` commits, so no line is accepted between the issue
+and the commit of the ``rti``, and with the restores right behind the clear no
+line is accepted once a restore has issued. A line that rises in the cycle
+before the clear is taken ahead of it and returns to it, which is the case of
+finding 9. A nested line accepted while the handler's set of IE is in flight
+returns with IE set, because the set reaches ESTATUS. The outer handler has
+saved EPC, ESTATUS and ESEQ by then under the protocol. A precise trap of the
+packet that carries the ``csrw``, or of an older packet, is taken at the end of
+c + 2 or c + 3, ahead of a window that an in-flight set of IE opened, and the
+line stays pending. The kill drops the speculative write in its own cycle (the
+Front End, section 3.3), so a cancelled set opens no window after the entry,
+and a cancelled clear only moves the line to after the trap handler's ``rti``.
+A HALT, a step or a breakpoint that meets a window opened by a set of IE takes
+its place, the ``csrw`` commits into STATUS, and RUN takes the line as if it
+rose in *E* + 1. Beside a kernel decode trap an SU ``csrw`` that clears or sets
+IE reaches ESTATUS, EPC names the SU's next packet, and a window that a set
+opens from *t* + 1 loses to the trap at the end of *t* + 3. In loose mode the
+kernel packet of *T* writes no core CSR. Its ``bpop`` writes a VAGU register
+and its ``loop`` the loops of the suspended kernel, as at any entry. For the
+hold counts, the cycle in which COUPLING is raised counts no hold, the next
+three are blocked, and after the boundary the kernel has ended and the SU is
+redirected, so nothing is counted. A kernel decode trap while the SU waits
+counts in the same way. Before a precise trap of a kernel packet the holds are
+counted up to the boundary, as its issues are, and a pop that an issued push
+will serve is counted as a hold until that push commits.
