@@ -24,6 +24,7 @@ module mvd_couple
     input  logic   [       2:0] i_di_pops,
     input  logic                i_su_issue,
     input  logic                i_su_vec_issue,
+    input  logic                i_su_dec_trap,
     output logic                o_loose,
     output logic                o_hold,
     output logic                o_bcq_short,
@@ -312,16 +313,21 @@ module mvd_couple
   // Hold causes
   // ===========================================================================
 
+  logic hold_counted;
   logic su_held;
 
-  assign su_held = i_di_clean && !o_coupling_trap && !o_overwrite_trap && !o_handler_trap;
+  // A cycle with a decode trap of either stream is a hold of neither. The SU
+  // trap comes back from dispatch and feeds only the counters, so it closes
+  // no loop through the coupling traps.
+  assign hold_counted = !i_su_dec_trap && !o_seq_dec_trap_valid;
+  assign su_held      = i_di_clean && hold_counted;
 
   always_comb begin
     o_hold_cause               = '0;
     o_hold_cause[HOLD_WAIT]    = su_held && wait_hold;
     o_hold_cause[HOLD_START_L] = su_held && start_hold;
     o_hold_cause[HOLD_PUSH]    = su_held && push_full;
-    o_hold_cause[HOLD_POP]     = seq_pop_hold;
+    o_hold_cause[HOLD_POP]     = hold_counted && seq_pop_hold;
     o_hold_cause[HOLD_REFILL]  = seq_refill;
   end
 
@@ -418,6 +424,11 @@ module mvd_couple
   ) && (!i_di_clean || !$isunknown(
       {o_hold, o_coupling_trap, o_overwrite_trap, o_handler_trap}
   )));
+
+  a_no_hold_in_trap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_su_dec_trap || o_seq_dec_trap_valid |-> !o_hold_cause[HOLD_WAIT]
+      && !o_hold_cause[HOLD_START_L] && !o_hold_cause[HOLD_PUSH] && !o_hold_cause[HOLD_POP]);
 
   // No request waits at the head on a kernel that waits for its copy
   a_head_waits_on_running :
