@@ -383,6 +383,7 @@ module mvd_couple_formal
       .i_di_pops           (di_pops),
       .i_su_issue          (issue),
       .i_su_vec_issue      (vec_issue.valid),
+      .i_su_dec_trap       (dec_trap_valid),
       .o_loose             (loose),
       .o_hold              (cpl_hold),
       .o_bcq_short         (bcq_short),
@@ -437,7 +438,9 @@ module mvd_couple_formal
   // Written from the programming model, sections 4.5, 5 and 6.2: the SU
   // follows its loops, rti and interrupt entry, and the kernel stream starts
   // at a start_l or trigger claim, follows the sequencer loops, and is
-  // suspended at an entry and resumed by rti from ESEQ.
+  // suspended at an entry and resumed by rti from ESEQ. The reference's ESEQ
+  // is the one that the entry wrote, because no packet kind writes ESEQ
+  // (a_eseq_from_entry).
   localparam logic [1:0] K_IDLE = 2'd0;
   localparam logic [1:0] K_RUN = 2'd1;
   localparam logic [1:0] K_SUSPEND = 2'd2;
@@ -629,6 +632,7 @@ module mvd_couple_formal
   logic handler_latency;
   logic head_stuck;
   logic head_on_running;
+  logic eseq_from_entry;
 
   assign su_in_order = !issue || di_pc == su_expect_r;
   assign kernel_in_order = !trace_seq.valid || (kernel_state_r == K_RUN
@@ -653,6 +657,8 @@ module mvd_couple_formal
   assign head_stuck = u_couple.u_ibuf.queue_count_r != '0 && !pf_valid
       && !u_couple.u_ibuf.head_drop;
   assign head_on_running = !head_stuck || (seq_busy && !u_couple.seq_refill);
+
+  assign eseq_from_entry = !(csr_wr.valid && csr_wr.addr == CSR_ESEQ);
 
   a_su_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) su_in_order);
@@ -683,5 +689,8 @@ module mvd_couple_formal
 
   a_head_on_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_on_running);
+
+  a_eseq_from_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) eseq_from_entry);
 
 endmodule

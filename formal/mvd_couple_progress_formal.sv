@@ -110,11 +110,13 @@ module mvd_couple_progress_formal
   logic         [    HOLD_CAUSES-1:0] hold_cause;
   logic                               seq_head_valid;
   pc_t                                seq_head_pc;
+  logic                               su_trap;
 
   assign block    = irq_age_r != '0;
   assign suspend  = irq_age_r[2];
   assign di_clean = di_valid_r && !block;
   assign su_issue = di_clean && !hold && !coupling_trap && !overwrite_trap && !handler_trap;
+  assign su_trap  = di_clean && (coupling_trap || overwrite_trap || handler_trap);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -205,6 +207,7 @@ module mvd_couple_progress_formal
       .i_di_pops           (3'd0),
       .i_su_issue          (su_issue),
       .i_su_vec_issue      (su_issue && di_vector_r),
+      .i_su_dec_trap       (su_trap),
       .o_loose             (loose),
       .o_hold              (hold),
       .o_bcq_short         (bcq_short),

@@ -5,7 +5,9 @@
 
 // The property of the issue-order proof, checked on every simulated program.
 // A kernel whose packets set up sequencer loops is followed only to its first
-// loop, because the reference steps one packet at a time.
+// loop, because the reference steps one packet at a time. A write of ESEQ
+// stops the following of the kernel, and a write of EPC the check of the
+// SU's return, because a handler may move either resume point.
 module mvd_issue_order_check
   import mvd_pkg::*;
 (
@@ -19,6 +21,7 @@ module mvd_issue_order_check
     input kdesc_t       i_trig_kernel,
     input logic         i_resume,
     input pc_t          i_resume_pc,
+    input logic         i_eseq_written,
     input logic         i_flush,
     input logic         i_running,
     input logic         i_block,
@@ -58,7 +61,7 @@ module mvd_issue_order_check
         following_r <= 1'b1;
         expect_r    <= claim_kernel.start;
         last_r      <= claim_kernel.start + PC_W'(kernel_size(claim_kernel.count)) - PC_W'(1);
-      end else if (i_flush && i_running) begin
+      end else if ((i_flush && i_running) || i_eseq_written) begin
         following_r <= 1'b0;
       end else if (i_seq.valid) begin
         expect_r <= i_seq.pc + PC_W'(1);
@@ -133,6 +136,7 @@ bind mvd_top mvd_issue_order_check u_issue_order_check (
     .i_trig_kernel (trig_req.kernel),
     .i_resume      (u_couple.resume),
     .i_resume_pc   (u_couple.eseq_pc),
+    .i_eseq_written(csr_wr.valid && csr_wr.addr == mvd_pkg::CSR_ESEQ),
     .i_flush       (flush),
     .i_running     (seq_busy),
     .i_block       (block),

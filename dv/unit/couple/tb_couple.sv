@@ -101,9 +101,11 @@ module tb_couple;
   pc_t                            imem_pc;
   trig_rsp_t                      trig_rsp;
   logic         [HOLD_CAUSES-1:0] hold_cause;
+  logic                           su_trap;
 
   assign seq_rd_data[0] = '0;
   assign seq_rd_data[1] = '0;
+  assign su_trap        = di_valid && !block && (coupling_trap || overwrite_trap || handler_trap);
 
   mvd_couple dut (
       .i_clk               (clk),
@@ -119,6 +121,7 @@ module tb_couple;
       .i_di_pops           (3'd0),
       .i_su_issue          (su_issue),
       .i_su_vec_issue      (1'b0),
+      .i_su_dec_trap       (su_trap),
       .o_loose             (loose),
       .o_hold              (hold),
       .o_bcq_short         (bcq_short),

@@ -284,6 +284,7 @@ module tb_fe;
       .i_di_pops           (di_pops),
       .i_su_issue          (issue),
       .i_su_vec_issue      (vec_issue.valid),
+      .i_su_dec_trap       (dec_trap_valid),
       .o_loose             (loose),
       .o_hold              (cpl_hold),
       .o_bcq_short         (bcq_short),
