@@ -435,6 +435,7 @@ Port                            Dir  Type                 Description
 ``i_di_pushes``, ``i_di_pops``  in   2, 3 bits            pushes and pops of the DI packet
 ``i_su_issue``                  in   logic                SU packet issues
 ``i_su_vec_issue``              in   logic                SU packet with a vector slot issues
+``i_su_dec_trap``               in   logic                decode trap of the DI packet, any cause
 ``o_loose``                     out  logic                mode (STATUS.MODE, APB STATUS.MODE)
 ``o_hold``                      out  logic                SU hold for ``start_l``, ``wait``, full push
 ``o_bcq_short``                 out  logic                DI pops exceed the present count
@@ -491,15 +492,17 @@ Check                            Content
 ``make prove`` (couple_order,    bounded proofs of the front end and coupling control: every SU
 couple_resume)                   packet and every kernel packet issues once and in order across
                                  ``start_l``, ``wait``, ``vrel``, ``ibpf``, loops, the queue,
-                                 trigger starts, interrupts and ``rti``, with ``start_l`` to first
-                                 kernel packet 2 cycles and interrupt entry to handler 3 cycles
+                                 trigger starts, interrupts and ``rti``, a resumed kernel at the
+                                 ESEQ packet, with ``start_l`` to first kernel packet 2 cycles and
+                                 interrupt entry to handler 3 cycles
 ``make test``, coupling list     programs of the coupling, interrupt and queue cases against the
                                  reference model
 ``mvd_issue_order_check``        the proof's property as concurrent assertions, bound into
                                  ``mvd_top`` in every top-level simulation: kernel packets in
-                                 order from the claim up to a kernel's first sequencer loop, the
-                                 resume packet after ``rti``, ``start_l`` to first packet 2 cycles,
-                                 and the SU's return to EPC
+                                 order from the claim up to a kernel's first sequencer loop or a
+                                 write of ESEQ, the resume packet after ``rti``, ``start_l`` to
+                                 first packet 2 cycles, and the SU's return to EPC unless EPC was
+                                 written
 ``unit_couple``                  the coupling control alone against a reference of sections 3 to 6
                                  (prefetch addresses and residency every cycle, kernel order,
                                  queue words, suspend and resume), three seeds
@@ -524,8 +527,10 @@ cover, couple_progress_cover)    cycles (coupling harness) are reached for both 
 
 ``couple_order`` covers every program of a 16-packet IMEM whose packet kinds
 the solver chooses, and ``couple_resume`` a program of fixed shape that reaches a
-kernel's suspension and resume. Their assumptions, depths and the two issues
-that they found are given in the Verification document, section Proofs.
+kernel's suspension and resume. No packet of either program writes ESEQ, which
+the harness asserts, so a resumed kernel starts at the packet after the last one
+issued. Their assumptions, depths and the two issues that they found are given
+in the Verification document, section Proofs.
 ``couple_order`` also checks the invariant of the head of the queue over any
 program to its depth of 11.
 

@@ -1719,7 +1719,10 @@ The reference streams follow the Meilen-VDSP Programming Model alone: the SU
 steps through its packets with LP0 and LP1, takes the handler at an interrupt
 entry and returns to EPC at ``rti``, and the kernel stream starts at a
 ``start_l`` or trigger claim, follows SLP0 and SLP1, ends after its last packet,
-is suspended at an entry and resumes from ESEQ at ``rti``. The properties
+is suspended at an entry and resumes from ESEQ at ``rti``. A handler can move
+the resume point by a write of ESEQ, but no packet kind writes ESEQ, so the
+reference resumes from the ESEQ that the entry wrote. The harness asserts that
+no write of ESEQ commits. The properties
 require every SU packet and every kernel packet to issue in the reference order,
 the sequencer state and the mode to agree with the reference, EPC to name the
 SU's next packet at an entry, a trigger claim only with the core loose and the
@@ -1829,9 +1832,10 @@ are listed in the following table.
 Checker                        Bound into                  Property
 =============================  ==========================  ========================================
 ``mvd_issue_order_check``      ``mvd_top``                 kernel packets in order from the claim,
-                                                           resume at the next packet, ``start_l``
-                                                           to first packet 2 cycles, SU return to
-                                                           EPC
+                                                           resume at the next packet unless ESEQ
+                                                           was written, ``start_l`` to first
+                                                           packet 2 cycles, SU return to EPC
+                                                           unless EPC was written
 ``tb_template_check``          ``mvd_shuf``                every ``vshuf`` returns the pattern of
                                                            its template as last written, every
                                                            shuffle-add that pattern plus or minus
