@@ -523,6 +523,9 @@ void Model::try_issue() {
   seq_busy_at_start_ = seq_.busy && !seq_.suspended;
   startl_waits_copy_ = false;
   su_issued_ = false;
+  su_decode_trap_ = false;
+  seq_pop_hold_ = false;
+  seq_decode_trap_ = false;
   bool su_held = false;
   int reason = 0;
   uint32_t held_pc = pc_;
@@ -549,12 +552,14 @@ void Model::try_issue() {
     raise_trap(true, TRAP_COUPLING, held_pc, 0);
   }
 
-  // Debug counters: the cycle that raises COUPLING reports a decode trap
-  // instead of a hold
-  if (su_held && !coupling_trap) {
+  // Hold counters. A decode trap of either stream, COUPLING included, makes
+  // the cycle a hold of neither stream.
+  if (su_decode_trap_ || seq_decode_trap_ || coupling_trap) return;
+  if (su_held) {
     static const int hold_counter[4] = {-1, CNT_HOLD_WAIT, CNT_HOLD_START, CNT_HOLD_PUSH};
     if (reason >= 1 && reason <= 3) counters_.now[hold_counter[reason]] = 1;
   }
+  if (seq_pop_hold_) counters_.now[CNT_HOLD_POP] = 1;
 }
 
 void Model::su_issue(bool &held, int &reason) {
@@ -582,6 +587,7 @@ void Model::su_issue(bool &held, int &reason) {
   if (coupling && (!cause || coupling < cause)) cause = coupling;
   if (cause) {
     raise_trap(true, cause, pc_, 0);
+    su_decode_trap_ = true;
     return;
   }
 

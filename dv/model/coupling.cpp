@@ -406,13 +406,14 @@ void Model::sequencer_issue() {
   uint32_t cause = kernel_cause(slots);
   if (cause) {
     raise_trap(true, cause, pc, 0);
+    seq_decode_trap_ = true;
     stream_ = 0;
     return;
   }
   if (size_t(packet_pops(slots)) > vis_.bcq.size()) {
     while (!errors_.empty() && errors_.back().issue == issue_) errors_.pop_back();
     seq_held_on_pop_ = size_t(packet_pops(slots)) > bcq_fill();
-    counters_.now[CNT_HOLD_POP] = 1;
+    seq_pop_hold_ = true;
     stream_ = 0;
     return;
   }

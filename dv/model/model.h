@@ -519,6 +519,11 @@ class Model {
   bool seq_busy_at_start_ = false;
   bool seq_suspended_at_start_ = false;
   bool seq_held_on_pop_ = false;
+  // Empty pop of the kernel packet and decode traps of either stream this
+  // cycle, which decide whether the holds are counted
+  bool seq_pop_hold_ = false;
+  bool su_decode_trap_ = false;
+  bool seq_decode_trap_ = false;
   // Kernel of a start_l that holds in DI this cycle while it is not resident
   bool startl_waits_copy_ = false;
   Kernel startl_kernel_;
