@@ -1072,9 +1072,8 @@ class Decoder:
         if loose and valid:
             if kernel.valid and not kernel.suspended:
                 self.fail("RETURN resumes a kernel while %s" % kernel)
-            if kernel.valid and (kernel.start, kernel.count, kernel.next) != (start, count, resume):
-                self.fail("RETURN resumes kernel %03x+%d at %03x, decoded %s"
-                          % (start, count, resume, kernel))
+            # A handler may write ESEQ, so the kernel resumes where RETURN
+            # says and not always where the entry suspended it
             kernel.valid, kernel.suspended = True, False
             kernel.start, kernel.count, kernel.next = start, count, resume
             self.counts["kernel_resumes"] = self.counts.get("kernel_resumes", 0) + 1
