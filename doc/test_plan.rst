@@ -119,7 +119,9 @@ Coupling                  ``start_l`` to first packet with the kernel resident, 
 Interrupts                entry state, priority, nesting, a line rising from 3 cycles before  built
                           to 3 after ``start_l``, a kernel suspended and resumed,
                           re-prefetch after ``rti``, a handler that saves and refills the
-                          queue, parity
+                          queue, a handler that moves the resume packet in ESEQ 10 packets
+                          on and one that names another kernel and packet there
+                          (``irq_eseq_skip``, ``irq_eseq_other``), parity
                           traps in the interrupt window in both modes, SC0, SC1 and BEXP
                           writes cancelled by a trap, 6-cycle latency over 1,000 trials in
                           five states (``rand_irqlat``), ``rti`` with IE set (a program
@@ -247,7 +249,15 @@ Debug counters            every counter compared with the model at the end of ev
                           delays beside the background DMA, ``csrr`` of every word of
                           the window, each hold cause (``wait`` in both modes, ``start_l``,
                           full push, empty pop, refill after ``rti`` of a resident and an
-                          absent kernel, halted cycles across a debug halt and RUN), issues
+                          absent kernel, halted cycles across a debug halt and RUN), no
+                          hold counted in a cycle with a decode trap of either stream, for
+                          COUPLING on an empty pop in kernel packet 0 or 4 beside ``wait``
+                          issued 1 to 5 packets after ``start_l`` or beside a held
+                          ``start_l``, with and without TRAP_HALT, for kernel decode traps
+                          while the SU is held on ``wait``, ``start_l`` or a full push and
+                          while it issues, and for an SU decode trap beside an empty pop
+                          (``cnt_coupling_pop``, ``cnt_coupling_pop_halt``,
+                          ``cnt_hold_decode_trap``), issues
                           of both streams cancelled by a trap, late triggers, RUN and CLEAR
                           by ``csrw`` and APB, a ``csrw`` and an APB write in one cycle, the
                           model's program errors (``cnt_*``)

@@ -287,6 +287,13 @@ CNT_HOLD_REFILL     the kernel that an ``rti`` resumes is not yet resident, from
 CNT_LATE_TRIG       one event for each trigger entry with a late event
 ==================  ==============================================================
 
+Three programs check that no hold is counted in a cycle in which either
+stream reports a decode trap. ``cnt_coupling_pop`` reads the counters in a
+handler after COUPLING traps of ``wait`` and ``start_l`` beside an empty pop,
+and ``cnt_coupling_pop_halt`` reads them after the halt of such a trap with
+TRAP_HALT set. ``cnt_hold_decode_trap`` reads them after kernel decode traps
+beside each hold of the SU and after an SU decode trap beside an empty pop.
+
 A ``csrr`` of a counter returns the value held in its issue cycle and is
 compared through its R event. A ``csrw`` of CNT_CTRL takes effect at the end of
 its commit cycle and wins over an APB write of the same cycle. A stimulus
@@ -1851,6 +1858,12 @@ Checker                        Bound into                  Property
 ``a_resume_after_copy``        ``mvd_seq``                 a resumed kernel issues 2 cycles after
                                                            it becomes resident
 =============================  ==========================  ========================================
+
+In ``irq_eseq_skip`` and ``irq_eseq_other`` the handler writes ESEQ before its
+``rti``, so the kernel resumes at a packet that no suspension left (Meilen-VDSP
+Coupling Control datasheet, section 6.3). The first moves the resume packet of
+the suspended kernel 10 packets on, and the second names a packet of another
+kernel.
 
 ``tb_template_check``, ``tb_mmrf_check`` and ``tb_vmem_check`` are in
 ``dv/tb`` and print at the end of a run how many results they compared. The
