@@ -379,7 +379,8 @@ refused. A trigger prefetch that would overwrite a kernel waiting for its copy i
 dropped, so its entry is late unless the kernel is made resident again.
 
 An ``rti`` must issue with IE clear as interrupt acceptance sees it, so a handler
-that has set IE clears it again in an earlier packet. This is because a line taken
+that has set IE clears it again with a ``csrw`` that issues 4 or more cycles before
+the ``rti``, which itself writes STATUS (section 4.4). This is because a line taken
 between the issue and the commit of the ``rti`` writes ESTATUS before the ``rti``
 copies it into STATUS, and the new handler would then run with IE set and HANDLER
 clear. The clear must also issue before the restore of EPC, ESTATUS and ESEQ, so
