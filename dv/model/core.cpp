@@ -343,6 +343,14 @@ void Model::kill_younger() {
     if (!younger(write.issue, write.stream)) kept.push_back(std::move(write));
   pending_.swap(kept);
 
+  // The SU packet beside a kernel decode trap commits after the entry, so its
+  // writes of EPC, ESTATUS and ESEQ are dropped, though still logged
+  for (Write &write : pending_) {
+    if (precise || write.issue != fault) continue;
+    for (int key : write.keys)
+      if (key >= K_CSR + 0x001 && key <= K_CSR + 0x003) write.apply = [](Arch &) {};
+  }
+
   std::vector<ModelError> errors;
   for (ModelError &entry : errors_)
     if (entry.issue <= fault) errors.push_back(entry);

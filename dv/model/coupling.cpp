@@ -505,7 +505,7 @@ void Model::exec_rti() {
   check_read(K_CSR + 0x003);
 
   // A line taken before the rti commits would leave its handler with IE set
-  if (vis_.status & 1u) error("rti issued with STATUS.IE set");
+  if (accept_ie()) error("rti issued with STATUS.IE set");
 
   uint32_t restored = vis_.estatus;
   uint32_t eseq = vis_.eseq;

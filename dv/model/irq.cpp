@@ -57,11 +57,19 @@ void Model::irq_sample() {
   irq_rising_ = irq_level_ & ~previous;
 }
 
+// A csrw of STATUS counts from the cycle after its issue and an rti at its
+// commit, so the youngest csrw still in flight wins over the committed IE
+bool Model::accept_ie() const {
+  for (auto write = pending_.rbegin(); write != pending_.rend(); ++write)
+    if (write->status_ie >= 0 && write->issue < cycle_) return write->status_ie != 0;
+  return com_.status & 1u;
+}
+
 // The streams stop in the cycle after the line is sampled, and the entry
 // state is written once every older CSR write has committed
 void Model::irq_decide() {
   if (entry_.active || halt_issued_ || stop_issue_ || debug_blocks_entry()) return;
-  if (!(com_.status & 1u)) return;
+  if (!accept_ie()) return;
   uint32_t ready = irq_pending_ & irq_enable_;
   if (!ready) return;
 
@@ -83,7 +91,10 @@ void Model::irq_decide() {
   entry_.cycle = cycle_;
   entry_.line = line;
   entry_.epc = pc_ & PC_MASK;
-  entry_.estatus = status_value();
+
+  // The packet of the cycle before commits after the entry, so its write of
+  // IE, which acceptance has already seen, goes to ESTATUS
+  entry_.estatus = status_value() | 1u;
   // ESEQ names the running or the already suspended kernel
   if (seq_.busy) {
     uint32_t count = seq_.kernel.count & 0x7F;
@@ -123,6 +134,8 @@ void Model::irq_confirm_entry() {
   }
 }
 
+// Every packet of the interrupted context has committed, and the entry's EPC,
+// ESTATUS and ESEQ replace any that the last of them wrote
 void Model::irq_finish_entry() {
   for (Arch *state : {&vis_, &com_}) {
     state->epc = entry_.epc;

@@ -120,6 +120,9 @@ struct Write {
   bool chain = false;
   bool vis_applied = false;
   int stream = 0;
+  // IE of a csrw of STATUS, which interrupt acceptance sees from the cycle
+  // after issue, or -1
+  int status_ie = -1;
   std::function<void(Arch &)> apply;
   std::string event;
 };
@@ -472,6 +475,7 @@ class Model {
   void irq_decide();
   void irq_finish_entry();
   void irq_confirm_entry();
+  bool accept_ie() const;
   void trigger_step();
 
   // Decode and holds

@@ -243,6 +243,7 @@ void Model::write_csr(uint32_t number, uint32_t value) {
   write.vis = issue_ + ((number >= 0x040 && number < 0x068) ? 1 : 4);
   write.commit = issue_ + 4;
   write.keys = {K_CSR + int(number)};
+  if (number == 0x000) write.status_ie = int(value & 1u);
   if (number >= 0x010 && number <= 0x012) write.keys.push_back(K_LOOP + 0);
   if (number >= 0x013 && number <= 0x015) write.keys.push_back(K_LOOP + 1);
 
