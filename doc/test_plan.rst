@@ -124,6 +124,16 @@ Interrupts                entry state, priority, nesting, a line rising from 3 c
                           writes cancelled by a trap, 6-cycle latency over 1,000 trials in
                           five states (``rand_irqlat``), ``rti`` with IE set (a program
                           error, ``irq_rti_ie_set``)
+Interrupt entry order     a line rising from 2 cycles before to 2 after a ``csrw`` that       built
+                          clears STATUS.IE and around one that sets it again, with a second
+                          line rising as the handler starts, a nesting handler that clears
+                          IE as line 0 rises and restores its state before line 2 rises, a
+                          handler whose restores follow its clear at once with line 0
+                          rising 1 and 2 cycles after the clear, a ``csrw`` of IVEC, EPC,
+                          ESTATUS or ESEQ in the packet issued as the line rises, the first
+                          four also at 4 lanes (``irq_inflight_*``)
+Trap entry order          a ``csrw`` of STATUS.IE, TVEC, EPC, ESTATUS or ESEQ in the SU       built
+                          packet issued beside a kernel decode trap (``trap_inflight_*``)
 Coupling unit             the issue-order proof ``couple_order`` and ``unit_couple``, which    built
                           runs kernels, queue pops and prefetches through the coupling
                           control alone

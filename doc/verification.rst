@@ -366,6 +366,60 @@ A second ``loop`` of a loop whose setup is still in flight is an in-flight write
 (``ctl_err_loop_inner_rewrite``), and a ``halt`` in an END packet has its END
 evaluated (``ctl_halt_loop_end``).
 
+2.13 Entry order in the model
+-----------------------------
+
+The model decides an interrupt in the cycle after its line is sampled, and no
+packet of the interrupted context issues from that cycle on. For the decision
+it takes IE from the youngest ``csrw`` of STATUS that issued in an earlier cycle
+and has not yet committed, and otherwise from the committed STATUS, so that an
+``rti`` restores IE at its commit (Programming Model, section 6.2). The packet
+issued in the cycle before the decision commits after the entry. The model
+therefore sets ESTATUS.IE, because the entry is taken only with IE set as
+acceptance sees it, keeps the EPC, ESTATUS and ESEQ of the entry, and takes the
+handler address from IVEC after that commit. The SU packet issued beside a
+kernel decode trap is ordered in the same way, with its write of STATUS.IE
+going to ESTATUS and TVEC in place of IVEC (Programming Model, section 6.1). Such a packet still
+logs its C events in its commit cycle with the values that it wrote. An ``rti``
+issued with IE set as acceptance sees it is a program error.
+
+The programs of the following table place a line or a kernel decode trap
+against a packet in flight. In the table, *c* is the issue cycle of the
+``csrw`` named and *r* that of the last restore.
+
+============================  ==============================================================
+Program                       Cases
+============================  ==============================================================
+``irq_inflight_ie_clear``     a ``csrw`` that clears STATUS.IE in *c*, with line 0 rising in
+                              *c* - 2, *c* - 1, *c*, *c* + 1 and *c* + 2, and STATUS read 12
+                              packets after *c*
+``irq_inflight_ie_set``       a ``csrw`` that sets IE while it is set, with line 0 rising in
+                              *c* - 1, *c* and *c* + 1 and line 1 rising 7 cycles after
+                              line 0, as the handler starts
+``irq_inflight_nested``       a line-1 handler that saves its state, sets IE, clears it in
+                              *c* as line 0 rises, and restores ESEQ, ESTATUS and EPC before
+                              its ``rti`` in *r* + 4, with line 2 rising in *r* + 3
+``irq_inflight_restore``      a line-1 handler that clears IE in *c* and restores EPC,
+                              ESTATUS and ESEQ in *c* + 1 to *c* + 3, with line 0 rising in
+                              *c* + 1 at one entry and *c* + 2 at the next. Its ``rti``
+                              issues in *c* + 7, the first cycle in which it may read the
+                              restored ESEQ.
+``irq_inflight_ivec``         a ``csrw`` of IVEC in *c*, with line 2 rising in *c* - 1, *c*
+                              and *c* + 1
+``irq_inflight_epc``          a ``csrw`` of ESEQ, ESTATUS or EPC in *c* as line 0 rises
+``trap_inflight_ie``          an SU ``csrw`` that sets IE, and one that clears it, beside a
+                              kernel packet with a reserved encoding
+``trap_inflight_tvec``        an SU ``csrw`` of TVEC beside that kernel packet and in the
+                              cycle after it
+``trap_inflight_epc``         an SU ``csrw`` of ESEQ, ESTATUS or EPC beside that kernel
+                              packet
+============================  ==============================================================
+
+``dv/tests/lists/couple.txt`` and ``couple_verilator.txt`` list every one of
+them, and ``lanes4.txt`` lists the first four as ``<name>_l4``. All of them fail
+on the present RTL, which takes the entry ahead of the packet in flight, and
+they are listed in ``dv/tests/known_failures.txt``.
+
 3 Test Programs
 ===============
 
@@ -926,8 +980,8 @@ testbench is elaborated a second time with the macro ``TB_LANES`` set to 4,
 which gives ``tb_top`` and ``mvd_top`` their LANES, into its own build folder
 (``lanes4``), and the model runs with ``--lanes 4``. A generator is called with
 ``--lanes 4`` and produces a program that is legal at that lane count.
-``dv/tests/lists/lanes4.txt`` lists the random programs of every area, and
-``make test`` runs them.
+``dv/tests/lists/lanes4.txt`` lists the random programs of every area and some
+directed programs (sections 2.13 and 14.2), and ``make test`` runs them.
 
 9.2 Memory view
 ---------------
@@ -1932,8 +1986,8 @@ reaches the first case with a trigger start and an ``ibpf`` of the same start
 packet. ``couple_resident_alias`` reaches it with ``start_l`` and an ``ibpf``
 of a kernel at another IMEM address that maps to the same I-Buff entry, so
 that a packet read from that entry too early would show in the commit log. The
-model reports an ``rti`` issued with IE set as a program error, which
-``irq_rti_ie_set`` expects.
+model reports an ``rti`` issued with IE set, as interrupt acceptance sees it, as
+a program error (section 2.13), which ``irq_rti_ie_set`` expects.
 
 13 Coverage
 ===========
