@@ -20,6 +20,7 @@ module mvd_csr
     output pc_t                      o_epc,
     input  csr_addr_t                i_csr_rd_addr,
     output logic        [WORD_W-1:0] o_csr_rd_data,
+    input  csr_wr_t                  i_csr_wr_spec,
     input  csr_wr_t                  i_csr_wr,
 
     // Fetch
@@ -210,7 +211,9 @@ module mvd_csr
   logic [ CYCLE_W-1:0] cycle_r;
 
   // Commit writes, decoded once
+  logic                late_commit_r;
   logic                wr_status;
+  logic                wr_status_late;
   logic                wr_epc;
   logic                wr_estatus;
   logic                wr_eseq;
@@ -221,12 +224,18 @@ module mvd_csr
     return valid && write_addr == addr;
   endfunction
 
-  assign wr_status  = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_STATUS);
-  assign wr_epc     = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_EPC);
-  assign wr_estatus = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS);
-  assign wr_eseq    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ);
-  assign wr_ivec    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC);
-  assign wr_tvec    = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC);
+  // The packet of age 3 at a decode trap or interrupt entry commits in the
+  // next cycle, after the entry. Its write of STATUS.IE goes to ESTATUS, and
+  // its writes of EPC, ESTATUS and ESEQ are dropped. That IE is not forwarded,
+  // because no packet issues in that cycle and an rti committing in it writes
+  // no CSR.
+  assign wr_status      = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_STATUS) && !late_commit_r;
+  assign wr_status_late = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_STATUS) && late_commit_r;
+  assign wr_epc         = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_EPC) && !late_commit_r;
+  assign wr_estatus     = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS) && !late_commit_r;
+  assign wr_eseq        = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ) && !late_commit_r;
+  assign wr_ivec        = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC);
+  assign wr_tvec        = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC);
 
   // A write in its commit cycle is forwarded, so a packet issuing in that
   // cycle and an entry taken at its end both see it
@@ -277,6 +286,7 @@ module mvd_csr
       status_ie_r      <= status_written[STATUS_IE];
       status_handler_r <= status_written[STATUS_HANDLER];
       if (wr_estatus) estatus_r <= i_csr_wr.data[STATUS_W-1:0];
+      if (wr_status_late) estatus_r[STATUS_IE] <= i_csr_wr.data[STATUS_IE];
       if (wr_epc) epc_r <= i_csr_wr.data[PC_W-1:0];
       if (wr_eseq) eseq_r <= i_csr_wr.data[ESEQ_W-1:0];
       if (wr_ivec) ivec_r <= i_csr_wr.data[PC_W-1:0];
@@ -325,6 +335,78 @@ module mvd_csr
   end
 
   // ===========================================================================
+  // CSR writes in flight
+  // ===========================================================================
+
+  typedef struct packed {
+    logic status;
+    logic ivec;
+    logic tvec;
+    logic ie;
+    pc_t  pc;
+  } flight_wr_t;
+
+  // Ages 1 to 3, of which age 1 comes from dispatch
+  flight_wr_t flight_nxt;
+  flight_wr_t flight_r         [2:3];
+  logic       ie_ahead_valid_r;
+  logic       ie_ahead_r;
+  pc_t        ivec_ahead_r;
+  pc_t        tvec_ahead_r;
+  logic       ie_in_flight;
+  logic       ie_flight;
+  logic       ie_accept;
+
+  assign flight_nxt.status = csr_hit(i_csr_wr_spec.valid, i_csr_wr_spec.addr, CSR_STATUS);
+  assign flight_nxt.ivec   = csr_hit(i_csr_wr_spec.valid, i_csr_wr_spec.addr, CSR_IVEC);
+  assign flight_nxt.tvec   = csr_hit(i_csr_wr_spec.valid, i_csr_wr_spec.addr, CSR_TVEC);
+  assign flight_nxt.ie     = i_csr_wr_spec.data[STATUS_IE];
+  assign flight_nxt.pc     = i_csr_wr_spec.data[PC_W-1:0];
+
+  // The youngest STATUS write of ages 2 and 3 is kept one cycle ahead
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill_r) begin
+      flight_r[2]      <= '0;
+      flight_r[3]      <= '0;
+      ie_ahead_valid_r <= 1'b0;
+    end else begin
+      flight_r[2]      <= flight_nxt;
+      flight_r[3]      <= flight_r[2];
+      ie_ahead_valid_r <= flight_nxt.status || flight_r[2].status;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ie_ahead_r <= flight_nxt.status ? flight_nxt.ie : flight_r[2].ie;
+  end
+
+  // IVEC and TVEC with every write up to age 3 applied, for an entry that
+  // follows the packet of age 3
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ivec_ahead_r <= '0;
+      tvec_ahead_r <= '0;
+    end else begin
+      ivec_ahead_r <= ivec_view;
+      tvec_ahead_r <= tvec_view;
+      if (!kill_r && flight_r[3].ivec) ivec_ahead_r <= flight_r[3].pc;
+      if (!kill_r && flight_r[3].tvec) tvec_ahead_r <= flight_r[3].pc;
+      if (!kill_r && flight_r[2].ivec) ivec_ahead_r <= flight_r[2].pc;
+      if (!kill_r && flight_r[2].tvec) tvec_ahead_r <= flight_r[2].pc;
+    end
+  end
+
+  // A kill cancels the writes of ages 2 and 3, and STATUS.IE is then clear
+  assign ie_in_flight = flight_nxt.status || (ie_ahead_valid_r && !kill_r);
+  assign ie_flight    = flight_nxt.status ? flight_nxt.ie : ie_ahead_r;
+  assign ie_accept    = ie_in_flight ? ie_flight : status_written[STATUS_IE];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) late_commit_r <= 1'b0;
+    else late_commit_r <= (take_trap && !precise) || irq_now;
+  end
+
+  // ===========================================================================
   // Windows
   // ===========================================================================
 
@@ -343,7 +425,7 @@ module mvd_csr
   assign debug_req = i_halt_req || (i_watch_req && !precise);
   assign debug_start = (i_halt_req || i_break_req || i_watch_req || halt_pending_r)
       && state_r == ST_RUNNING && !window_active_r;
-  assign irq_start = i_irq_req && status_written[STATUS_IE] && state_r == ST_RUNNING
+  assign irq_start = i_irq_req && ie_accept && state_r == ST_RUNNING
       && !window_active_r && !debug_start;
 
   // Both streams are released together from the second running cycle, when
@@ -449,13 +531,17 @@ module mvd_csr
   // Fetch control
   // ===========================================================================
 
-
-  assign o_stop          = trap_halt_now || halt_now;
-  assign o_entry_valid   = enter_trap || irq_now;
+  // A precise trap kills the packet of age 3, so its entry takes TVEC without
+  // that packet's write. Precise selects it only when that packet writes
+  // TVEC, to keep precise off the wide entry select.
   pc_t irq_vector;
+  pc_t trap_vector;
 
-  assign irq_vector     = ivec_view + (PC_W'(window_line_r) << IRQ_VECTOR_SHIFT);
-  assign o_entry_pc     = enter_trap ? tvec_view : irq_vector;
+  assign irq_vector     = ivec_ahead_r + (PC_W'(window_line_r) << IRQ_VECTOR_SHIFT);
+  assign trap_vector    = (precise && flight_r[3].tvec) ? tvec_view : tvec_ahead_r;
+  assign o_entry_pc     = enter_trap ? trap_vector : irq_vector;
+  assign o_stop         = trap_halt_now || halt_now;
+  assign o_entry_valid  = enter_trap || irq_now;
   assign o_restore      = take_trap;
   assign o_irq_ack      = irq_now;
   assign o_irq_ack_line = window_line_r;
@@ -561,6 +647,69 @@ module mvd_csr
 
   a_quiet_after_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_STOPPING |-> !precise);
+
+  // STATUS writes of ages 1 to 3, traced again from the dispatch port
+  logic       status_spec;
+  logic [2:1] status_past_r;
+  logic [2:1] ie_past_r;
+  logic       kill_past_r;
+  logic       commit_due_r;
+  logic       entry_past_r;
+  logic       youngest_clear;
+  logic       youngest_set;
+  logic       flight_busy;
+
+  assign status_spec = i_csr_wr_spec.valid && i_csr_wr_spec.addr == CSR_STATUS;
+  assign flight_busy = |{flight_r[2].status, flight_r[2].ivec, flight_r[2].tvec,
+                         flight_r[3].status, flight_r[3].ivec, flight_r[3].tvec};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      status_past_r <= '0;
+      ie_past_r     <= '0;
+      kill_past_r   <= 1'b0;
+      commit_due_r  <= 1'b0;
+      entry_past_r  <= 1'b0;
+    end else begin
+      status_past_r <= {status_past_r[1], status_spec};
+      ie_past_r     <= {ie_past_r[1], i_csr_wr_spec.data[STATUS_IE]};
+      kill_past_r   <= kill_r;
+      commit_due_r  <= flight_r[3].status && !kill_r;
+      entry_past_r  <= o_trace_trap.valid && !o_precise;
+    end
+  end
+
+  always_comb begin
+    if (status_spec) youngest_set = i_csr_wr_spec.data[STATUS_IE];
+    else if (status_past_r[1]) youngest_set = ie_past_r[1];
+    else youngest_set = status_past_r[2] && ie_past_r[2];
+    youngest_clear = (status_spec || status_past_r[1] || status_past_r[2]) && !youngest_set;
+  end
+
+  a_flight_reaches_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !kill_r |-> commit_due_r == (wr_status || wr_status_late));
+
+  a_no_accept_behind_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_start |-> !youngest_clear);
+
+  a_accept_behind_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_irq_req && youngest_set && state_r == ST_RUNNING && !window_active_r && !debug_start
+      && !kill_r && !kill_past_r |-> irq_start);
+
+  a_late_status_not_rti :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_status_late |-> !i_rti_commit);
+
+  a_late_after_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_commit_r |-> entry_past_r);
+
+  a_late_commit_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_commit_r |-> age_valid_r == '0
+      && !status_spec && !flight_busy);
+
+  a_entry_clears_ie :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_commit_r && !i_rti_commit |-> !ie_accept);
 
 `endif
 
