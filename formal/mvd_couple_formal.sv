@@ -323,6 +323,7 @@ module mvd_couple_formal
       .o_epc               (epc),
       .i_csr_rd_addr       (csr_rd_addr),
       .o_csr_rd_data       (core_csr_rd_data),
+      .i_csr_wr_spec       (csr_wr_spec),
       .i_csr_wr            (csr_wr_core),
       .i_next_pc           (next_pc),
       .o_start             (start),

@@ -475,6 +475,7 @@ module mvd_top
       .o_epc               (epc),
       .i_csr_rd_addr       (csr_rd_addr),
       .o_csr_rd_data       (csr_rd_data_core),
+      .i_csr_wr_spec       (csr_wr_spec),
       .i_csr_wr            (csr_wr),
       .i_next_pc           (next_pc),
       .o_start             (fetch_start),

@@ -224,6 +224,7 @@ module tb_fe;
       .o_epc               (epc),
       .i_csr_rd_addr       (csr_rd_addr),
       .o_csr_rd_data       (core_csr_rd_data),
+      .i_csr_wr_spec       (csr_wr_spec),
       .i_csr_wr            (csr_wr),
       .i_next_pc           (next_pc),
       .o_start             (start),
