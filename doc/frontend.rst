@@ -233,8 +233,19 @@ coupling control, and an interrupt entry drives ``o_trace_trap`` with ``irq``
 set, EPC as its PC and ESEQ as its TVAL. A
 boundary taken in the cycle of an older commit is applied after that commit.
 A ``csrw`` in its commit cycle is forwarded to ``csrr``, to the EPC that ``rti``
-reads, to IE for interrupt acceptance and to TVEC and IVEC for an entry taken at
-the end of that cycle.
+reads and to TVEC for a precise trap taken at the end of that cycle.
+
+Interrupt acceptance takes IE from the youngest ``csrw`` of STATUS at age 1 to 3,
+and otherwise from STATUS with the ``csrw`` or ``rti`` of its commit cycle applied.
+Age 1 is ``i_csr_wr_spec``, and ages 2 and 3 are held in ``mvd_csr`` and cleared
+by a kill. A decode trap, also one that halts with TRAP_HALT, and an interrupt
+entry are ordered after the SU packet of age 3, which commits in the next cycle.
+The handler is taken from TVEC or IVEC with that packet's write applied, and in
+the packet's commit cycle its write of STATUS.IE goes to ESTATUS.IE and its writes
+of EPC, ESTATUS and ESEQ are dropped. A precise trap kills the packet of age 3, so
+its entry takes TVEC without that write. The IE of ages 2 and 3 and both vectors
+are registered one cycle ahead, so that ``o_block`` and ``o_entry_pc`` take them
+straight from flip-flops.
 
 The core CSRs held in ``mvd_csr`` are listed in the following table. MODE,
 SEQ_BUSY and SUSPENDED of STATUS come from the coupling control.
@@ -412,6 +423,7 @@ Port                                Dir  Type               Description
 ``o_epc``                           out  ``pc_t``           EPC for ``rti``
 ``i_csr_rd_addr``                   in   ``csr_addr_t``     CSR read number
 ``o_csr_rd_data``                   out  32 bits            core CSR read data
+``i_csr_wr_spec``                   in   ``csr_wr_t``       CSR write at age 1, cleared by kill
 ``i_csr_wr``                        in   ``csr_wr_t``       CSR write at commit
 ``i_next_pc``                       in   ``pc_t``           next unissued PC from fetch
 ``o_start``, ``o_stop``,            out  see fetch          fetch commands
