@@ -343,14 +343,6 @@ void Model::kill_younger() {
     if (!younger(write.issue, write.stream)) kept.push_back(std::move(write));
   pending_.swap(kept);
 
-  // The SU packet beside a kernel decode trap commits after the entry, so its
-  // writes of EPC, ESTATUS and ESEQ are dropped, though still logged
-  for (Write &write : pending_) {
-    if (precise || write.issue != fault) continue;
-    for (int key : write.keys)
-      if (key >= K_CSR + 0x001 && key <= K_CSR + 0x003) write.apply = [](Arch &) {};
-  }
-
   std::vector<ModelError> errors;
   for (ModelError &entry : errors_)
     if (entry.issue <= fault) errors.push_back(entry);
@@ -422,10 +414,11 @@ void Model::take_trap() {
   loose_ = loose;
   uint32_t status = status_value();
 
-  // Every younger state change is gone, so the speculative copy restarts from
-  // the committed one
-  // HANDLER is set only when the handler is entered, so a trap that halts the
-  // core keeps it
+  // The SU packet beside a kernel decode trap committed in this cycle, so the
+  // entry starts from STATUS as that packet left it, IE and HANDLER of an rti
+  // included, and writes EPC and ESTATUS over its writes. Its write of ESEQ
+  // stays, because a trap writes no ESEQ. HANDLER is set only when the handler
+  // is entered, so a trap that halts the core keeps it.
   vis_ = com_;
   for (Arch *state : {&vis_, &com_}) {
     state->cause = trap_.cause;

@@ -508,6 +508,8 @@ void Model::exec_rti() {
   // A line taken before the rti commits would leave its handler with IE set
   if (accept_ie()) error("rti issued with STATUS.IE set");
 
+  // A csrr of STATUS in the target packet already reads the restore, which is
+  // no write in flight for it, and acceptance sees the restore at its commit
   uint32_t restored = vis_.estatus;
   uint32_t eseq = vis_.eseq;
   Write write;
@@ -532,7 +534,9 @@ void Model::exec_rti() {
     start_kernel(kernel, issue_ + 3);
     seq_.pc = eseq & PC_MASK;
     seq_.refetch = true;
-  } else {
+  } else if (seq_.suspended) {
+    // A kernel that the handler started is not dropped, so its packet of
+    // this cycle still issues or traps
     seq_.suspended = false;
     seq_.busy = false;
   }
