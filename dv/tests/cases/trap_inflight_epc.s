@@ -8,10 +8,11 @@
     csrw TVEC, r1 || movi r2, 0x0101
     vmov.w v1, r2 || movi r60, 0
     movi r43, 0x00f0
-    movi r7, wrong || movi r8, 0x0055
-    movhi r8, 0x0123
+    movi r7, wrong || movi r8, 0x4e03
+    movhi r8, 0x3000
 
-; trial 0: ESEQ written in the cycle of the trap
+; trial 0: ESEQ written in the cycle of the trap names packet 3 of kb_bad,
+; which the trap handler's rti resumes
     csrw STATUS, r3 || addi r43, r43, 16
     nop
     nop
@@ -24,7 +25,7 @@
     nop
     wait
     csrr r5, STATUS
-    stw r5, [r43+0]
+    stw r5, [r43+0] || csrw ESEQ, r0
 
 ; trial 1: ESTATUS written in the cycle of the trap
     csrw STATUS, r3 || addi r43, r43, 16
