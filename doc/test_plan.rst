@@ -133,9 +133,19 @@ Interrupt entry order     a line rising from 2 cycles before to 2 after a ``csrw
                           handler whose restores follow its clear at once with line 0
                           rising 1 and 2 cycles after the clear, a ``csrw`` of IVEC, EPC,
                           ESTATUS or ESEQ in the packet issued as the line rises, the first
-                          four also at 4 lanes (``irq_inflight_*``)
+                          four also at 4 lanes (``irq_inflight_*``), a ``csrr`` of STATUS, a
+                          ``csrw`` that clears IE and one that sets it in the target packet
+                          of ``rti``, the last two with a line pending, the first also at 4
+                          lanes (``irq_rti_*``), and a lower line that preempts a nesting
+                          handler at once and, with its enable cleared first, only after
+                          the handler's ``rti`` (``irq_nest_enable``)
 Trap entry order          a ``csrw`` of STATUS.IE, TVEC, EPC, ESTATUS or ESEQ in the SU       built
-                          packet issued beside a kernel decode trap (``trap_inflight_*``)
+                          packet issued beside a kernel decode trap, the ESEQ naming a
+                          kernel packet that the trap handler's ``rti`` resumes, a set of
+                          IE there with TRAP_HALT set and a line pending, resumed by RUN,
+                          and a handler's ``rti`` beside the ILLEGAL packet of a kernel
+                          that the handler started, with a line pending, also at 4 lanes
+                          (``trap_inflight_*``)
 Coupling unit             the issue-order proof ``couple_order`` and ``unit_couple``, which    built
                           runs kernels, queue pops and prefetches through the coupling
                           control alone

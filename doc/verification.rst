@@ -379,20 +379,35 @@ evaluated (``ctl_halt_loop_end``).
 The model decides an interrupt in the cycle after its line is sampled, and no
 packet of the interrupted context issues from that cycle on. For the decision
 it takes IE from the youngest ``csrw`` of STATUS that issued in an earlier cycle
-and has not yet committed, and otherwise from the committed STATUS, so that an
-``rti`` restores IE at its commit (Programming Model, section 6.2). The packet
-issued in the cycle before the decision commits after the entry. The model
-therefore sets ESTATUS.IE, because the entry is taken only with IE set as
-acceptance sees it, keeps the EPC, ESTATUS and ESEQ of the entry, and takes the
-handler address from IVEC after that commit. The SU packet issued beside a
-kernel decode trap is ordered in the same way, with its write of STATUS.IE
-going to ESTATUS and TVEC in place of IVEC (Programming Model, section 6.1). Such a packet still
-logs its C events in its commit cycle with the values that it wrote. An ``rti``
-issued with IE set as acceptance sees it is a program error.
+and has not yet committed, and otherwise from the committed STATUS. An ``rti``
+issued in *r* restores IE and HANDLER for acceptance at its commit in *r* + 4,
+while a ``csrr`` of STATUS in its target packet (*r* + 3) already reads them
+and is no in-flight read. A ``csrw`` of STATUS in the target packet is younger
+than the restore and wins (Programming Model, section 6.2).
+
+The packet issued in the cycle before the decision commits after the entry.
+The model writes the entry's EPC, ESTATUS, ESEQ and STATUS in the cycle after
+that commit, so the entry's values replace those that the packet wrote. It sets
+ESTATUS.IE, because the entry is taken only with IE set as acceptance sees it,
+and it reads the handler address from IVEC after the commit.
+
+A kernel decode trap is taken in the commit cycle of the SU packet issued beside
+it, after that commit. ESTATUS therefore takes STATUS with the IE of the
+packet's ``csrw`` or the IE and HANDLER that its ``rti`` restores, the trap
+writes EPC and ESTATUS over the packet's writes, the packet's write of ESEQ
+stays, and the handler address is read from TVEC (Programming Model, section
+6.1). With TRAP_HALT set the boundary is the same, and HANDLER keeps the value
+that the packet left. A packet in flight at either entry still logs its C
+events in its commit cycle with the values that it wrote.
+
+An ``rti`` with ESTATUS.MODE loose and the ESEQ valid bit clear drops only a
+suspended kernel, so a kernel that the handler started runs on, and its packet
+beside the ``rti`` still issues or traps. An ``rti`` issued with IE set as
+acceptance sees it is a program error.
 
 The programs of the following table place a line or a kernel decode trap
 against a packet in flight. In the table, *c* is the issue cycle of the
-``csrw`` named and *r* that of the last restore.
+``csrw`` named and *r* that of the ``rti``.
 
 ============================  ==============================================================
 Program                       Cases
@@ -405,7 +420,7 @@ Program                       Cases
                               line 0, as the handler starts
 ``irq_inflight_nested``       a line-1 handler that saves its state, sets IE, clears it in
                               *c* as line 0 rises, and restores ESEQ, ESTATUS and EPC before
-                              its ``rti`` in *r* + 4, with line 2 rising in *r* + 3
+                              its ``rti``, with line 2 rising in *r* - 1
 ``irq_inflight_restore``      a line-1 handler that clears IE in *c* and restores EPC,
                               ESTATUS and ESEQ in *c* + 1 to *c* + 3, with line 0 rising in
                               *c* + 1 at one entry and *c* + 2 at the next. Its ``rti``
@@ -414,18 +429,41 @@ Program                       Cases
 ``irq_inflight_ivec``         a ``csrw`` of IVEC in *c*, with line 2 rising in *c* - 1, *c*
                               and *c* + 1
 ``irq_inflight_epc``          a ``csrw`` of ESEQ, ESTATUS or EPC in *c* as line 0 rises
+``irq_rti_csrr_status``       a ``csrr`` of STATUS at which line 0 is taken, read in *r* + 3
+                              after the handler's ``rti``, and the same for line 1, whose
+                              handler clears ESTATUS.IE
+``irq_rti_clear_ie``          a ``csrw`` that clears IE at which line 0 is taken, with line 1
+                              rising in the handler, so that the clear issues in *r* + 3 and
+                              line 1 waits for the program's next set of IE
+``irq_rti_set_ie``            a kernel decode trap taken with IE clear whose EPC is a
+                              ``csrw`` that sets IE, with line 1 pending, which is accepted
+                              in *r* + 4
+``irq_nest_enable``           a line-1 handler that sets IE as line 5 rises, with line 5
+                              enabled and, on the second entry, with its enable cleared in
+                              IRQ_ENABLE until the handler has cleared IE again
 ``trap_inflight_ie``          an SU ``csrw`` that sets IE, and one that clears it, beside a
                               kernel packet with a reserved encoding
+``trap_inflight_ie_halt``     an SU ``csrw`` that sets IE beside that kernel packet with
+                              TRAP_HALT set and line 2 pending, and STATUS, ESTATUS, EPC and
+                              IRQ_PENDING read after RUN
 ``trap_inflight_tvec``        an SU ``csrw`` of TVEC beside that kernel packet and in the
                               cycle after it
 ``trap_inflight_epc``         an SU ``csrw`` of ESEQ, ESTATUS or EPC beside that kernel
-                              packet
+                              packet, the ESEQ naming a packet of the kernel that the trap
+                              handler's ``rti`` resumes
+``trap_inflight_rti``         in loose mode with the sequencer idle, a line-3 handler that
+                              starts a kernel and issues its ``rti`` beside that kernel's
+                              ILLEGAL packet, with line 5 pending, and EPC, ESTATUS and
+                              STATUS read in the trap handler, in line 5's handler and at the
+                              end
 ============================  ==============================================================
 
 ``dv/tests/lists/couple.txt`` and ``couple_verilator.txt`` list every one of
-them, and ``lanes4.txt`` lists the first four as ``<name>_l4``. All of them fail
-on the present RTL, which takes the entry ahead of the packet in flight, and
-they are listed in ``dv/tests/known_failures.txt``.
+them, and ``lanes4.txt`` lists the first four, ``irq_rti_csrr_status`` and
+``trap_inflight_rti`` as ``<name>_l4``. All but ``irq_nest_enable`` fail on the
+present RTL, whose trap control orders an entry ahead of the packet in flight
+and applies the restore of ``rti`` at its commit, after a ``csrr`` or ``csrw`` of
+STATUS in the target packet. They are listed in ``dv/tests/known_failures.txt``.
 
 3 Test Programs
 ===============
