@@ -846,15 +846,15 @@ findings are listed in the following table.
 ===  ==============================================  ========  ==================================================  ==================================
 #    Failing case                                    Severity  Fix or outcome                                      Coverage
 ===  ==============================================  ========  ==================================================  ==================================
-8    A ``csrw`` of STATUS that clears IE issues in   high      Proposed: the Front End, section 4.2, gives the     none yet (a test must run the
-     c, and line 0 rises in c. The Programming                 view of IE of the Programming Model, section 6.2    clear and the set of IE with the
-     Model, section 6.2, takes no line from c + 1.             (a ``csrw`` of STATUS from age 1, the restore of    line rising in c - 2 to c + 2 and
-     The Front End datasheet, section 4.2, which               ``rti`` at age 4) in place of the forward, and      compare STATUS, ESTATUS and EPC,
-     the change left as it was, still forwards a               states that a commit in the cycle after an entry    and a restore of EPC in flight at
-     ``csrw`` to IE for interrupt acceptance only              writes its IE into ESTATUS and drops its write of   an entry)
-     in its commit cycle and orders a boundary only            EPC, ESTATUS or ESEQ. The Memory Map, section 4,
-     after an older commit. By that text the entry             says that ESTATUS then takes the IE of that
-     is taken at the end of c + 3, the ``csrw``                commit.
+8    A ``csrw`` of STATUS that clears IE issues in   high      Fixed: the Front End, section 4.2, gives the view   ``irq_inflight_ie_clear`` (line at
+     c, and line 0 rises in c. The Programming                 of IE that acceptance takes (the youngest ``csrw``  c - 2 to c + 2),
+     Model, section 6.2, takes no line from c + 1.             of STATUS in flight, else the committed IE) and     ``irq_inflight_ie_set``,
+     The Front End datasheet, section 4.2, which               the order of an entry after the packet of age 3,    ``irq_inflight_nested``,
+     the change left as it was, still forwards a               and the Memory Map, section 4, says that ESTATUS    ``irq_inflight_restore``,
+     ``csrw`` to IE for interrupt acceptance only              takes STATUS as the packets issued before the       ``irq_inflight_epc``, each also at
+     in its commit cycle and orders a boundary only            entry leave it.                                     4 lanes or in Verilator
+     after an older commit. By that text the entry
+     is taken at the end of c + 3, the ``csrw``
      then clears IE in the handler's STATUS and
      ESTATUS keeps IE set, so the program's clear
      is lost as it was before the change. The same
@@ -862,15 +862,15 @@ findings are listed in the following table.
      boundary and drops no write of EPC, ESTATUS or
      ESEQ, so a write of EPC in flight still lands
      on the value that the entry wrote.
-9    IE is set and lines 0 and 1 are enabled. Line   medium    Proposed: ``csrr`` and interrupt acceptance see     none yet (a test must run line 0
-     0 is taken just before a ``csrw`` of STATUS               the STATUS that ``rti`` restores from r + 3, the    taken with EPC at a ``csrw`` of
-     that clears IE, so EPC names the ``csrw``, and            issue cycle of its target, one cycle ahead of its   STATUS that clears IE and at a
-     line 1 rises in the handler, whose ``rti``                commit. A line accepted in r + 3 is taken at the    ``csrr`` of STATUS, with line 1
-     issues in r. The ``csrw`` issues in r + 3 and             end of r + 5, after the restore has committed, so   pending, and a kernel decode trap
-     clears IE for acceptance from r + 4, the cycle            the hazard of section 6.2 does not return, and a    whose EPC is a ``csrw`` that sets
-     in which the ``rti`` sets IE again at its                 ``csrw`` at the target then acts after the          IE)
-     commit point (the Front End, section 3.3, puts            restore. Section 4.4 states that the restore is
-     both in that cycle). No order is given, so                not a write in flight.
+9    IE is set and lines 0 and 1 are enabled. Line   medium    Fixed: a ``csrr`` of STATUS at the target of        ``irq_rti_csrr_status``,
+     0 is taken just before a ``csrw`` of STATUS               ``rti``, in r + 3, reads the restored IE and        ``irq_rti_clear_ie``,
+     that clears IE, so EPC names the ``csrw``, and            HANDLER, acceptance sees the restore from r + 4,    ``irq_rti_set_ie``
+     line 1 rises in the handler, whose ``rti``                and a ``csrw`` of STATUS issued after the ``rti``
+     issues in r. The ``csrw`` issues in r + 3 and             overrides it there. The clear of IE stays 4 or
+     clears IE for acceptance from r + 4, the cycle            more cycles ahead of the ``rti``, because the
+     in which the ``rti`` sets IE again at its                 ``rti`` writes STATUS (section 4.4).
+     commit point (the Front End, section 3.3, puts
+     both in that cycle). No order is given, so
      line 1 is taken at r + 4, after the clear has
      issued, or only when the program sets IE
      again. Where the ``csrw`` sets IE and the
@@ -888,11 +888,11 @@ findings are listed in the following table.
      reports these packets and a clear of IE 1 to 3
      packets before the ``rti``, which section 6.2
      now allows.
-10   The program runs in loose mode with the         medium    Proposed: section 6.1 states that an ``rti``        none yet (a test must run that
-     sequencer idle and IE set. The handler of line            beside a kernel decode trap writes its whole        handler with line 5 pending and
-     3, entered with no kernel suspended, starts               restore of STATUS (IE and HANDLER) into ESTATUS     check EPC, ESTATUS and the STATUS
-     kernel K with ``start_l`` and issues ``rti``              and restores nothing for acceptance, so IE stays    after the trap handler's ``rti``)
-     in t beside a packet of K that is ILLEGAL,                clear until the trap handler sets it.
+10   The program runs in loose mode with the         medium    Fixed: the entry starts from STATUS as the packet   ``trap_inflight_rti``
+     sequencer idle and IE set. The handler of line            in flight leaves it, so ESTATUS takes the IE and
+     3, entered with no kernel suspended, starts               HANDLER that the ``rti`` restores, and the commit
+     kernel K with ``start_l`` and issues ``rti``              of that ``rti`` changes nothing of STATUS.
+     in t beside a packet of K that is ILLEGAL,
      while line 5 is pending. The trap is taken at
      the end of t + 3 with EPC at the target of the
      ``rti``, and the ``rti`` commits in t + 4.
@@ -907,11 +907,11 @@ findings are listed in the following table.
      the trap handler's ``rti`` returns to the
      program with HANDLER set from ESTATUS, and
      every later trigger entry is late.
-11   IVEC holds 0x100, the packet issued in T        medium    Proposed: the Front End, section 4.2, forwards a    none yet (a test must run a
-     writes IVEC = 0x200 and line 2 rises in T.                write of IVEC or TVEC at age 3 to an entry taken    ``csrw`` of IVEC in T with the
-     Section 6.2 now has that write select the                 at the end of that cycle, so ``o_entry_pc``, fetch  line rising in T, and of TVEC
-     handler, so the handler's first packet is                 and the trace ENTRY all carry the handler of        beside a kernel decode trap, with
-     0x208 in T + 6. The write commits in T + 4,               section 6.2.                                        the trace decoded)
+11   IVEC holds 0x100, the packet issued in T        medium    Fixed: an entry takes IVEC or TVEC with every       ``irq_inflight_ivec``,
+     writes IVEC = 0x200 and line 2 rises in T.                write up to age 3 applied, held in a register one   ``trap_inflight_tvec``, both with
+     Section 6.2 now has that write select the                 cycle ahead of the boundary, so fetch,              the trace decoded
+     handler, so the handler's first packet is                 ``o_entry_pc`` and the trace ENTRY carry the
+     0x208 in T + 6. The write commits in T + 4,               handler of section 6.2.
      after the boundary at the end of T + 3. The
      Front End, section 4.2, forwards IVEC and TVEC
      only to an entry taken at the end of the
@@ -921,19 +921,19 @@ findings are listed in the following table.
      boundary cycle, before the write commits. A
      write of TVEC beside a kernel decode trap is
      the same case.
-12   Lines 1 and 5 are enabled. The handler of line  medium    Proposed: either hold the lines of equal or lower   none yet (a test must run the
-     1 saves EPC, ESTATUS and ESEQ and sets IE, and            priority than the one being served while HANDLER    handler of line 1 with IE set and
-     line 5 rises. The plan, section 4.4, has a                is set, with that line saved in ESTATUS and         line 5 rising, and check which
-     handler that enables nesting preempted by a               restored by ``rti``, as the plan says, or keep the  handler runs first)
-     higher-priority line, so line 5 waits for the             text, list the plan's nesting by priority as a
-     ``rti`` of line 1. Section 6.2 now takes line             known limitation, and add to the protocol that a
-     5 at once, whatever its priority, and the                 handler clears the enables of lower lines in
-     handler protocol names no way to hold back                IRQ_ENABLE before it sets IE and restores them
-     lower lines.                                              after its clear of IE.
-13   The SU packet beside a kernel decode trap       low       Proposed: beside a trap entry the packet's write    none yet (a test must run a
-     writes ESEQ. Section 6.1 drops the write, but             of ESEQ lands, and only the registers that the      ``csrw`` of ESEQ beside an ILLEGAL
-     a trap entry writes no ESEQ (section 6.1 and              entry writes (EPC and ESTATUS) drop the packet's    kernel packet and read ESEQ in the
-     the Front End, section 4.2), so nothing                   writes.                                             trap handler)
+12   Lines 1 and 5 are enabled. The handler of line  medium    No change. The core has no in-service priority,     ``irq_nest_enable``
+     1 saves EPC, ESTATUS and ESEQ and sets IE, and            and the Programming Model, section 6.2, says that
+     line 5 rises. The plan, section 4.4, has a                any enabled pending line preempts a handler that
+     handler that enables nesting preempted by a               sets IE and that a handler clears the enables of
+     higher-priority line, so line 5 waits for the             lower lines in IRQ_ENABLE to hold them back. The
+     ``rti`` of line 1. Section 6.2 now takes line             plan's nesting by priority is listed as a
+     5 at once, whatever its priority, and the                 limitation in the README.
+     handler protocol names no way to hold back
+     lower lines.
+13   The SU packet beside a kernel decode trap       low       Fixed: a trap writes no ESEQ, so the packet's       ``trap_inflight_epc``
+     writes ESEQ. Section 6.1 drops the write, but             write of ESEQ takes effect, and only EPC and
+     a trap entry writes no ESEQ (section 6.1 and              ESTATUS drop its writes.
+     the Front End, section 4.2), so nothing
      replaces it, against the rule of the same
      paragraph that the packet is ordered before
      the entry. A program that clears the valid bit
@@ -942,10 +942,10 @@ findings are listed in the following table.
      trap handler's ``rti``, with ESTATUS.MODE
      loose, resumes it (the Coupling Control
      datasheet, section 6.3).
-14   CTRL.TRAP_HALT is set, its reset value, and IE  low       Proposed: section 6.1 states that the packet is     none yet (a test must run that
-     is clear. The SU packet beside a kernel decode            ordered before the boundary whether or not          packet with TRAP_HALT set and a
-     trap sets IE. The boundary writes ESTATUS and             TRAP_HALT is set, so its IE goes to ESTATUS.        line pending, and compare STATUS
-     clears IE but enters no handler, and section                                                                  after RUN)
+14   CTRL.TRAP_HALT is set, its reset value, and IE  low       Fixed: section 6.1 orders the packet before the     ``trap_inflight_ie_halt``
+     is clear. The SU packet beside a kernel decode            boundary whether or not TRAP_HALT is set, and a
+     trap sets IE. The boundary writes ESTATUS and             boundary that halts leaves HANDLER as the packet
+     clears IE but enters no handler, and section              left it.
      6.1 gives the order of the packet only against
      a trap entry. If its IE goes to ESTATUS the
      program resumes after RUN with IE clear, and
