@@ -265,9 +265,11 @@ unit was also laid out at 16 lanes, outside `make pnr`, with
 `make pnr-unit UNIT=mvd_shuf PNR_PARAMS=LANES=16` on 6 cores, and met every
 check with the settings of the other units. The table below
 holds the latest `make pnr-unit` run of each unit (areas in square
-micrometres with the macros, slack in ps). The rows of fetch, dispatch,
-`mvd_ctrl` and the coupling control come from runs on the RTL with both the
-fused operations and the trace taps, those of the lane array and
+micrometres with the macros, slack in ps). The rows of fetch, dispatch and
+`mvd_ctrl` come from runs on the RTL with both the fused operations and the
+trace taps, that of the coupling control from a run on the RTL of this
+revision, in which its hold causes take the decode trap of the SU
+(`i_su_dec_trap`), those of the lane array and
 `mvd_trace` from runs on the final RTL of this revision (the lane array gave
 the same figures as its run before two changes of assertions and case
 layout), that of the shuffle unit from its run on the shuffle-add with the
@@ -276,8 +278,8 @@ runs after the DMEM RAM and DMA scheduler change. The other rows were printed by
 is unchanged since. After these runs the functions of `mvd_decode`,
 `mvd_loop_ctl` and the AXI subordinate package and the word map of `mvd_tiu`
 were rewritten with one exit each, so that the coverage tool counts them, and
-`make rtl-equiv` proved `mvd_fetch`, `mvd_dispatch`, `mvd_couple`, `mvd_tiu`
-and `mvd_axi_sub` equal to the RTL that was laid out.
+`make rtl-equiv` proved `mvd_fetch`, `mvd_dispatch`, `mvd_tiu` and
+`mvd_axi_sub` equal to the RTL that was laid out.
 
 | Run | Cells | Macros | Cell area | Die area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -292,7 +294,7 @@ and `mvd_axi_sub` equal to the RTL that was laid out.
 | mvd_counters | 2,616 | 0 | 306.0 | 932.1 | 450.4 | 39.0 | 674.8 | 40.3 | 0 | 0 | proved |
 | mvd_tiu | 10,316 | 0 | 1,323.9 | 3,409.7 | 259.6 | 27.5 | 577.1 | 15.9 | 0 | 0 | proved |
 | mvd_axi_sub | 12,815 | 0 | 1,476.3 | 3,469.6 | 643.6 | 18.5 | 781.7 | 24.4 | 0 | 0 | proved |
-| mvd_couple | 19,688 | 4 | 3,436.0 | 8,341.9 | 89.8 | 16.1 | 472.9 | 16.5 | 0 | 0 | proved |
+| mvd_couple | 18,856 | 4 | 3,383.7 | 8,304.3 | 90.4 | 14.5 | 475.0 | 13.7 | 0 | 0 | proved |
 | mvd_vissue | 1,449 | 0 | 159.5 | 388.2 | 1,329.5 | 11.2 | 1,476.0 | 30.0 | 0 | 0 | proved |
 | mvd_dma | 63,061 | 16 | 11,855.9 | 28,233.7 | 114.7 | 31.9 | 481.2 | 9.8 | 0 | 0 | proved |
 | mvd_shuf, 4 lanes | 29,463 | 24 | 8,778.6 | 21,062.4 | 263.4 | 34.2 | 575.1 | 14.3 | 0 | 0 | proved |
@@ -304,7 +306,8 @@ The port budgets are timed against a virtual clock that follows the unit's
 own clock tree, so that ports and registers see one balanced tree as inside
 the core, and the register-file macros are read with their M4 obstruction
 over the whole macro (`syn/README.rst`, sections 6.2 and 6.3). Each run was
-made with `make pnr-unit` on 3 cores, the 16-lane shuffle unit on 6. Nine units without register-file
+made with `make pnr-unit` on 1 to 4 cores, the 16-lane shuffle unit on 6, as
+`syn/README.rst`, section 6.5, gives for each. Nine units without register-file
 macros were laid out before that obstruction was added, which does not
 change them.
 
