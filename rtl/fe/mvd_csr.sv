@@ -15,6 +15,7 @@ module mvd_csr
     input  logic                     i_dec_trap_valid,
     input  trap_cause_e              i_dec_trap_cause,
     input  logic                     i_halt_op,
+    input  logic                     i_rti_issue,
     input  logic                     i_rti_commit,
     output logic                     o_block,
     output pc_t                      o_epc,
@@ -115,6 +116,7 @@ module mvd_csr
   // that PC, and the SU packet of the same cycle is cancelled with it.
   logic [TRAP_PIPE_AGE:1] age_valid_r;
   logic [TRAP_PIPE_AGE:1] age_vec_r;
+  logic [TRAP_PIPE_AGE:1] age_rti_r;
   logic [TRAP_PIPE_AGE:1] age_mode_r;
   pc_t                    age_pc_r    [TRAP_PIPE_AGE+1];
   logic                   kill_r;
@@ -123,9 +125,11 @@ module mvd_csr
     if (!i_rst_n || kill_r) begin
       age_valid_r <= '0;
       age_vec_r   <= '0;
+      age_rti_r   <= '0;
     end else begin
       age_valid_r <= {age_valid_r[TRAP_PIPE_AGE-1:1], i_issue};
       age_vec_r   <= {age_vec_r[TRAP_PIPE_AGE-1:1], i_vec_issue};
+      age_rti_r   <= {age_rti_r[TRAP_PIPE_AGE-1:1], i_rti_issue};
     end
   end
 
@@ -203,6 +207,8 @@ module mvd_csr
   pc_t                 tvec_r;
   logic [STATUS_W-1:0] status;
   logic [STATUS_W-1:0] status_written;
+  logic [STATUS_W-1:0] status_ahead;
+  logic [STATUS_W-1:0] status_entry;
   logic [STATUS_W-1:0] estatus_r;
   pc_t                 epc_r;
   logic [  ESEQ_W-1:0] eseq_r;
@@ -212,6 +218,8 @@ module mvd_csr
 
   // Commit writes, decoded once
   logic                late_commit_r;
+  logic                late_irq_r;
+  logic                rti_restore;
   logic                wr_status;
   logic                wr_status_late;
   logic                wr_epc;
@@ -225,15 +233,16 @@ module mvd_csr
   endfunction
 
   // The packet of age 3 at a decode trap or interrupt entry commits in the
-  // next cycle, after the entry. Its write of STATUS.IE goes to ESTATUS, and
-  // its writes of EPC, ESTATUS and ESEQ are dropped. That IE is not forwarded,
-  // because no packet issues in that cycle and an rti committing in it writes
-  // no CSR.
+  // next cycle, after the entry. Its write of STATUS.IE goes to ESTATUS, its
+  // rti restores nothing, and its writes of EPC and ESTATUS are dropped, as
+  // is a write of ESEQ after an interrupt entry. That IE is not forwarded,
+  // because nothing issues in that cycle to read ESTATUS.
+  assign rti_restore    = i_rti_commit && !late_commit_r;
   assign wr_status      = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_STATUS) && !late_commit_r;
   assign wr_status_late = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_STATUS) && late_commit_r;
   assign wr_epc         = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_EPC) && !late_commit_r;
   assign wr_estatus     = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESTATUS) && !late_commit_r;
-  assign wr_eseq        = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ) && !late_commit_r;
+  assign wr_eseq        = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_ESEQ) && !late_irq_r;
   assign wr_ivec        = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_IVEC);
   assign wr_tvec        = csr_hit(i_csr_wr.valid, i_csr_wr.addr, CSR_TVEC);
 
@@ -261,12 +270,26 @@ module mvd_csr
     status[STATUS_SEQ_BUSY]  = i_seq_busy;
     status[STATUS_SUSPENDED] = i_suspended;
     status_written           = status;
-    if (i_rti_commit) begin
+    if (rti_restore) begin
       status_written[STATUS_IE]      = estatus_view[STATUS_IE];
       status_written[STATUS_HANDLER] = estatus_view[STATUS_HANDLER];
     end
     if (wr_status) status_written[STATUS_IE] = i_csr_wr.data[STATUS_IE];
   end
+
+  // An rti of age 3 is younger than the commit of the cycle. Its target
+  // issues in that cycle and reads the restore, and an entry that is not a
+  // precise trap starts from it. A kill cycle needs no gate here, because it
+  // issues nothing and takes no entry.
+  always_comb begin
+    status_ahead = status_written;
+    if (age_rti_r[TRAP_PIPE_AGE]) begin
+      status_ahead[STATUS_IE]      = estatus_view[STATUS_IE];
+      status_ahead[STATUS_HANDLER] = estatus_view[STATUS_HANDLER];
+    end
+  end
+
+  assign status_entry = precise ? status_written : status_ahead;
 
   // A boundary taken in the cycle of an older commit lands on top of it
   always_ff @(posedge i_clk) begin
@@ -296,15 +319,15 @@ module mvd_csr
         cause_r                <= WORD_W'(trap_cause);
         tval_r                 <= trap_tval;
         epc_r                  <= trap_pc;
-        estatus_r              <= status_written;
+        estatus_r              <= status_entry;
         estatus_r[STATUS_MODE] <= trap_mode;
         status_ie_r            <= 1'b0;
-        if (!i_trap_halt) status_handler_r <= 1'b1;
+        status_handler_r       <= !i_trap_halt || status_entry[STATUS_HANDLER];
       end else if (irq_now) begin
         cause_r                <= WORD_W'(window_line_r);
         cause_r[CAUSE_IRQ_BIT] <= 1'b1;
         epc_r                  <= i_next_pc;
-        estatus_r              <= status_written;
+        estatus_r              <= status_entry;
         eseq_r                 <= i_eseq_now;
         status_ie_r            <= 1'b0;
         status_handler_r       <= 1'b1;
@@ -320,7 +343,7 @@ module mvd_csr
   always_comb begin
     o_csr_rd_data = '0;
     case (i_csr_rd_addr)
-      CSR_STATUS:   o_csr_rd_data[STATUS_W-1:0] = status_written;
+      CSR_STATUS:   o_csr_rd_data[STATUS_W-1:0] = status_ahead;
       CSR_EPC:      o_csr_rd_data[PC_W-1:0] = epc_view;
       CSR_ESTATUS:  o_csr_rd_data[STATUS_W-1:0] = estatus_view;
       CSR_ESEQ:     o_csr_rd_data[ESEQ_W-1:0] = eseq_view;
@@ -402,8 +425,13 @@ module mvd_csr
   assign ie_accept    = ie_in_flight ? ie_flight : status_written[STATUS_IE];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) late_commit_r <= 1'b0;
-    else late_commit_r <= (take_trap && !precise) || irq_now;
+    if (!i_rst_n) begin
+      late_commit_r <= 1'b0;
+      late_irq_r    <= 1'b0;
+    end else begin
+      late_commit_r <= (take_trap && !precise) || irq_now;
+      late_irq_r    <= irq_now;
+    end
   end
 
   // ===========================================================================
@@ -648,12 +676,14 @@ module mvd_csr
   a_quiet_after_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_STOPPING |-> !precise);
 
-  // STATUS writes of ages 1 to 3, traced again from the dispatch port
+  // STATUS writes and rti of ages 1 to 3, traced again from dispatch
   logic       status_spec;
   logic [2:1] status_past_r;
   logic [2:1] ie_past_r;
   logic       kill_past_r;
   logic       commit_due_r;
+  logic       rti_due_r;
+  logic [1:0] restore_past_r;
   logic       entry_past_r;
   logic       youngest_clear;
   logic       youngest_set;
@@ -665,17 +695,21 @@ module mvd_csr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      status_past_r <= '0;
-      ie_past_r     <= '0;
-      kill_past_r   <= 1'b0;
-      commit_due_r  <= 1'b0;
-      entry_past_r  <= 1'b0;
+      status_past_r  <= '0;
+      ie_past_r      <= '0;
+      kill_past_r    <= 1'b0;
+      commit_due_r   <= 1'b0;
+      rti_due_r      <= 1'b0;
+      restore_past_r <= '0;
+      entry_past_r   <= 1'b0;
     end else begin
-      status_past_r <= {status_past_r[1], status_spec};
-      ie_past_r     <= {ie_past_r[1], i_csr_wr_spec.data[STATUS_IE]};
-      kill_past_r   <= kill_r;
-      commit_due_r  <= flight_r[3].status && !kill_r;
-      entry_past_r  <= o_trace_trap.valid && !o_precise;
+      status_past_r  <= {status_past_r[1], status_spec};
+      ie_past_r      <= {ie_past_r[1], i_csr_wr_spec.data[STATUS_IE]};
+      kill_past_r    <= kill_r;
+      commit_due_r   <= flight_r[3].status && !kill_r;
+      rti_due_r      <= age_rti_r[TRAP_PIPE_AGE] && !kill_r;
+      restore_past_r <= {estatus_view[STATUS_HANDLER], estatus_view[STATUS_IE]};
+      entry_past_r   <= o_trace_trap.valid && !o_precise;
     end
   end
 
@@ -698,8 +732,25 @@ module mvd_csr
       i_irq_req && youngest_set && state_r == ST_RUNNING && !window_active_r && !debug_start
       && !kill_r && !kill_past_r |-> irq_start);
 
-  a_late_status_not_rti :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_status_late |-> !i_rti_commit);
+  a_rti_reaches_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !kill_r |-> rti_due_r == i_rti_commit);
+
+  // The target of an rti issues when the rti is at age 3, with nothing
+  // issued between them
+  a_rti_youngest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      age_rti_r[TRAP_PIPE_AGE] && !kill_r |-> age_valid_r[TRAP_PIPE_AGE-1:1] == '0
+      && !status_spec && !i_rti_commit);
+
+  a_late_rti_in_estatus :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      late_commit_r && i_rti_commit |-> {estatus_r[STATUS_HANDLER], estatus_r[STATUS_IE]}
+      == restore_past_r);
+
+  a_late_keeps_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_commit_r |=> $stable(
+      {status_ie_r, status_handler_r}
+  ));
 
   a_late_after_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) late_commit_r |-> entry_past_r);
@@ -709,7 +760,7 @@ module mvd_csr
       && !status_spec && !flight_busy);
 
   a_entry_clears_ie :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_commit_r && !i_rti_commit |-> !ie_accept);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_commit_r |-> !ie_accept);
 
 `endif
 

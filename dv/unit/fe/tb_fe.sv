@@ -219,6 +219,7 @@ module tb_fe;
       .i_dec_trap_valid    (dec_trap_valid),
       .i_dec_trap_cause    (dec_trap_cause),
       .i_halt_op           (halt_stop),
+      .i_rti_issue         (issue && op_rti),
       .i_rti_commit        (rti_commit),
       .o_block             (block),
       .o_epc               (epc),
