@@ -224,28 +224,41 @@ after the trap entry, so the core halts with START_PC at the handler.
 4.2 Register updates
 --------------------
 
-A trap writes CAUSE, TVAL (0 for a decode trap), EPC (the faulting packet),
-ESTATUS with the faulting packet's mode and clears IE, and it sets HANDLER when
-the handler is entered. An interrupt writes CAUSE (bit 31 and the line), EPC
-(the next unissued packet), ESTATUS and ESEQ (from the coupling control), clears
-IE and sets HANDLER. Both entries pulse ``o_flush`` or ``o_suspend`` to the
-coupling control, and an interrupt entry drives ``o_trace_trap`` with ``irq``
-set, EPC as its PC and ESEQ as its TVAL. A
-boundary taken in the cycle of an older commit is applied after that commit.
-A ``csrw`` in its commit cycle is forwarded to ``csrr``, to the EPC that ``rti``
-reads and to TVEC for a precise trap taken at the end of that cycle.
+A trap writes CAUSE, TVAL (0 for a decode trap), EPC (the faulting packet) and
+ESTATUS with the faulting packet's mode, and clears IE. An interrupt writes CAUSE
+(bit 31 and the line), EPC (the next unissued packet), ESTATUS and ESEQ (from
+the coupling control), and clears IE. Both entries set HANDLER, except a trap
+that halts with TRAP_HALT, which leaves it as the packets ahead of the boundary
+left it. Both pulse ``o_flush`` or ``o_suspend`` to the coupling control, and an
+interrupt entry drives ``o_trace_trap`` with ``irq`` set, EPC as its PC and ESEQ
+as its TVAL. A boundary taken in the cycle of an older commit is applied after
+that commit.
+A ``csrw`` in its commit cycle is forwarded to ``csrr``, to the EPC and ESTATUS
+that ``rti`` reads and to TVEC for a precise trap taken at the end of that cycle.
+
+``rti`` restores IE and HANDLER from ESTATUS at age 4. Its target issues when the
+``rti`` is at age 3, and a ``csrr`` of STATUS in that cycle already reads the
+restored bits, also over a ``csrw`` of STATUS that commits in that cycle, because
+the ``rti`` is younger. ``mvd_csr`` keeps the ``rti`` of ages 1 to 3 from
+``i_rti_issue``, cleared by a kill.
 
 Interrupt acceptance takes IE from the youngest ``csrw`` of STATUS at age 1 to 3,
 and otherwise from STATUS with the ``csrw`` or ``rti`` of its commit cycle applied.
 Age 1 is ``i_csr_wr_spec``, and ages 2 and 3 are held in ``mvd_csr`` and cleared
-by a kill. A decode trap, also one that halts with TRAP_HALT, and an interrupt
-entry are ordered after the SU packet of age 3, which commits in the next cycle.
-The handler is taken from TVEC or IVEC with that packet's write applied, and in
-the packet's commit cycle its write of STATUS.IE goes to ESTATUS.IE and its writes
-of EPC, ESTATUS and ESEQ are dropped. A precise trap kills the packet of age 3, so
-its entry takes TVEC without that write. The IE of ages 2 and 3 and both vectors
-are registered one cycle ahead, so that ``o_block`` and ``o_entry_pc`` take them
-straight from flip-flops.
+by a kill.
+
+A decode trap, also one that halts with TRAP_HALT, and an interrupt entry are
+ordered after the SU packet of age 3, which commits in the next cycle. When that
+packet is an ``rti``, the entry starts from the STATUS that it restores, so
+ESTATUS keeps the IE and HANDLER that it holds in the entry cycle. The handler is
+taken from TVEC or IVEC with the packet's write applied. In the packet's commit
+cycle its write of STATUS.IE goes to ESTATUS.IE, its ``rti`` changes nothing of
+STATUS, and its writes of EPC and ESTATUS are dropped. Its write of ESEQ is
+dropped after an interrupt entry and takes effect after a trap, which writes no
+ESEQ. A precise trap kills the packet of age 3, so its entry takes TVEC without
+that write and STATUS without that restore. The IE of ages 2 and 3 and both
+vectors are registered one cycle ahead, so that ``o_block`` and ``o_entry_pc``
+take them straight from flip-flops.
 
 The core CSRs held in ``mvd_csr`` are listed in the following table. MODE,
 SEQ_BUSY and SUSPENDED of STATUS come from the coupling control.
@@ -418,6 +431,7 @@ Port                                Dir  Type               Description
 ``i_issue``, ``i_issue_pc``         in   logic, ``pc_t``    issue and DI PC (``o_su_pc``)
 ``i_dec_trap_valid``, ``_cause``    in   see dispatch       decode trap in DI
 ``i_halt_op``                       in   logic              ``halt`` issues
+``i_rti_issue``                     in   logic              ``rti`` issues
 ``i_rti_commit``                    in   logic              ``rti`` at age 4
 ``o_block``                         out  logic              no issue this cycle
 ``o_epc``                           out  ``pc_t``           EPC for ``rti``
