@@ -2106,7 +2106,7 @@ Exclusion                                  Reason
 ``rtl/couple/mvd_issue_order_check.sv``    checker of the simulation file list, not shipped
 ``rtl/dma/mvd_dma_chan.sv:199``            default of the channel state case, whose four
                                            states are all listed
-``rtl/fe/mvd_csr.sv:435``                  default of the run state case, whose fourth code
+``rtl/fe/mvd_csr.sv:545``                  default of the run state case, whose fourth code
                                            is never assigned
 ``rtl/sys/mvd_axi_sub.sv:773``             default of the flush state case, whose four
                                            states are all listed
