@@ -2541,6 +2541,8 @@ Program                       Case
 ``trace_ts_toggle``           TS_EN cleared and set during the run, in the cycles of a
                               KSTART and an ENTRY, so that 2 of 5 packets take a TS
 ``trace_kdrop``               trigger starts dropped by interrupts before their first packet
+``trace_kernel_rti``          a handler's own kernel that runs and ends ahead of its ``rti``,
+                              then a halt that gives the kernel position
 ``trace_su_only``             K_EN clear
 ``trace_k_only``              SU_EN clear
 ``trace_stream_toggle``       K_EN cleared, then SU_EN cleared and K_EN set, then both set,
