@@ -412,14 +412,27 @@ void Model::take_trap() {
     if (change.first < trap_.cycle) changes.push_back(change);
   mode_changes_.swap(changes);
   loose_ = loose;
-  uint32_t status = status_value();
+
+  // A kernel that a cancelled rti resumed or dropped is still suspended
+  if (!trap_.decode) {
+    for (const auto &saved : rti_sequencer_) {
+      if (saved.first < trap_.cycle) continue;
+      seq_ = saved.second;
+      break;
+    }
+  }
+  rti_sequencer_.clear();
 
   // The SU packet beside a kernel decode trap committed in this cycle, so the
   // entry starts from STATUS as that packet left it, IE and HANDLER of an rti
   // included, and writes EPC and ESTATUS over its writes. Its write of ESEQ
   // stays, because a trap writes no ESEQ. HANDLER is set only when the handler
-  // is entered, so a trap that halts the core keeps it.
+  // is entered, so a trap that halts the core keeps it. A precise trap cancels
+  // an rti of its own packet or a younger one, whose restore the visible
+  // STATUS holds from r + 1, so STATUS is read from the committed state.
   vis_ = com_;
+  uint32_t status = status_value();
+  if (!trap_.decode && trace_rti_commit_ >= trap_.cycle + 4) trace_rti_commit_ = -1;
   for (Arch *state : {&vis_, &com_}) {
     state->cause = trap_.cause;
     state->tval = trap_.tval;

@@ -526,6 +526,12 @@ void Model::exec_rti() {
   if (loose != loose_) mode_changes_.push_back({issue_, loose});
   loose_ = loose;
   if (!loose) return;
+  auto stale = [this](const std::pair<int64_t, Sequencer> &saved) {
+    return saved.first + 4 <= issue_;
+  };
+  rti_sequencer_.erase(std::remove_if(rti_sequencer_.begin(), rti_sequencer_.end(), stale),
+                       rti_sequencer_.end());
+  rti_sequencer_.push_back({issue_, seq_});
   if ((eseq >> 11) & 1) {
     Kernel kernel;
     kernel.start = bits(eseq, 29, 19);

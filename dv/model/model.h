@@ -519,6 +519,8 @@ class Model {
   bool loose_ = false;
   std::vector<std::pair<int64_t, bool>> mode_changes_;
   Sequencer seq_;
+  // Sequencer ahead of each loose-mode rti of the last four cycles
+  std::vector<std::pair<int64_t, Sequencer>> rti_sequencer_;
   int64_t seq_start_busy_ = 0;
   bool seq_busy_at_start_ = false;
   bool seq_suspended_at_start_ = false;
