@@ -145,7 +145,11 @@ Trap entry order          a ``csrw`` of STATUS.IE, TVEC, EPC, ESTATUS or ESEQ in
                           IE there with TRAP_HALT set and a line pending, resumed by RUN,
                           and a handler's ``rti`` beside the ILLEGAL packet of a kernel
                           that the handler started, with a line pending, also at 4 lanes
-                          (``trap_inflight_*``)
+                          (``trap_inflight_*``), an ``rti`` and a ``csrw`` that sets or
+                          clears IE in a packet that a misaligned scalar access traps, with
+                          a line pending at the ``csrw`` (``trap_precise_rti``), and a
+                          loose-mode ``rti`` there that would resume or drop the suspended
+                          kernel (``trap_precise_rti_kernel``)
 Coupling unit             the issue-order proof ``couple_order`` and ``unit_couple``, which    built
                           runs kernels, queue pops and prefetches through the coupling
                           control alone

@@ -400,14 +400,24 @@ stays, and the handler address is read from TVEC (Programming Model, section
 that the packet left. A packet in flight at either entry still logs its C
 events in its commit cycle with the values that it wrote.
 
+A precise trap cancels an ``rti`` of its own packet or a later one, whose
+restore the model's visible STATUS holds from *r* + 1. The trap therefore takes
+ESTATUS from the committed STATUS, and a kernel that the ``rti`` resumed or
+dropped is suspended again, as it was before the ``rti`` issued (Programming
+Model, section 6.1). A ``csrw`` of STATUS in a cancelled packet still counts for
+acceptance until the trap is taken. When the faulting packet, issued in *c*,
+sets IE with a line pending, both streams stop from *c* + 1 and the trap takes
+the boundary, leaving the line pending. When it clears IE, the packets of
+*c* + 1 to *c* + 3 issue and are cancelled.
+
 An ``rti`` with ESTATUS.MODE loose and the ESEQ valid bit clear drops only a
 suspended kernel, so a kernel that the handler started runs on, and its packet
 beside the ``rti`` still issues or traps. An ``rti`` issued with IE set as
 acceptance sees it is a program error.
 
-The programs of the following table place a line or a kernel decode trap
-against a packet in flight. In the table, *c* is the issue cycle of the
-``csrw`` named and *r* that of the ``rti``.
+The programs of the following table place a line, a kernel decode trap or a
+precise trap against a packet in flight. In the table, *c* is the issue cycle
+of the ``csrw`` named and *r* that of the ``rti``.
 
 ============================  ==============================================================
 Program                       Cases
@@ -456,14 +466,22 @@ Program                       Cases
                               ILLEGAL packet, with line 5 pending, and EPC, ESTATUS and
                               STATUS read in the trap handler, in line 5's handler and at the
                               end
+``trap_precise_rti``          an ``rti`` beside a misaligned load at top level with ESTATUS
+                              0x5, one beside a misaligned store in a line-0 handler, a
+                              ``csrw`` that clears IE beside a misaligned load as line 1
+                              becomes pending, and one that sets IE beside a misaligned store
+                              with line 1 pending, with STATUS, ESTATUS, EPC, CAUSE, TVAL and
+                              IRQ_PENDING read in the trap handler
+``trap_precise_rti_kernel``   in loose mode, the ``rti`` of a line-4 handler that would resume
+                              the suspended kernel and that of a line-5 handler that would
+                              drop it (ESEQ valid clear), each beside a misaligned access,
+                              with STATUS, ESTATUS, EPC and ESEQ read in the trap handler
 ============================  ==============================================================
 
 ``dv/tests/lists/couple.txt`` and ``couple_verilator.txt`` list every one of
 them, and ``lanes4.txt`` lists the first four, ``irq_rti_csrr_status`` and
-``trap_inflight_rti`` as ``<name>_l4``. All but ``irq_nest_enable`` fail on the
-present RTL, whose trap control orders an entry ahead of the packet in flight
-and applies the restore of ``rti`` at its commit, after a ``csrr`` or ``csrw`` of
-STATUS in the target packet. They are listed in ``dv/tests/known_failures.txt``.
+``trap_inflight_rti`` as ``<name>_l4``. Those that fail on the present RTL are
+listed, each with its reason, in ``dv/tests/known_failures.txt``.
 
 3 Test Programs
 ===============
