@@ -41,7 +41,11 @@ requirements' later work to it: the fused shuffle-add and add-shift
 operations (`doc/isa.rst`, section 5.7) and the instruction-trace encoder
 (`doc/trace.rst`). Each is specified, modeled, tested at the top level against
 the model, proved at 4 lanes, covered by mutants, synthesized and laid out.
-The receive chain runs symbol after symbol across both VMEM halves, every unit
+Interrupt acceptance sees a `csrw` of STATUS.IE from the cycle after its
+issue, an interrupt or trap entry is ordered after the packet still in flight
+(`doc/programming_model.rst`, sections 6.1 and 6.2), and no hold is counted
+in a cycle in which either stream reports a decode trap (`doc/interface.rst`,
+section 2.6). The receive chain runs symbol after symbol across both VMEM halves, every unit
 passes `make pnr` at both corners with its routed netlist proved equal to its
 RTL, and programs run on the synthesized netlist of the core. The known issues
 below are missed figures, checks not run and documented limits, and none of
@@ -367,6 +371,36 @@ known hang or data corruption.
   (bound by the VMEM slots) are not shortened by the new operations, and no
   kernel of the chain sums across lanes, so the four-`vshadd` reduction runs
   as a test program only.
+- Interrupts and traps: a precise trap of a packet that holds a loose-mode
+  `rti` cancels the `rti`'s resume or drop of the suspended kernel, but
+  ESTATUS takes SEQ_BUSY and SUSPENDED as that cancelled resume or drop left
+  them, where the Programming Model, section 6.1, gives the state before it
+  (`trap_precise_rti_kernel` and its Verilator run, known failures). IE,
+  HANDLER and MODE of that ESTATUS are right. The core has no in-service
+  priority: any enabled pending line preempts a handler that has set IE, so a
+  handler holds back lower lines through IRQ_ENABLE, where the plan nested by
+  priority (design review, section 11, finding 12). The packet in flight at an
+  entry keeps its C record of a write of STATUS, EPC, ESTATUS or ESEQ in the
+  commit log, in its commit cycle, although the entry redirects or drops that
+  write. The issue-order check stops following a kernel at any write of ESEQ
+  until the next claim, also where a handler saves and restores ESEQ
+  unchanged. The model takes HANDLER for a trigger start with the `rti`'s
+  restore from the cycle after the `rti`, which no document states and no
+  test reaches, and it does not undo a prefetch request of a resume that a
+  precise trap cancels.
+- Instruction trace: a RETURN moves the kernel reference point even when it
+  resumes no kernel (Trace datasheet, section 4), so the packets that a
+  kernel started inside a handler issues before the handler's `rti` are
+  carried by no position, and the decoder cannot place them
+  (`trap_inflight_rti` with its Verilator and 4-lane runs, and
+  `trace_kernel_rti`, known failures). The datasheet, the encoder and the
+  decoder must change together, and the decoder also drops a running kernel
+  at a RETURN in loose mode with the ESEQ valid bit clear, where the
+  datasheet drops only a suspended one.
+- The testbench's `a_outputs_known` requires `o_s_rresp` to be known in every
+  cycle, where the Interface, section 1, lets it be unknown on a VMEM read
+  beat that covers a byte never written, so a four-state test of such a read
+  would fail without a fault of the core.
 - Coupling control: the bound of 778 free IMEM cycles for the copy of a held
   `start_l` or a resumed kernel holds for one unbroken stretch of its wait. A
   blocked cycle, an accepted `ibpf` or trigger prefetch, or a trigger start
