@@ -208,7 +208,7 @@ otherwise. Each names the make target that measured it.
 | The model's own checks: element arithmetic, MMRF geometry of every order and shuffles at every grain at 16 and 4 lanes against NumPy, and the loop program rules | 68,113 of 68,113 arithmetic cases, 10 of 10 geometry cases, 14 of 14 rule cases | `make sim TEST=model_check` (part of `make test`) |
 | AXI subordinate at the top level: illegal FIXED and WRAP lengths, unaligned WRAP starts, beats above 8 bytes and the reserved type beside their legal neighbours, DECERR ahead of them, INCR bursts across 4 KiB, with the 4 KiB rule and the answer of every burst checked | 80 cases in each of 5 windows with the core halted, and each once beside a program and four DMA channels, every answer, read beat and untouched byte as the Interface gives | `make sim TEST=bus_axi_illegal`, `make sim TEST=bus_axi_illegal_busy` |
 | Mutants (70 one-line faults) | 70 killed, none waived, 16 of them new rows drawn on the lines of the fused operations and the trace encoder (4 each in `rtl/shuf`, `rtl/lane`, `rtl/fe` and `rtl/trace`) | `make mutants-ci` |
-| Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +70 ps with the fused operations and the trace encoder, 1,038,509 cells, 404 macros, 267,568 um2; was +52 ps and 945,553 cells for the release, and 607,191 um2 with 244 macros before the VMEM took register-file macros | `make synth` |
+| Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack -5 ps, missed on the crossbar and add stage of the shuffle unit (see Known Issues), 1,037,594 cells, 122,682 registers, 404 macros, 267,663 um2; was +70 ps on the merge with the trace encoder, before the trap control and coupling control changes, +52 ps and 945,553 cells for the release, and 607,191 um2 with 244 macros before the VMEM took register-file macros | `make synth` |
 | VMEM (16 lanes, 2,048 lines per half) | 288 `fakeregfile_128x64` macros and 92,118 um2, was 128 `fakeram7_2048x39` and 440,760 um2; slack +42 ps | `make synth-unit UNIT=mvd_vmem` |
 | Lint (Verilator `-Wall`, slang, format) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
 | `bash .ci/run` on a clean clone pinned to 6 cores (`taskset -c 2-7`, 6 jobs), beside the 2-core run below | 645 passed, 3 failed (639 tests and 6 steps; the failures are the three known failures, so the run exits 0) in 49.8 minutes, of which the test step took 45.2 | `.ci/run` |
@@ -269,7 +269,10 @@ micrometres with the macros, slack in ps). The rows of fetch, dispatch and
 `mvd_ctrl` come from runs on the RTL with both the fused operations and the
 trace taps, that of the coupling control from a run on the RTL of this
 revision, in which its hold causes take the decode trap of the SU
-(`i_su_dec_trap`), those of the lane array and
+(`i_su_dec_trap`), that of trap control from a run on the RTL of this
+revision, in which it takes the CSR write of dispatch at age 1
+(`i_csr_wr_spec`) and the issue of an rti (`i_rti_issue`), those of the lane
+array and
 `mvd_trace` from runs on the final RTL of this revision (the lane array gave
 the same figures as its run before two changes of assertions and case
 layout), that of the shuffle unit from its run on the shuffle-add with the
@@ -283,7 +286,7 @@ were rewritten with one exit each, so that the coverage tool counts them, and
 
 | Run | Cells | Macros | Cell area | Die area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mvd_csr | 1,951 | 0 | 218.6 | 623.5 | 127.3 | 14.0 | 524.6 | 26.5 | 0 | 0 | proved |
+| mvd_csr | 2,219 | 0 | 253.1 | 708.4 | 190.2 | 16.0 | 618.7 | 25.9 | 0 | 0 | proved |
 | mvd_fetch | 27,593 | 8 | 25,187.2 | 63,186.9 | 86.1 | 29.4 | 479.1 | 3.8 | 0 | 0 | proved |
 | mvd_vmem, 4 lanes, 512 lines | 45,810 | 24 | 11,894.1 | 28,628.6 | 71.9 | 35.3 | 455.3 | 21.2 | 0 | 0 | proved |
 | mvd_scalar | 83,321 | 64 | 27,439.9 | 64,040.9 | 40.2 | 26.8 | 397.0 | 22.3 | 0 | 0 | proved |
@@ -307,17 +310,19 @@ own clock tree, so that ports and registers see one balanced tree as inside
 the core, and the register-file macros are read with their M4 obstruction
 over the whole macro (`syn/README.rst`, sections 6.2 and 6.3). Each run was
 made with `make pnr-unit` on 1 to 4 cores, the 16-lane shuffle unit on 6, as
-`syn/README.rst`, section 6.5, gives for each. Nine units without register-file
-macros were laid out before that obstruction was added, which does not
+`syn/README.rst`, section 6.5, gives for each. Five units without
+register-file macros (`mvd_dbg`, `mvd_counters`, `mvd_tiu`, `mvd_vissue` and
+the MMRF) were laid out before that obstruction was added, which does not
 change them.
 
-The synthesized core passes the netlist checks of `make netlist-sim`
-(`syn/README.rst`, section 7): started from unknown values it leaves reset
-with all 39 output ports known in each of 500 cycles (`make netlist-reset-x`),
-the ATB trace port among them, and four programs (`couple_bcq_kernel` and `couple_startl_resident`, which
-start kernels of two to six packets, and `dma_poll_dmem` and `dma_pairs_axi`)
-match the model's commit log on the 16-lane netlist (`make netlist-test`),
-with the trace of the netlist's ATB port decoded against it.
+The synthesized core of this revision passes the netlist checks of
+`make netlist-sim` (`syn/README.rst`, section 7): started from unknown values
+it leaves reset with all 39 output ports known in each of 500 cycles
+(`make netlist-reset-x`), the ATB trace port among them, and four programs
+(`couple_bcq_kernel` and `couple_startl_resident`, which start kernels of two
+to six packets, and `dma_poll_dmem` and `dma_pairs_axi`) match the model's
+commit log on the 16-lane netlist (`make netlist-test`), with the trace of the
+netlist's ATB port decoded against it.
 
 ## Known Issues
 
@@ -434,8 +439,16 @@ known hang or data corruption.
   RAMs of 72 register-file macros each, not as 16 separate RAMs, because an
   access reaches only lines L and L + 1. Every bit of the VMEM write data
   drives 16 macro pins, so with ideal clocks and wire loads by fan-out the core
-  misses by 2,815 ps before buffering (`make synth`, whose estimate with
-  buffers meets).
+  misses by 2,952 ps before buffering (`make synth` on the RTL of this
+  revision).
+- Synthesis: by the estimate of `make synth` the core misses 425 MHz by 5 ps,
+  on the crossbar and add stage of the shuffle unit, whose RTL did not change
+  since the core met with 70 ps. Runs whose RTL differed only in other units
+  (the one-exit function rewrite, the coupling control and trap control
+  changes) put that stage at 68, 9 and -5 ps, so its slack is what area
+  recovery leaves (`syn/README.rst`, section 4). The unit meets with 50 ps on
+  its own, and its 16-lane layout met with 128.6 ps at the slow corner. No
+  setting or constraint was changed to close the miss.
 - Layout: the port clock carries one early and one late latency for both
   corners, so hold at the inputs is pessimistic at the slow corner. The layout
   reads copies of the register-file macro abstracts with the M4 obstruction
