@@ -178,13 +178,13 @@ otherwise. Each names the make target that measured it.
 
 | Measure | Result | Target |
 | --- | --- | --- |
-| Unit and top-level tests, simulator and Verilator, and the model's own checks | 639 passed, 3 failed, the three known failures of the fused operations (see Known Issues) | `make test` |
-| Top-level programs compared with the model cycle by cycle (commit log, memory image and every debug counter), beside background DMA at full rate unless the program drives the DMA itself | 399 programs, of which 94 are random on fixed seeds (8 of them with ATB sink stalls) and 29 poll or wait for their own DMA with the model timing every transfer; 16 more break a rule on purpose and run on the model alone (counted from the run logs of `make test`, a count that gave 377 and 11 on the revision before) | `make test` |
-| Programs at 4 lanes | 44 programs compared cycle by cycle, 34 of them random, 10 of them the fused-operation programs (one a known failure) | `make test` |
+| Unit and top-level tests, simulator and Verilator, and the model's own checks | 684 passed, 9 failed, all nine known failures: the three of the fused operations, four runs of two programs that the trace cannot decode, and two of an ESTATUS at a precise trap of a loose-mode `rti` (see Known Issues) | `make test` |
+| Top-level programs compared with the model cycle by cycle (commit log, memory image and every debug counter), beside background DMA at full rate unless the program drives the DMA itself | 424 programs, of which 94 are random on fixed seeds (8 of them with ATB sink stalls) and 29 poll or wait for their own DMA with the model timing every transfer; 16 more break a rule on purpose and run on the model alone (counted from the run logs of `make test`, a count that gave 399 and 16 on the revision before) | `make test` |
+| Programs at 4 lanes | 50 programs compared cycle by cycle, 34 of them random, 10 of them the fused-operation programs (one a known failure) and 6 of them the programs of the entry order (one a known failure of the trace) | `make test` |
 | Fused operations at the top level: every operation, form and grain, shifts 0, 1 and the largest on the saturation ends, predicated lanes, both slots, templates rewritten by `vtm.wr` and over the AXI subordinate between two shuffle-adds, BCQ pops in tight and loose mode, interrupts and traps as they issue | 21 programs compared cycle by cycle beside background DMA, 2 of them known failures, and 2 more that stop on their program error in the model; 60 cover bins of saturated results at both ends of every saturating operation and grain | `make test` (`dv/tests/lists/fused.txt`) |
 | Cross-lane sum of 16 words by four `vshadd` | equal to NumPy and to the model at 16 and 4 lanes | `make sim TEST=fusedsum_s1`, `make sim TEST=fusedsum_s1_l4` |
 | Every program traced, with the capture decoded into both streams and compared with the model's commit log | every program compared with the model, at 16 and at 4 lanes, with no decode skipped and no program run with the trace off; 27 of them trace programs with sink stalls, overflows, flushes, disables, sync periods, timestamps on, off and changed during the run, the trace registers read back with `apbr`, traps, interrupts, triggers, halt and step, and 8 random programs with random and long sink stalls; the MODE and HANDLER bits of every SYNC and the trigger bit of every KSTART compared with the model; the unit bench of the encoder against a reference of the datasheet (`unit_trace_s1` to `_s3`, about 192,000 checks each) | `make test` |
-| Line and branch coverage of the RTL over every Verilator run, and the test plan's cover points | 99.9% of lines (5,168 of 5,171) and 99.9% of branches (1,540 of 1,542) (targets 90% and 90%), 589 of 589 cover bins; per unit 99.7% to 100% of lines, the front end, the shuffle unit and the lanes 100% of both, `mvd_trace` 99.8% of lines and 99.0% of branches | `make coverage` |
+| Line and branch coverage of the RTL over every Verilator run, and the test plan's cover points | 99.9% of lines (5,231 of 5,234) and 99.8% of branches (1,567 of 1,570) (targets 90% and 90%), 589 of 589 cover bins; per unit 99.7% to 100% of lines, the coupling control, the shuffle unit and the lanes 100% of both, the front end 100% of lines and 99.6% of branches, `mvd_trace` 99.8% of lines and 99.0% of branches | `make coverage` |
 | `start_l` to first kernel packet, kernels resident, partly resident and absent | 2 cycles in all 18 `start_l` of 8 programs | `make latency` |
 | Interrupt line rise to first handler packet, 1,000 randomized trials in tight mode, with a kernel running and during `wait`, `start_l` and empty-pop holds | 6 cycles in every trial | `make latency` |
 | `i_sys_time` reaching an armed time to first kernel packet, 1,000 randomized trials with the time stepping by 1, by 2 to 5, and in mixed steps and holds | 4 cycles in every trial | `make latency` |
@@ -211,13 +211,12 @@ otherwise. Each names the make target that measured it.
 | Bytes that `kb_fft` writes outside its data and scratch buffers, from the commit log of every program that calls it | none in `fft4096`, `fft4096_h1`, seeds 1 to 30, the four chain programs that run the FFT, `rx_req_lines`, `rx_symbol` (4 calls) and `rx_steady` (16 calls); the kernel before its stage 4 fix wrote 255 bytes past its scratch in every call | `make sim TEST=fft4096`, `make fft-seeds`, `make rx-chain`, `make rx-steady` |
 | The model's own checks: element arithmetic, MMRF geometry of every order and shuffles at every grain at 16 and 4 lanes against NumPy, and the loop program rules | 68,113 of 68,113 arithmetic cases, 10 of 10 geometry cases, 14 of 14 rule cases | `make sim TEST=model_check` (part of `make test`) |
 | AXI subordinate at the top level: illegal FIXED and WRAP lengths, unaligned WRAP starts, beats above 8 bytes and the reserved type beside their legal neighbours, DECERR ahead of them, INCR bursts across 4 KiB, with the 4 KiB rule and the answer of every burst checked | 80 cases in each of 5 windows with the core halted, and each once beside a program and four DMA channels, every answer, read beat and untouched byte as the Interface gives | `make sim TEST=bus_axi_illegal`, `make sim TEST=bus_axi_illegal_busy` |
-| Mutants (70 one-line faults) | 70 killed, none waived, 16 of them new rows drawn on the lines of the fused operations and the trace encoder (4 each in `rtl/shuf`, `rtl/lane`, `rtl/fe` and `rtl/trace`) | `make mutants-ci` |
+| Mutants (76 one-line faults) | 76 killed, none waived; 16 rows drawn on the lines of the fused operations and the trace encoder (4 each in `rtl/shuf`, `rtl/lane`, `rtl/fe` and `rtl/trace`), and 6 on the changed lines of the trap control (4) and the hold causes of the coupling control (2), of which 4 are caught by top-level programs (`trap_kill_ie`, `irq_inflight_ie_set`, `cnt_hold_wait`) | `make mutants-ci` |
 | Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack -5 ps, missed on the crossbar and add stage of the shuffle unit (see Known Issues), 1,037,594 cells, 122,682 registers, 404 macros, 267,663 um2; was +70 ps on the merge with the trace encoder, before the trap control and coupling control changes, +52 ps and 945,553 cells for the release, and 607,191 um2 with 244 macros before the VMEM took register-file macros | `make synth` |
 | VMEM (16 lanes, 2,048 lines per half) | 288 `fakeregfile_128x64` macros and 92,118 um2, was 128 `fakeram7_2048x39` and 440,760 um2; slack +42 ps | `make synth-unit UNIT=mvd_vmem` |
 | Lint (Verilator `-Wall`, slang, format) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
-| `bash .ci/run` on a clean clone pinned to 6 cores (`taskset -c 2-7`, 6 jobs), beside the 2-core run below | 645 passed, 3 failed (639 tests and 6 steps; the failures are the three known failures, so the run exits 0) in 49.8 minutes, of which the test step took 45.2 | `.ci/run` |
-| `bash .ci/run` on a clean clone, 8 cores, on the revision before the review of the loop rule (9 fewer tests) | 636 passed, 3 failed (the same three) in 46 minutes (aim 30), of which the test step took 42.8 | `.ci/run` |
-| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`, 2 jobs) | stopped after 80 minutes on the revision of the 6-core run, when 343 of the 639 tests of the test step had passed and none had failed, and the proofs had passed beside it in 69 minutes, so the limit of 90 minutes is missed on that machine | `.ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores (8 jobs), beside the synthesis of the core and the netlist checks | 690 passed, 9 failed (684 tests and 6 steps; the failures are the nine known failures, so the run exits 0) in 38.5 minutes (aim 30), of which the test step took 34.9 and the proofs 25.3 beside it | `.ci/run` |
+| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`, 2 jobs), not run again on this revision, which adds 45 tests | stopped after 80 minutes on the revision before, when 343 of the 639 tests of the test step had passed and none had failed, and the proofs had passed beside it in 69 minutes, so the limit of 90 minutes is missed on that machine | `.ci/run` |
 
 Each proof's property also runs as an assertion in every top-level simulation.
 
@@ -334,7 +333,7 @@ Each line below is a missed target, a check not run, a documented limit, or a
 weakness that a test, a probe, a review or reasoning found. None of them is a
 known hang or data corruption.
 
-- `bash .ci/run` misses its time limits on the machine of the latest runs. It took 46 minutes on 8 cores (aim 30) and 49.8 minutes on 6, with the test step at 43 to 45 minutes (aim about 10), and the 2-core run was stopped after 80 minutes with 343 of 639 tests done, so it misses 90. The tests needed about twice the processor time there as on the machine that measured 12.5 minutes on 8 cores for the revision before, and 58 minutes on 2 for release 1.0: that revision, run there again on 2 cores beside other jobs, took 219 processor minutes against 111. No test was removed to shorten the run. The test step holds 639 tests, 33 more than that revision.
+- `bash .ci/run` misses its time limits. On this revision it took 38.5 minutes on 8 cores (aim 30), with the test step at 34.9 minutes (aim about 10), beside the synthesis of the core. The 2-core run, last made on the revision before, which had 45 fewer tests, was stopped after 80 minutes with 343 of 639 tests done, so it misses 90. The tests needed about twice the processor time on the machine of these runs as on the machine that measured 12.5 minutes on 8 cores for an earlier revision, and 58 minutes on 2 for release 1.0. No test was removed to shorten the run.
 - Instruction trace: a SYNC cannot be found from an arbitrary byte of the
   stream, because its header byte can also be a payload byte, so a decoder
   must start at the first byte after an enable or a reset (Trace datasheet,
