@@ -2153,7 +2153,7 @@ how many elements it sampled and how many differed from the copy.
 ------------
 
 The figures of the following table were measured with ``make coverage`` after
-``make test`` in a clean clone, over the 103 program and bus tests and the unit
+``make test`` in a clean clone, over the 124 program and bus tests and the unit
 bench tests that run in Verilator. The targets are 90% of lines and 90% of
 branches over the core.
 
@@ -2163,7 +2163,7 @@ Unit      Lines                     Branches
 common    71 of 71, 100%            38 of 38, 100%
 couple    336 of 336, 100%          116 of 116, 100%
 dma       719 of 720, 99.9%         224 of 224, 100%
-fe        693 of 693, 100%          216 of 216, 100%
+fe        756 of 756, 100%          243 of 244, 99.6%
 lane      760 of 760, 100%          204 of 204, 100%
 mmrf      110 of 110, 100%          36 of 36, 100%
 shuf      156 of 156, 100%          58 of 58, 100%
@@ -2173,7 +2173,7 @@ tiu       225 of 225, 100%          72 of 72, 100%
 top       5 of 5, 100%              4 of 4, 100%
 trace     546 of 547, 99.8%         206 of 208, 99.0%
 vmem      352 of 353, 99.7%         106 of 106, 100%
-core      5,168 of 5,171, 99.9%     1,540 of 1,542, 99.9%
+core      5,231 of 5,234, 99.9%     1,567 of 1,570, 99.8%
 ========  ========================  ========================
 
 All 589 cover point bins are hit, the 76 bins of the fused operations, their
@@ -2181,7 +2181,9 @@ All 589 cover point bins are hit, the 76 bins of the fused operations, their
 path among them. The empty default of the field case of the VAGU register
 write (``mvd_vagu.sv`` line 195) is not reached, and neither is a ``csrr`` in
 the commit cycle of a ``csrw`` to a DMA register other than CTRL and STATUS
-(``mvd_dma_regs.sv`` line 173).
+(``mvd_dma_regs.sv`` line 173). No program writes TVEC in a packet that
+traps precisely, so the select of the entry vector that leaves out such a
+write (``mvd_csr.sv`` line 569) is not reached in Verilator.
 
 Verilator 5.052 reads a case item or an ``if`` whose body is a function
 ``return`` as never run, however often it runs, and it never counts a
