@@ -1745,50 +1745,49 @@ verdict of every proof and the log to read.
 
 The proofs of the following table run at 4 lanes where the unit has a lane
 count. The times are processor time, measured with ``make prove`` in a
-clean-clone run of ``.ci/run`` on 8 cores shared with other jobs.
+clean-clone run of ``.ci/run`` on 8 cores shared with other jobs, the trace
+rows included.
 
 ==========================  ====================================  ==============  ========  ==========
 Proof                       Property                              Method          Depth     Time (s)
 ==========================  ====================================  ==============  ========  ==========
-``couple_order``            every SU and kernel packet issues     BMC             11        104
+``couple_order``            every SU and kernel packet issues     BMC             11        194
                             once and in order, any program, and
                             no request waits at the queue head
                             on a kernel that waits for its copy
-``couple_resume``           the same through suspend and resume,  BMC             17        113
+``couple_resume``           the same through suspend and resume,  BMC             17        146
                             fixed program
-``couple_copy``             the head invariant on the I-Buff      PDR             all       109
+``couple_copy``             the head invariant on the I-Buff      PDR             all       194
                             with its request sources abstracted
-``couple_copy_wait``        a copy ends within the bound, for     BMC             33        197
+``couple_copy_wait``        a copy ends within the bound, for     BMC             33        364
                             kernels of 1 or 2 packets (B = 22)
-``couple_progress``         a held ``start_l`` issues within the  BMC             34        168
+``couple_progress``         a held ``start_l`` issues within the  BMC             34        262
                             bound, a resumed kernel 2 cycles
                             after it is resident
-``couple_copy_cover``       long waits for a copy are reached     cover           30        14
-``couple_progress_cover``   long waits of both kinds are reached  cover           30        10
-``shuf_template``           a ``vshuf`` or shuffle-add of a       BMC             9         357
+``couple_copy_cover``       long waits for a copy are reached     cover           30        19
+``couple_progress_cover``   long waits of both kinds are reached  cover           30        14
+``shuf_template``           a ``vshuf`` or shuffle-add of a       BMC             9         496
                             template gives the pattern last
                             written to it
-``shuf_pattern``            decompression and crossbar give the   induction       all       34
+``shuf_pattern``            decompression and crossbar give the   induction       all       52
                             template's pattern
-``shuf_fused``              a ``vshuf`` or shuffle-add gives the  induction       all       247
+``shuf_fused``              a ``vshuf`` or shuffle-add gives the  induction       all       345
                             pattern plus or minus vb, saturated
                             where the operation says
-``mmrf_readback``           MMRF words read back as written, by   PDR             all       305
+``mmrf_readback``           MMRF words read back as written, by   PDR             all       530
                             row and column
-``vmem_unaligned``          unaligned loads and stores match a    BMC             11        299
+``vmem_unaligned``          unaligned loads and stores match a    BMC             11        576
                             byte array
-``trace_fifo``              the trace FIFO (8 bytes, 4-byte       BMC             16        80
+``trace_fifo``              the trace FIFO (8 bytes, 4-byte       BMC             16        150
                             writes) loses, duplicates and
                             reorders no byte
-``trace_overflow``          after a dropped cycle no byte is      BMC             16        3
+``trace_overflow``          after a dropped cycle no byte is      BMC             16        4
                             written before an OVERFLOW, and a
                             dropped cycle writes nothing
 ==========================  ====================================  ==============  ========  ==========
 
-The two trace rows were measured with ``make prove-trace_fifo`` and
-``make prove-trace_overflow`` run alone, not in the clean-clone run. The trace
-encoder has no lane count, and its FIFO proof runs at a reduced depth and
-write width through the module's parameters.
+The trace encoder has no lane count, and its FIFO proof runs at a reduced depth
+and write width through the module's parameters.
 
 
 A harness reads the design's own files, except that each replaces the RAM
