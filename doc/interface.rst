@@ -597,13 +597,14 @@ Offset   Name        Acc   Reset         Content
                                          [17] OVERFLOW
 =======  ==========  ====  ============  ==========================================
 
-Setting EN starts a trace with a SYNC and clears OVERFLOWS, and clearing it
-ends the trace with an END packet. OVERFLOWS counts the overflow events of the
-trace and stops at 0xFFFF. EMPTY is 1 when the encoder holds no byte and no open
-atom, and OVERFLOW while the encoder drops cycles after an overflow. A write to
-TRC_STATUS is ignored without an error. A write to TRC_SYNC takes effect from the
-next cycle. A write to TRC_ATID is taken only while EN is clear and EMPTY is
-set, so that no packet leaves under two IDs, and is ignored otherwise.
+Setting EN starts a trace with a SYNC and clears OVERFLOWS, and clearing it ends
+the trace with an END packet. OVERFLOWS counts the overflow events of the trace
+and stops at 0xFFFF. EMPTY is 1 when the encoder holds no byte and no open atom,
+and OVERFLOW while the encoder drops cycles after an overflow. A write to
+TRC_STATUS is ignored without an error. A write to TRC_SYNC takes effect from
+the next cycle (for the periodic request, from the events of its own cycle). A
+write to TRC_ATID is taken only while EN is clear and EMPTY is set, so that no
+packet leaves under two IDs, and is ignored otherwise.
 
 3 AXI Subordinate
 =================

@@ -371,12 +371,14 @@ The handler runs in tight mode. While a kernel is suspended, ``wait`` completes 
 the handler's own vector operations drain, and ``start_l`` or ``vrel`` is a decode
 trap. A handler saves EPC, ESTATUS and ESEQ before it sets IE, after which any
 enabled pending line can preempt it, whatever its priority. A handler that must not
-be preempted by lower lines clears their enables in IRQ_ENABLE before it sets IE.
-``rti`` restores PC, STATUS and the suspended kernel, which resumes at its saved
-packet. If the kernel is no longer resident, the sequencer prefetches it again and
-holds until it arrives, and it requests the kernel again after every copy that is
-refused. A trigger prefetch that would overwrite a kernel waiting for its copy is
-dropped, so its entry is late unless the kernel is made resident again.
+be preempted by lower lines clears their enables with a ``csrw`` of IRQ_ENABLE that
+issues 4 or more cycles before the ``csrw`` that sets IE, because interrupt
+acceptance sees IRQ_ENABLE from the commit of that ``csrw``. ``rti`` restores PC,
+STATUS and the suspended kernel, which resumes at its saved packet. If the kernel is
+no longer resident, the sequencer prefetches it again and holds until it arrives,
+and it requests the kernel again after every copy that is refused. A trigger
+prefetch that would overwrite a kernel waiting for its copy is dropped, so its entry
+is late unless the kernel is made resident again.
 
 An ``rti`` must issue with IE clear as interrupt acceptance sees it, so a handler
 that has set IE clears it again with a ``csrw`` that issues 4 or more cycles before

@@ -580,8 +580,9 @@ takes effect with the events of the cycle after the APB write.
 
 The periodic count starts again at 0 in the SYNC's cycle and adds the bytes of
 every later cycle that is written, stopping at 0xFFFF. The SYNC is requested in
-the cycle after the one whose bytes bring the count to PERIOD or more, and is
-written in the first cycle after the request that allows one.
+each cycle in which the bytes written before that cycle reach PERIOD, a PERIOD
+written in that cycle included, and is written in the first cycle after the
+request that allows one.
 
 The SYNC after a precise trap carries the loop state that the trap restored.
 A decoder that started at a SYNC inside the trap's cancel window cannot remove
