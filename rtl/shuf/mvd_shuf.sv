@@ -325,10 +325,11 @@ module mvd_shuf
     assert property (shuf_a2_r[slot] && !fused_a2_r[slot]
                      |=> addend_a3_r[slot] == '0 && !carry_a3_r[slot] && !sat_a3_r[slot]);
 
-    // Adding zero with no carry never overflows, so vshuf sees the crossbar
+    // Adding zero with no carry never overflows, so vshuf sees the crossbar.
+    // The case equality also requires an unknown byte in the same place.
     a_plain_result :
     assert property (shuf_a3_r[slot] && addend_a3_r[slot] == '0 && !carry_a3_r[slot]
-                     |-> result_a3[slot] == moved_a3[slot]);
+                     |-> result_a3[slot] === moved_a3[slot]);
 
     a_addend_known :
     assert property (shuf_a3_r[slot] |-> !$isunknown({carry_a3_r[slot], sat_a3_r[slot]}));

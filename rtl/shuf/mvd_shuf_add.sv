@@ -3,10 +3,10 @@
 // Element add and saturation after the crossbar
 // -----------------------------------------------------------------------------
 
-// Each word is one 35-bit add with a spacer bit between its bytes. A spacer
-// of 1 + 0 passes the carry into the next byte, and a spacer of c + c ends
-// the element below and starts the next one with carry c. A subtract comes
-// with the inverted operand and a carry of 1.
+// Every byte is added for a carry in of 0 and of 1, and its carry in then
+// picks one sum. A byte that starts an element takes the operation's carry,
+// and any other byte the carry out of the byte below. A subtract comes with
+// the inverted operand and a carry of 1.
 module mvd_shuf_add
   import mvd_pkg::*;
 #(
@@ -21,22 +21,38 @@ module mvd_shuf_add
     output logic   [VLEN_W-1:0] o_data
 );
 
-  localparam int WORD_BYTES = WORD_W / 8;
-  localparam int SPACED_W = WORD_W + WORD_BYTES - 1;
+  localparam int BYTE_W = 8;
+  localparam int WORD_BYTES = WORD_W / BYTE_W;
+
+  // The bytes are added bit by bit, because synthesis built the two sums of
+  // a byte written with + as one add with an increment rippled behind it. A
+  // known bit with a zero addend and no carry also stays known in four-state
+  // simulation.
+  function automatic logic [BYTE_W:0] add_byte(logic [BYTE_W-1:0] a, logic [BYTE_W-1:0] b,
+                                               logic carry_in);
+    logic [BYTE_W-1:0] sum;
+    logic              carry;
+    carry = carry_in;
+    for (int i = 0; i < BYTE_W; i++) begin
+      sum[i] = a[i] ^ b[i] ^ carry;
+      carry  = (a[i] & b[i]) | ((a[i] ^ b[i]) & carry);
+    end
+    return {carry, sum};
+  endfunction
 
   // ===========================================================================
   // Element boundaries
   // ===========================================================================
 
-  // Byte k of a word starts an element at byte grain, bytes 0 and 2 at
-  // halfword grain and byte 0 at word grain
-  logic [WORD_BYTES-1:0] starts;
+  // Byte k of a word starts an element at byte grain, byte 2 at halfword
+  // grain and none at word grain. Byte 0 starts every element.
+  logic [WORD_BYTES-1:1] starts;
 
   always_comb begin
     case (i_grain)
-      GRAIN_H: starts = 4'b0101;
-      GRAIN_W: starts = 4'b0001;
-      default: starts = 4'b1111;
+      GRAIN_H: starts = 3'b010;
+      GRAIN_W: starts = 3'b000;
+      default: starts = 3'b111;
     endcase
   end
 
@@ -45,37 +61,56 @@ module mvd_shuf_add
   // ===========================================================================
 
   for (genvar word = 0; word < LANES; word++) begin : g_word
-    logic [  SPACED_W-1:0] spaced_a;
-    logic [  SPACED_W-1:0] spaced_b;
-    logic [  SPACED_W-1:0] spaced_sum;
-    logic [    WORD_W-1:0] sum;
-    logic [    WORD_W-1:0] result;
-    logic [WORD_BYTES-1:0] overflow;
+    logic [    BYTE_W-1:0] data              [WORD_BYTES];
+    logic [    BYTE_W-1:0] addend            [WORD_BYTES];
+    logic [    BYTE_W-1:0] sum_no_carry      [WORD_BYTES];
+    logic [    BYTE_W-1:0] sum_carry         [WORD_BYTES];
+    logic [WORD_BYTES-1:0] out_no_carry;
+    logic [WORD_BYTES-1:0] out_carry;
+    logic                  carry_in          [WORD_BYTES];
+    logic [    BYTE_W-1:0] sum               [WORD_BYTES];
     logic [WORD_BYTES-1:0] negative;
+    logic [WORD_BYTES-1:0] overflow_no_carry;
+    logic [WORD_BYTES-1:0] overflow_carry;
+    logic [WORD_BYTES-1:0] overflow;
+    logic [    WORD_W-1:0] result;
 
+    // Byte sums for both carries
     always_comb begin
       for (int k = 0; k < WORD_BYTES; k++) begin
-        spaced_a[9*k+:8] = i_data[WORD_W*word+8*k+:8];
-        spaced_b[9*k+:8] = i_addend[WORD_W*word+8*k+:8];
-        if (k > 0) begin
-          spaced_a[9*k-1] = starts[k] ? i_carry : 1'b1;
-          spaced_b[9*k-1] = starts[k] ? i_carry : 1'b0;
-        end
+        data[k]                            = i_data[WORD_W*word+BYTE_W*k+:BYTE_W];
+        addend[k]                          = i_addend[WORD_W*word+BYTE_W*k+:BYTE_W];
+        {out_no_carry[k], sum_no_carry[k]} = add_byte(data[k], addend[k], 1'b0);
+        {out_carry[k], sum_carry[k]}       = add_byte(data[k], addend[k], 1'b1);
       end
     end
 
-    assign spaced_sum = spaced_a + spaced_b + SPACED_W'(i_carry);
-
-    // Overflow of an element whose top byte is k
+    // An element whose top byte is k overflows when both operands have the
+    // sign of negative[k] and its sum has the other
     always_comb begin
       for (int k = 0; k < WORD_BYTES; k++) begin
-        logic sign_a;
-        logic sign_b;
-        sum[8*k+:8] = spaced_sum[9*k+:8];
-        sign_a      = i_data[WORD_W*word+8*k+7];
-        sign_b      = i_addend[WORD_W*word+8*k+7];
-        negative[k] = sign_a;
-        overflow[k] = sign_a == sign_b && spaced_sum[9*k+7] != sign_a;
+        logic same_sign;
+        negative[k]          = data[k][BYTE_W-1];
+        same_sign            = data[k][BYTE_W-1] == addend[k][BYTE_W-1];
+        overflow_no_carry[k] = same_sign && sum_no_carry[k][BYTE_W-1] != negative[k];
+        overflow_carry[k]    = same_sign && sum_carry[k][BYTE_W-1] != negative[k];
+      end
+    end
+
+    // Carry select. The boundary picks the carry with ?: so that an
+    // unknown byte leaves the other elements of its word known in
+    // four-state simulation.
+    assign carry_in[0] = i_carry;
+
+    for (genvar k = 1; k < WORD_BYTES; k++) begin : g_carry
+      assign carry_in[k] = starts[k] ? i_carry :
+          (carry_in[k-1] ? out_carry[k-1] : out_no_carry[k-1]);
+    end
+
+    always_comb begin
+      for (int k = 0; k < WORD_BYTES; k++) begin
+        sum[k]      = carry_in[k] ? sum_carry[k] : sum_no_carry[k];
+        overflow[k] = carry_in[k] ? overflow_carry[k] : overflow_no_carry[k];
       end
     end
 
@@ -83,21 +118,25 @@ module mvd_shuf_add
     always_comb begin
       for (int k = 0; k < WORD_BYTES; k++) begin
         int top;
-        top = k;
         case (i_grain)
           GRAIN_H: top = k | 1;
           GRAIN_W: top = WORD_BYTES - 1;
           default: top = k;
         endcase
         if (i_saturate && overflow[top]) begin
-          result[8*k+:8] = (k == top) ? {negative[top], {7{!negative[top]}}} : {8{!negative[top]}};
+          result[BYTE_W*k+:BYTE_W] = (k == top) ? {negative[top], {7{!negative[top]}}} :
+              {BYTE_W{!negative[top]}};
         end else begin
-          result[8*k+:8] = sum[8*k+:8];
+          result[BYTE_W*k+:BYTE_W] = sum[k];
         end
       end
     end
 
     assign o_data[WORD_W*word+:WORD_W] = result;
+
+    // The carry out of the top byte leaves the word
+    logic unused_top_carry;
+    assign unused_top_carry = out_no_carry[WORD_BYTES-1] ^ out_carry[WORD_BYTES-1];
   end
 
   if (WORD_BYTES != 4) begin : g_word_check
