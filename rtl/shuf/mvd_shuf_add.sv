@@ -44,15 +44,15 @@ module mvd_shuf_add
   // Element boundaries
   // ===========================================================================
 
-  // Byte k of a word starts an element at byte grain, byte 2 at halfword
-  // grain and none at word grain. Byte 0 starts every element.
-  logic [WORD_BYTES-1:1] starts;
+  // Byte k of a word starts an element at byte grain, bytes 0 and 2 at
+  // halfword grain and byte 0 at word grain
+  logic [WORD_BYTES-1:0] starts;
 
   always_comb begin
     case (i_grain)
-      GRAIN_H: starts = 3'b010;
-      GRAIN_W: starts = 3'b000;
-      default: starts = 3'b111;
+      GRAIN_H: starts = 4'b0101;
+      GRAIN_W: starts = 4'b0001;
+      default: starts = 4'b1111;
     endcase
   end
 
@@ -67,7 +67,7 @@ module mvd_shuf_add
     logic [    BYTE_W-1:0] sum_carry         [WORD_BYTES];
     logic [WORD_BYTES-1:0] out_no_carry;
     logic [WORD_BYTES-1:0] out_carry;
-    logic                  carry_in          [WORD_BYTES];
+    logic [WORD_BYTES-1:0] carry_in;
     logic [    BYTE_W-1:0] sum               [WORD_BYTES];
     logic [WORD_BYTES-1:0] negative;
     logic [WORD_BYTES-1:0] overflow_no_carry;
@@ -100,11 +100,14 @@ module mvd_shuf_add
     // Carry select. The boundary picks the carry with ?: so that an
     // unknown byte leaves the other elements of its word known in
     // four-state simulation.
-    assign carry_in[0] = i_carry;
-
-    for (genvar k = 1; k < WORD_BYTES; k++) begin : g_carry
-      assign carry_in[k] = starts[k] ? i_carry :
-          (carry_in[k-1] ? out_carry[k-1] : out_no_carry[k-1]);
+    always_comb begin
+      logic carry;
+      carry = i_carry;
+      for (int k = 0; k < WORD_BYTES; k++) begin
+        carry       = starts[k] ? i_carry : carry;
+        carry_in[k] = carry;
+        carry       = carry ? out_carry[k] : out_no_carry[k];
+      end
     end
 
     always_comb begin
@@ -133,10 +136,6 @@ module mvd_shuf_add
     end
 
     assign o_data[WORD_W*word+:WORD_W] = result;
-
-    // The carry out of the top byte leaves the word
-    logic unused_top_carry;
-    assign unused_top_carry = out_no_carry[WORD_BYTES-1] ^ out_carry[WORD_BYTES-1];
   end
 
   if (WORD_BYTES != 4) begin : g_word_check
