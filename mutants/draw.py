@@ -47,7 +47,7 @@ DECLARATION = re.compile(
 )
 VERIFICATION = re.compile(r"\b(assert|assume|cover|property|endproperty|sequence|\$error|\$display)\b")
 ASSIGNMENT = re.compile(r"^(\s*)(assign\s+)?([A-Za-z_][\w\.\[\]:+\-]*)\s*(<=|=)\s*(.+);\s*$")
-OPERAND = r"!?~?(?:[A-Za-z_][\w\.]*(?:\[[^\]]*\])?|\([^()]*\))"
+OPERAND = r"!?~?(?:[A-Za-z_][\w\.]*(?:\[[^\]]*\])*|\([^()]*\))"
 
 
 # -----------------------------------------------------------------------------
@@ -312,6 +312,7 @@ def main():
 
     rows, header = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in rows}
+    retired = []
     if args.retired.exists():
         retired, _ = read_table(args.retired)
         taken |= {(row["file"], row["line"]) for row in retired}
@@ -333,7 +334,8 @@ def main():
 
     control = args.count // 2 if args.control is None else args.control
     quota = {"control": control, "datapath": args.count - control}
-    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    # Ids of retired rows are never given again
+    next_id = max((int(row["id"]) for row in rows + retired), default=0) + 1
     patterns = read_tests(args.tests)
     added = 0
     for key in shuffle(sorted(candidates), args.seed + len(rows)):
