@@ -124,16 +124,16 @@ Operation    Result element i
 ``vshsubs``  x - y clamped to -2^(w-1) .. 2^(w-1) - 1
 ===========  ======================================================
 
-Each word has one 35-bit adder, made of its four bytes with a spacer bit
-between each pair. A spacer of 1 + 0 carries into the next byte of an
-element, and a spacer of c + c ends the element below and enters the next one
-with carry c. The grain sets which spacers end an element. A ``vshsubs``
-registers the inverted vb at age 2 and adds it with a carry of 1 into every
-element. An element overflows when x and the addend (vb, or its inverse for
-``vshsubs``) have the same sign and the sum has the other, and a saturating
-operation then writes 0x7F..FF for a positive x and 0x80..00 for a negative
-one. A ``vshuf`` registers a zero addend with no carry and no saturation, so
-its result is the crossbar output.
+Each byte is added twice, for a carry in of 0 and of 1, and the carry into
+the byte selects one of the two sums. A byte that starts an element at the
+operation's grain takes the operation's carry, and any other byte takes the
+carry out of the byte below, so a carry passes through at most three selects
+in a word. A ``vshsubs`` registers the inverted vb at age 2 and adds it with
+a carry of 1 into every element. An element overflows when x and the addend
+(vb, or its inverse for ``vshsubs``) have the same sign and the sum has the
+other, and a saturating operation then writes 0x7F..FF for a positive x and
+0x80..00 for a negative one. A ``vshuf`` registers a zero addend with no
+carry and no saturation, so its result is the crossbar output.
 
 4.2 Stages
 ----------
@@ -163,20 +163,22 @@ predicated byte merge. Between the stages the unit registers the predecoded
 source lines (1,024 bits per slot at 16 lanes, 16 per output byte) rather than
 the one-hot selects (4,096 bits per slot). At 4 lanes the halves are 1-of-4.
 
-The age-3 stage is the longest of the unit. It holds a 2-input AND per select,
-a 64-input AND-OR per result bit, the 35-bit add and the saturation mux, which
-is one 32-bit add with its operand muxes. With the whole 6-to-64 decode in
-this stage, as first built, the unit met 425 MHz by 41 ps on its own but the
-core missed by 16 ps on this stage (``make synth``), so the decode was moved
-to age 2 as the predecode above, at a cost of 1,280 flip-flops. The figures
-of section 7 are those of the predecoded unit.
+The age-3 stage holds a 2-input AND per select, a 64-input AND-OR per result
+bit, the two sums of every byte, the carry selects and the saturation mux.
+The source indices are predecoded at age 2, at a cost of 1,280 flip-flops,
+because the core missed 425 MHz on this stage with the whole 6-to-64 decode
+in it.
 
-Synthesis spends spare time on smaller cells and builds the element add as a
-ripple of full adders where the clock allows, so the slack of a met run does
-not show the margin of the stage. Against a copy of the constraints with a
-period of 2,153 ps instead of 2,353 ps (``make synth-unit UNIT=mvd_shuf
-SYNTH_SDC=<copy>``), the unit still met with 53 ps on the same stage, with 42
-cells on the path, so the stage has about 250 ps to spare at 425 MHz.
+The byte sums are written bit by bit and the carry into a byte is a select,
+so the longest carry chain is one byte and three selects, however synthesis
+trades time for area. With ideal clocks and before any buffering or sizing,
+the worst path of the stage has 252 ps to spare at 425 MHz
+(``make synth-unit UNIT=mvd_shuf``).
+
+In four-state simulation an unknown byte of the crossbar output or of vb
+makes only its own element unknown, because the element boundary selects
+the carry. A ``vshuf`` passes unknown bits through unchanged, as its zero
+addend and zero carry leave every carry known.
 
 A kill clears the valid bits of ages 1 to 4 and gates the age-4 result and the
 template write in the kill cycle. Slot words of age 0 never reach the unit in
@@ -368,16 +370,15 @@ in square micrometres, and slack is the estimate after layout repair at
 =========  ==========  =======  =========  ===========  ==========  ===========
 Cells      Registers   Macros   Area       Macro area   Slack (ps)  Ideal (ps)
 =========  ==========  =======  =========  ===========  ==========  ===========
-80434      7619        24       15784.0    5503.8       50          -54
+82201      7619        24       15905.7    5503.8       86          148
 =========  ==========  =======  =========  ===========  ==========  ===========
 
-The three worst paths run through the age-3 stage of section 4.2, from the
-source register through the crossbar and the adder into the result register,
-with 40 to 42 cells and 50 to 57 ps to spare. Before the shuffle-add
-the unit had 60,927 cells and 13,823.2 square micrometres, and its worst path
-ran from ``i_rst_n`` to ``o_trace_tmem`` with 63 ps. The ideal column times
-the netlist with ideal clocks and with wire loads by fan-out alone, before
-any buffering or sizing.
+The worst path runs from ``i_rst_n`` to ``o_trace_tmem``, port to port, with
+86 ps to spare. The worst path of the age-3 stage of section 4.2 runs from
+the grain register through the element boundaries and the carry selects into
+the result register, with 218 ps to spare. The ideal column times the netlist
+with ideal clocks and with wire loads by fan-out alone, before any buffering
+or sizing.
 
 The layouts of the unit at 4 lanes, from ``make pnr-unit UNIT=mvd_shuf``,
 and at 16 lanes, from ``make pnr-unit UNIT=mvd_shuf PNR_PARAMS=LANES=16``,
@@ -393,7 +394,6 @@ its worst setup path lies on the same age-3 stage.
 - A shuffle or ``vtm.wr`` that commits in a reset cycle is dropped.
 - Templates read as unknown in simulation until they are written, as the
   macro models have no initial value.
-- The age-3 stage meets 425 MHz at 16 lanes only after sizing (section 7).
-  ``make pnr`` lays out the unit at 4 lanes, where its crossbar has 16
+- ``make pnr`` lays out the unit at 4 lanes, where its crossbar has 16
   inputs. The 64-input crossbar with the adder behind it is laid out only by
   ``make pnr-unit`` with ``PNR_PARAMS=LANES=16``.
