@@ -384,7 +384,8 @@ The layouts of the unit at 4 lanes, from ``make pnr-unit UNIT=mvd_shuf``,
 and at 16 lanes, from ``make pnr-unit UNIT=mvd_shuf PNR_PARAMS=LANES=16``,
 are given in the Synthesis document, section Layout results. At 16 lanes the
 routed unit meets timing at both corners and is proved equal to its RTL, and
-its worst setup path lies on the same age-3 stage.
+its worst setup path between registers lies on the age-3 stage, with 370.2 ps
+to spare at the slow corner.
 
 8 Known Limitations
 ===================
