@@ -2013,7 +2013,8 @@ the rotation of the VMEM load data off by one byte. The shuffle-add part of
 every word dropped, and with the comparison of defined elements it failed
 ``fused_shadd`` on a copy of the RTL with row 69 of the mutant table (the
 overflow test of ``mvd_shuf_add`` with ``||`` for ``&&``), a deliberate test
-bug.
+bug. That row is retired, because its line went with the spaced add that the
+carry-select add replaced.
 
 12.6 Left out
 -------------
