@@ -178,7 +178,7 @@ otherwise. Each names the make target that measured it.
 
 | Measure | Result | Target |
 | --- | --- | --- |
-| Unit and top-level tests, simulator and Verilator, and the model's own checks | 684 passed, 9 failed, all nine known failures: the three of the fused operations, four runs of two programs that the trace cannot decode, and two of an ESTATUS at a precise trap of a loose-mode `rti` (see Known Issues) | `make test` |
+| Unit and top-level tests, simulator and Verilator, and the model's own checks | on the revision before the carry-select add of the shuffle unit: 684 passed, 9 failed, all nine known failures; on this revision the three four-state shuffle programs (`fused_unknown`, `fused_unknown_word`, `fused_unknown_word_l4`) pass and are no longer listed, and the whole suite was not run again (see Known Issues) | `make test` |
 | Top-level programs compared with the model cycle by cycle (commit log, memory image and every debug counter), beside background DMA at full rate unless the program drives the DMA itself | 424 programs, of which 94 are random on fixed seeds (8 of them with ATB sink stalls) and 29 poll or wait for their own DMA with the model timing every transfer; 16 more break a rule on purpose and run on the model alone (counted from the run logs of `make test`, a count that gave 399 and 16 on the revision before) | `make test` |
 | Programs at 4 lanes | 50 programs compared cycle by cycle, 34 of them random, 10 of them the fused-operation programs (one a known failure) and 6 of them the programs of the entry order (one a known failure of the trace) | `make test` |
 | Fused operations at the top level: every operation, form and grain, shifts 0, 1 and the largest on the saturation ends, predicated lanes, both slots, templates rewritten by `vtm.wr` and over the AXI subordinate between two shuffle-adds, BCQ pops in tight and loose mode, interrupts and traps as they issue | 21 programs compared cycle by cycle beside background DMA, 2 of them known failures, and 2 more that stop on their program error in the model; 60 cover bins of saturated results at both ends of every saturating operation and grain | `make test` (`dv/tests/lists/fused.txt`) |
@@ -212,7 +212,7 @@ otherwise. Each names the make target that measured it.
 | The model's own checks: element arithmetic, MMRF geometry of every order and shuffles at every grain at 16 and 4 lanes against NumPy, and the loop program rules | 68,113 of 68,113 arithmetic cases, 10 of 10 geometry cases, 14 of 14 rule cases | `make sim TEST=model_check` (part of `make test`) |
 | AXI subordinate at the top level: illegal FIXED and WRAP lengths, unaligned WRAP starts, beats above 8 bytes and the reserved type beside their legal neighbours, DECERR ahead of them, INCR bursts across 4 KiB, with the 4 KiB rule and the answer of every burst checked | 80 cases in each of 5 windows with the core halted, and each once beside a program and four DMA channels, every answer, read beat and untouched byte as the Interface gives | `make sim TEST=bus_axi_illegal`, `make sim TEST=bus_axi_illegal_busy` |
 | Mutants (76 one-line faults) | 76 killed, none waived; 16 rows drawn on the lines of the fused operations and the trace encoder (4 each in `rtl/shuf`, `rtl/lane`, `rtl/fe` and `rtl/trace`), and 6 on the changed lines of the trap control (4) and the hold causes of the coupling control (2), of which 4 are caught by top-level programs (`trap_kill_ie`, `irq_inflight_ie_set`, `cnt_hold_wait`) | `make mutants-ci` |
-| Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack -5 ps, missed on the crossbar and add stage of the shuffle unit (see Known Issues), 1,037,594 cells, 122,682 registers, 404 macros, 267,663 um2; was +70 ps on the merge with the trace encoder, before the trap control and coupling control changes, +52 ps and 945,553 cells for the release, and 607,191 um2 with 244 macros before the VMEM took register-file macros | `make synth` |
+| Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +109 ps with the carry-select add of the shuffle unit (was -5 ps on the crossbar and add stage), 1,011,823 cells, 122,672 registers, 404 macros, 265,040 um2; worst path in the lane array's add-shift | `make synth` |
 | VMEM (16 lanes, 2,048 lines per half) | 288 `fakeregfile_128x64` macros and 92,118 um2, was 128 `fakeram7_2048x39` and 440,760 um2; slack +42 ps | `make synth-unit UNIT=mvd_vmem` |
 | Lint (Verilator `-Wall`, slang, format) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
 | `bash .ci/run` on a clean clone, 8 cores (8 jobs), beside the synthesis of the core and the netlist checks | 690 passed, 9 failed (684 tests and 6 steps; the failures are the nine known failures, so the run exits 0) in 38.5 minutes (aim 30), of which the test step took 34.9 and the proofs 25.3 beside it | `.ci/run` |
@@ -362,14 +362,9 @@ known hang or data corruption.
   template path is proved with vb zero (`shuf_template`). The
   model keeps AXI template writes 64 cycles from the shuffle-adds that read
   them, so closer AXI timing is tested in the shuffle unit bench only. The shuffle
-  unit adds each 32-bit word in one 35-bit add, so in four-state simulation an
-  unknown byte makes the whole word unknown, a `vshuf` included, which passes
-  through the add with a zero addend. A legal program that shuffles
-  never-written bytes beside known ones then commits unknown bytes and the
-  unit's `a_plain_result` assertion fails (`fused_unknown`,
-  `fused_unknown_word`, `fused_unknown_word_l4`, known failures). The
-  two-state proof `shuf_fused` shows that each element depends only on its own
-  operands, so this is not a fault of the gates. An add-shift cannot saturate
+  unit adds each byte for both carries and selects the carry at the element
+  boundary, so an unknown byte stays in its own element in four-state
+  simulation. An add-shift cannot saturate
   at the largest shift, so that shift is covered by its extreme operands.
   `kb_chest` (bound by the MMRF write port) and `kb_fft`
   (bound by the VMEM slots) are not shortened by the new operations, and no
@@ -474,14 +469,12 @@ known hang or data corruption.
   drives 16 macro pins, so with ideal clocks and wire loads by fan-out the core
   misses by 2,952 ps before buffering (`make synth` on the RTL of this
   revision).
-- Synthesis: by the estimate of `make synth` the core misses 425 MHz by 5 ps,
-  on the crossbar and add stage of the shuffle unit, whose RTL did not change
-  since the core met with 70 ps. Runs whose RTL differed only in other units
-  (the one-exit function rewrite, the coupling control and trap control
-  changes) put that stage at 68, 9 and -5 ps, so its slack is what area
-  recovery leaves (`syn/README.rst`, section 4). The unit meets with 50 ps on
-  its own, and its 16-lane layout met with 128.6 ps at the slow corner. No
-  setting or constraint was changed to close the miss.
+- The full `.ci/run` was not run on this revision, the last merge of the
+  carry-select add of the shuffle unit. That change was checked by `make rtl-equiv UNIT=mvd_shuf`
+  (equal to the RTL before it), the fused and shuffle programs, the shuffle
+  proofs, `make lint`, `make elab`, its mutant rows and its layouts at 4 and
+  16 lanes (`syn/README.rst`, section 6.5). The shuffle unit rows of the layout
+  table above are those of the earlier RTL.
 - Layout: the port clock carries one early and one late latency for both
   corners, so hold at the inputs is pessimistic at the slow corner. The layout
   reads copies of the register-file macro abstracts with the M4 obstruction
