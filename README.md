@@ -278,8 +278,7 @@ revision, in which it takes the CSR write of dispatch at age 1
 array and
 `mvd_trace` from runs on the final RTL of this revision (the lane array gave
 the same figures as its run before two changes of assertions and case
-layout), that of the shuffle unit from its run on the shuffle-add with the
-predecoded source indices, and those of `mvd_scalar` and `mvd_dma` from their
+layout), those of the shuffle unit from its runs on the carry-select add, and those of `mvd_scalar` and `mvd_dma` from their
 runs after the DMEM RAM and DMA scheduler change. The other rows were printed by `make pnr-table` on RTL that
 is unchanged since. After these runs the functions of `mvd_decode`,
 `mvd_loop_ctl` and the AXI subordinate package and the word map of `mvd_tiu`
@@ -303,8 +302,8 @@ were rewritten with one exit each, so that the coverage tool counts them, and
 | mvd_couple | 18,856 | 4 | 3,383.7 | 8,304.3 | 90.4 | 14.5 | 475.0 | 13.7 | 0 | 0 | proved |
 | mvd_vissue | 1,449 | 0 | 159.5 | 388.2 | 1,329.5 | 11.2 | 1,476.0 | 30.0 | 0 | 0 | proved |
 | mvd_dma | 63,061 | 16 | 11,855.9 | 28,233.7 | 114.7 | 31.9 | 481.2 | 9.8 | 0 | 0 | proved |
-| mvd_shuf, 4 lanes | 29,463 | 24 | 8,778.6 | 21,062.4 | 263.4 | 34.2 | 575.1 | 14.3 | 0 | 0 | proved |
-| mvd_shuf, 16 lanes | 113,015 | 24 | 18,688.9 | 40,632.1 | 128.6 | 17.1 | 483.0 | 17.3 | 0 | 0 | proved |
+| mvd_shuf, 4 lanes | 29,568 | 24 | 8,792.0 | 21,293.8 | 368.8 | 22.3 | 612.8 | 16.6 | 0 | 0 | proved |
+| mvd_shuf, 16 lanes | 115,526 | 24 | 18,748.9 | 40,930.1 | 272.6 | 26.6 | 541.1 | 20.1 | 0 | 0 | proved |
 | mvd_mmrf, 4 lanes | 10,711 | 0 | 1,333.4 | 3,374.7 | 598.0 | 31.8 | 751.1 | 18.3 | 0 | 0 | proved |
 | mvd_trace | 31,818 | 0 | 4,140.7 | 10,268.6 | 310.6 | 46.0 | 676.2 | 16.6 | 0 | 0 | proved |
 
@@ -357,7 +356,7 @@ known hang or data corruption.
 - Fused operations: `make pnr` lays out the shuffle unit at 4 lanes. Its
   16-lane crossbar with the adder behind it is laid out only by
   `make pnr-unit UNIT=mvd_shuf PNR_PARAMS=LANES=16` (clean at both corners,
-  proved equal, hold slack 17 ps at both). The `shuf_fused` proof takes free templates, so a
+  proved equal, hold slack 26.6 ps at the slow corner and 20.1 ps at the fast one). The `shuf_fused` proof takes free templates, so a
   shuffle-add with a non-zero vb is proved without template writes, and the
   template path is proved with vb zero (`shuf_template`). The
   model keeps AXI template writes 64 cycles from the shuffle-adds that read
@@ -473,8 +472,7 @@ known hang or data corruption.
   carry-select add of the shuffle unit. That change was checked by `make rtl-equiv UNIT=mvd_shuf`
   (equal to the RTL before it), the fused and shuffle programs, the shuffle
   proofs, `make lint`, `make elab`, its mutant rows and its layouts at 4 and
-  16 lanes (`syn/README.rst`, section 6.5). The shuffle unit rows of the layout
-  table above are those of the earlier RTL.
+  16 lanes (`syn/README.rst`, section 6.5).
 - Layout: the port clock carries one early and one late latency for both
   corners, so hold at the inputs is pessimistic at the slow corner. The layout
   reads copies of the register-file macro abstracts with the M4 obstruction
