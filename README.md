@@ -370,11 +370,25 @@ known hang or data corruption.
   kernel of the chain sums across lanes, so the four-`vshadd` reduction runs
   as a test program only.
 - Interrupts and traps: a precise trap of a packet that holds a loose-mode
-  `rti` cancels the `rti`'s resume or drop of the suspended kernel, but
-  ESTATUS takes SEQ_BUSY and SUSPENDED as that cancelled resume or drop left
-  them, where the Programming Model, section 6.1, gives the state before it
-  (`trap_precise_rti_kernel` and its Verilator run, known failures). IE,
-  HANDLER and MODE of that ESTATUS are right. The core has no in-service
+  `rti`, or of a packet issued before it, cancels the `rti`'s resume or drop
+  of the suspended kernel, but ESTATUS takes SEQ_BUSY and SUSPENDED as that
+  cancelled resume or drop left them, where the Programming Model, section
+  6.1, gives the state before it (`trap_precise_rti_kernel` and its Verilator
+  run, and `trap_precise_seq_rti_keep`, `trap_precise_seq_rti_drop`,
+  `trap_precise_seq_younger_keep` and `trap_precise_seq_younger_drop` with
+  their Verilator and 4-lane runs, known failures). IE, HANDLER and MODE of
+  that ESTATUS are right. In the same way ESTATUS takes SEQ_BUSY set by a
+  cancelled `start_l` in or after the faulting packet
+  (`trap_precise_seq_startl`), SEQ_BUSY clear when the fault is in a
+  kernel's last packet, whose end of the kernel is cancelled
+  (`trap_precise_seq_kernel`), and SEQ_BUSY set by a trigger entry claimed
+  two cycles after the faulting packet, which the boundary makes late before
+  its first packet (`trap_precise_seq_trigger`), each with its Verilator and
+  4-lane runs, known failures. The Programming Model does not state what
+  SEQ_BUSY reads between a trigger claim and the entry's first packet, so
+  the last case takes the model's reading that a late entry never ran its
+  kernel, while an entry claimed one cycle earlier, whose first packet issues
+  and is cancelled, leaves SEQ_BUSY set in both. The core has no in-service
   priority: any enabled pending line preempts a handler that has set IE, so a
   handler holds back lower lines through IRQ_ENABLE, where the plan nested by
   priority (design review, section 11, finding 12). The packet in flight at an
