@@ -16,6 +16,7 @@ module mvd_csr
     input  trap_cause_e              i_dec_trap_cause,
     input  logic                     i_halt_op,
     input  logic                     i_rti_issue,
+    input  logic                     i_start_l_issue,
     input  logic                     i_rti_commit,
     output logic                     o_block,
     output pc_t                      o_epc,
@@ -65,6 +66,7 @@ module mvd_csr
     input  logic                     i_mode,
     input  logic                     i_seq_busy,
     input  logic                     i_suspended,
+    input  logic                     i_trig_claim,
     input  logic        [ESEQ_W-1:0] i_eseq_now,
     output logic                     o_flush,
     output logic                     o_suspend,
@@ -92,6 +94,8 @@ module mvd_csr
   localparam int IRQ_VECTOR_SHIFT = 2;
   localparam int WINDOW_LAST = TRAP_PIPE_AGE - 1;
   localparam int STOP_CYCLES = COMMIT_AGE - 2;
+  localparam int ESEQ_VALID_BIT = PC_W;
+  localparam int SEQ_AGES = TRAP_PIPE_AGE - 1;
 
   typedef enum logic [1:0] {
     ST_HALTED   = 2'd0,
@@ -208,6 +212,7 @@ module mvd_csr
   logic [STATUS_W-1:0] status;
   logic [STATUS_W-1:0] status_written;
   logic [STATUS_W-1:0] status_ahead;
+  logic [STATUS_W-1:0] status_precise;
   logic [STATUS_W-1:0] status_entry;
   logic [STATUS_W-1:0] estatus_r;
   pc_t                 epc_r;
@@ -289,8 +294,6 @@ module mvd_csr
     end
   end
 
-  assign status_entry = precise ? status_written : status_ahead;
-
   // A boundary taken in the cycle of an older commit lands on top of it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -356,6 +359,77 @@ module mvd_csr
       default:      ;
     endcase
   end
+
+  // ===========================================================================
+  // Sequencer changes in flight
+  // ===========================================================================
+
+  typedef struct packed {
+    logic busy;
+    logic suspended;
+  } seq_view_t;
+
+  // Ages 1 and 2 of the packets that start, resume or drop a kernel. The
+  // sequencer inputs still show the state before the change of the packet
+  // that issues in the same cycle.
+  logic                   seq_change;
+  logic                   rti_loose;
+  seq_view_t              seq_now;
+  logic      [SEQ_AGES:1] age_seq_valid_r;
+  seq_view_t              age_seq_r         [1:SEQ_AGES];
+  logic                   seq_saved_valid_r;
+  seq_view_t              seq_saved_r;
+  logic                   trig_claim_r;
+
+  assign seq_now.busy = i_seq_busy;
+  assign seq_now.suspended = i_suspended;
+
+  // A loose-mode rti resumes when the ESEQ valid bit is set and otherwise
+  // drops a suspended kernel
+  assign rti_loose = i_rti_issue && estatus_view[STATUS_MODE]
+      && (eseq_view[ESEQ_VALID_BIT] || i_suspended);
+  assign seq_change = i_start_l_issue || rti_loose;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || kill_r) begin
+      age_seq_valid_r   <= '0;
+      seq_saved_valid_r <= 1'b0;
+    end else begin
+      age_seq_valid_r   <= {age_seq_valid_r[SEQ_AGES-1:1], seq_change};
+      seq_saved_valid_r <= seq_change || (|age_seq_valid_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) trig_claim_r <= 1'b0;
+    else trig_claim_r <= i_trig_claim;
+  end
+
+  // The state before the oldest change of ages 1 to 3 is kept one cycle
+  // ahead, so the boundary only selects it
+  always_ff @(posedge i_clk) begin
+    age_seq_r[1] <= seq_now;
+    for (int a = 2; a <= SEQ_AGES; a++) age_seq_r[a] <= age_seq_r[a-1];
+    seq_saved_r <= seq_now;
+    for (int a = 1; a <= SEQ_AGES; a++) begin
+      if (age_seq_valid_r[a]) seq_saved_r <= age_seq_r[a];
+    end
+  end
+
+  // A precise trap cancels the change of the trapping packet and of every
+  // younger one. A trigger start claimed in the cycle before the boundary is
+  // late, because its first packet is due after it. A kernel end and an
+  // earlier trigger start stay in ESTATUS.
+  always_comb begin
+    status_precise = status_written;
+    if (trig_claim_r) status_precise[STATUS_SEQ_BUSY] = 1'b0;
+    if (seq_saved_valid_r) begin
+      status_precise[STATUS_SEQ_BUSY]  = seq_saved_r.busy;
+      status_precise[STATUS_SUSPENDED] = seq_saved_r.suspended;
+    end
+  end
+
+  assign status_entry = precise ? status_precise : status_ahead;
 
   // ===========================================================================
   // CSR writes in flight
@@ -761,6 +835,16 @@ module mvd_csr
 
   a_entry_clears_ie :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) late_commit_r |-> !ie_accept);
+
+  // The sequencer restores a kernel that a cancelled rti resumed or dropped on
+  // its own, so both views of a suspended kernel agree after the boundary
+  a_precise_suspended :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      precise |=> estatus_r[STATUS_SUSPENDED] == i_suspended);
+
+  a_precise_one_seq_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      precise |=> !(estatus_r[STATUS_SEQ_BUSY] && estatus_r[STATUS_SUSPENDED]));
 
 `endif
 
