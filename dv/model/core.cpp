@@ -413,15 +413,15 @@ void Model::take_trap() {
   mode_changes_.swap(changes);
   loose_ = loose;
 
-  // A kernel that a cancelled rti resumed or dropped is still suspended
+  // A cancelled start_l, rti or kernel end leaves the sequencer as it was
   if (!trap_.decode) {
-    for (const auto &saved : rti_sequencer_) {
+    for (const auto &saved : sequencer_undo_) {
       if (saved.first < trap_.cycle) continue;
       seq_ = saved.second;
       break;
     }
   }
-  rti_sequencer_.clear();
+  sequencer_undo_.clear();
 
   // The SU packet beside a kernel decode trap committed in this cycle, so the
   // entry starts from STATUS as that packet left it, IE and HANDLER of an rti

@@ -328,6 +328,15 @@ bool Model::su_hold(const uint32_t *slots, int &reason) {
 // Sequencer
 // =============================================================================
 
+void Model::save_sequencer() {
+  auto stale = [this](const std::pair<int64_t, Sequencer> &saved) {
+    return saved.first + 4 <= cycle_;
+  };
+  sequencer_undo_.erase(std::remove_if(sequencer_undo_.begin(), sequencer_undo_.end(), stale),
+                        sequencer_undo_.end());
+  sequencer_undo_.push_back({cycle_, seq_});
+}
+
 void Model::start_kernel(const Kernel &kernel, int64_t first_issue) {
   seq_.busy = true;
   seq_.suspended = false;
@@ -465,7 +474,10 @@ void Model::sequencer_issue() {
   }
 
   uint32_t last = (seq_.kernel.start + seq_.kernel.count - 1) & PC_MASK;
-  if (!branched && pc == last) seq_.busy = false;
+  if (!branched && pc == last) {
+    save_sequencer();
+    seq_.busy = false;
+  }
   seq_.pc = next;
   seq_.next_issue = cycle_ + 1;
   stream_ = 0;
@@ -484,6 +496,7 @@ void Model::exec_coupling(uint32_t word) {
       break;
     case 0x0A:
       trace_claim(issue_, false, kernel_of(word));
+      save_sequencer();
       start_kernel(kernel_of(word), issue_ + 2);
       if (!loose_) mode_changes_.push_back({issue_, true});
       loose_ = true;
@@ -526,12 +539,7 @@ void Model::exec_rti() {
   if (loose != loose_) mode_changes_.push_back({issue_, loose});
   loose_ = loose;
   if (!loose) return;
-  auto stale = [this](const std::pair<int64_t, Sequencer> &saved) {
-    return saved.first + 4 <= issue_;
-  };
-  rti_sequencer_.erase(std::remove_if(rti_sequencer_.begin(), rti_sequencer_.end(), stale),
-                       rti_sequencer_.end());
-  rti_sequencer_.push_back({issue_, seq_});
+  save_sequencer();
   if ((eseq >> 11) & 1) {
     Kernel kernel;
     kernel.start = bits(eseq, 29, 19);

@@ -498,6 +498,7 @@ class Model {
   uint32_t pop_bcq();
   void push_bcq(uint32_t value, int latency);
   void start_kernel(const Kernel &kernel, int64_t first_issue);
+  void save_sequencer();
   void exec_kernel_ctl(uint32_t word);
   void exec_coupling(uint32_t word);
   void exec_rti();
@@ -519,8 +520,9 @@ class Model {
   bool loose_ = false;
   std::vector<std::pair<int64_t, bool>> mode_changes_;
   Sequencer seq_;
-  // Sequencer ahead of each loose-mode rti of the last four cycles
-  std::vector<std::pair<int64_t, Sequencer>> rti_sequencer_;
+  // Sequencer ahead of each start_l, loose-mode rti and kernel end of the
+  // last four cycles, which a precise trap may cancel
+  std::vector<std::pair<int64_t, Sequencer>> sequencer_undo_;
   int64_t seq_start_busy_ = 0;
   bool seq_busy_at_start_ = false;
   bool seq_suspended_at_start_ = false;
