@@ -71,6 +71,7 @@ module mvd_couple_formal
   logic [SREG_IDX_W-1:0] seq_rd_idx [             2];
   logic [    WORD_W-1:0] seq_rd_data[             2];
   logic seq_dec_trap_valid, seq_busy, seq_suspended, flush, suspend, handler, estatus_mode;
+  logic        seq_change;
   trap_cause_e seq_dec_trap_cause;
   logic [ESEQ_W-1:0] eseq_now, eseq;
   vec_issue_t seq_vec;
@@ -319,7 +320,6 @@ module mvd_couple_formal
       .i_dec_trap_cause    (dec_trap_cause),
       .i_halt_op           (halt_stop),
       .i_rti_issue         (issue && op_rti),
-      .i_start_l_issue     (issue && op_start_l),
       .i_rti_commit        (rti_commit),
       .o_block             (block),
       .o_epc               (epc),
@@ -356,6 +356,7 @@ module mvd_couple_formal
       .i_mode              (loose),
       .i_seq_busy          (seq_busy),
       .i_suspended         (seq_suspended),
+      .i_seq_change        (seq_change),
       .i_trig_claim        (trig_rsp.start_ok),
       .i_eseq_now          (eseq_now),
       .o_flush             (flush),
@@ -416,6 +417,7 @@ module mvd_couple_formal
       .o_seq_dec_trap_cause(seq_dec_trap_cause),
       .o_running           (seq_busy),
       .o_suspended         (seq_suspended),
+      .o_seq_change        (seq_change),
       .o_eseq_now          (eseq_now),
       .o_seq_vec           (seq_vec),
       .o_bpop_wr_spec      (bpop_wr_spec),

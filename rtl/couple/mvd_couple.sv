@@ -59,6 +59,7 @@ module mvd_couple
     output trap_cause_e              o_seq_dec_trap_cause,
     output logic                     o_running,
     output logic                     o_suspended,
+    output logic                     o_seq_change,
     output logic        [ESEQ_W-1:0] o_eseq_now,
 
     // Kernel packets to vector issue
@@ -127,6 +128,7 @@ module mvd_couple
 
   logic                       start_ok;
   logic                       claim;
+  logic                       kernel_end;
   logic                       resume;
   logic                       drop;
   kdesc_t                     eseq_kernel;
@@ -267,6 +269,7 @@ module mvd_couple
       .o_refill        (seq_refill),
       .o_trig_started  (o_trig_rsp.started),
       .o_trig_cancelled(o_trig_rsp.cancelled),
+      .o_kernel_end    (kernel_end),
       .o_head_valid    (o_seq_head_valid),
       .o_head_pc       (o_seq_head_pc),
       .o_trace         (o_trace_seq)
@@ -275,6 +278,8 @@ module mvd_couple
   assign o_trig_rsp.start_ok = start_ok;
   assign o_running           = running;
   assign o_suspended         = suspended;
+  // A precise trap undoes these, and trap control keeps the state before them
+  assign o_seq_change        = (i_su_issue && i_op_start_l) || resume || drop || kernel_end;
   assign o_eseq_now          = busy_valid ? {seq_kernel, 1'b1, seq_next_pc} : '0;
 
   // ===========================================================================

@@ -66,6 +66,7 @@ module mvd_seq
     output logic   o_refill,
     output logic   o_trig_started,
     output logic   o_trig_cancelled,
+    output logic   o_kernel_end,
 
     // Packet next to issue, for the breakpoints
     output logic o_head_valid,
@@ -507,6 +508,7 @@ module mvd_seq
   assign o_suspended  = state_r == SEQ_SUSPEND;
   assign o_kernel     = kernel_r;
   assign o_next_pc    = next_pc_r;
+  assign o_kernel_end = kernel_end;
 
   // Debug hook
   assign o_head_valid = sdi_valid_r && sdi_hit_r && state_r == SEQ_RUN;

@@ -16,7 +16,6 @@ module mvd_csr
     input  trap_cause_e              i_dec_trap_cause,
     input  logic                     i_halt_op,
     input  logic                     i_rti_issue,
-    input  logic                     i_start_l_issue,
     input  logic                     i_rti_commit,
     output logic                     o_block,
     output pc_t                      o_epc,
@@ -66,6 +65,7 @@ module mvd_csr
     input  logic                     i_mode,
     input  logic                     i_seq_busy,
     input  logic                     i_suspended,
+    input  logic                     i_seq_change,
     input  logic                     i_trig_claim,
     input  logic        [ESEQ_W-1:0] i_eseq_now,
     output logic                     o_flush,
@@ -94,7 +94,6 @@ module mvd_csr
   localparam int IRQ_VECTOR_SHIFT = 2;
   localparam int WINDOW_LAST = TRAP_PIPE_AGE - 1;
   localparam int STOP_CYCLES = COMMIT_AGE - 2;
-  localparam int ESEQ_VALID_BIT = PC_W;
   localparam int SEQ_AGES = TRAP_PIPE_AGE - 1;
 
   typedef enum logic [1:0] {
@@ -369,11 +368,9 @@ module mvd_csr
     logic suspended;
   } seq_view_t;
 
-  // Ages 1 and 2 of the packets that start, resume or drop a kernel. The
-  // sequencer inputs still show the state before the change of the packet
-  // that issues in the same cycle.
-  logic                   seq_change;
-  logic                   rti_loose;
+  // Ages 1 and 2 of the packets that start, resume, drop or end a kernel.
+  // The sequencer inputs still show the state before the change of the
+  // packet that issues in the same cycle.
   seq_view_t              seq_now;
   logic      [SEQ_AGES:1] age_seq_valid_r;
   seq_view_t              age_seq_r         [1:SEQ_AGES];
@@ -381,22 +378,16 @@ module mvd_csr
   seq_view_t              seq_saved_r;
   logic                   trig_claim_r;
 
-  assign seq_now.busy = i_seq_busy;
+  assign seq_now.busy      = i_seq_busy;
   assign seq_now.suspended = i_suspended;
-
-  // A loose-mode rti resumes when the ESEQ valid bit is set and otherwise
-  // drops a suspended kernel
-  assign rti_loose = i_rti_issue && estatus_view[STATUS_MODE]
-      && (eseq_view[ESEQ_VALID_BIT] || i_suspended);
-  assign seq_change = i_start_l_issue || rti_loose;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || kill_r) begin
       age_seq_valid_r   <= '0;
       seq_saved_valid_r <= 1'b0;
     end else begin
-      age_seq_valid_r   <= {age_seq_valid_r[SEQ_AGES-1:1], seq_change};
-      seq_saved_valid_r <= seq_change || (|age_seq_valid_r);
+      age_seq_valid_r   <= {age_seq_valid_r[SEQ_AGES-1:1], i_seq_change};
+      seq_saved_valid_r <= i_seq_change || (|age_seq_valid_r);
     end
   end
 
@@ -418,8 +409,8 @@ module mvd_csr
 
   // A precise trap cancels the change of the trapping packet and of every
   // younger one. A trigger start claimed in the cycle before the boundary is
-  // late, because its first packet is due after it. A kernel end and an
-  // earlier trigger start stay in ESTATUS.
+  // late, because its first packet is due after it, while an earlier one
+  // stays in ESTATUS.
   always_comb begin
     status_precise = status_written;
     if (trig_claim_r) status_precise[STATUS_SEQ_BUSY] = 1'b0;

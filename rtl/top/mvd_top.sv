@@ -251,6 +251,7 @@ module mvd_top
   logic                            seq_dec_trap_valid;
   trap_cause_e                     seq_dec_trap_cause;
   logic                            seq_suspended;
+  logic                            seq_change;
   logic         [      ESEQ_W-1:0] eseq_now;
   logic         [      ESEQ_W-1:0] eseq;
   logic                            estatus_mode;
@@ -471,7 +472,6 @@ module mvd_top
       .i_dec_trap_cause    (dec_trap_cause),
       .i_halt_op           (halt_stop),
       .i_rti_issue         (issue && op_rti),
-      .i_start_l_issue     (issue && op_start_l),
       .i_rti_commit        (rti_commit),
       .o_block             (block),
       .o_epc               (epc),
@@ -514,6 +514,7 @@ module mvd_top
       .i_mode              (core_mode),
       .i_seq_busy          (seq_busy),
       .i_suspended         (seq_suspended),
+      .i_seq_change        (seq_change),
       .i_trig_claim        (trig_rsp.start_ok),
       .i_eseq_now          (eseq_now),
       .o_flush             (flush),
@@ -574,6 +575,7 @@ module mvd_top
       .o_seq_dec_trap_cause(seq_dec_trap_cause),
       .o_running           (seq_busy),
       .o_suspended         (seq_suspended),
+      .o_seq_change        (seq_change),
       .o_eseq_now          (eseq_now),
       .o_seq_vec           (seq_vec),
       .o_bpop_wr_spec      (bpop_wr_spec),

@@ -96,6 +96,7 @@ module tb_fe;
   logic [SREG_IDX_W-1:0] seq_rd_idx [             2];
   logic [    WORD_W-1:0] seq_rd_data[             2];
   logic seq_dec_trap_valid, seq_busy, seq_suspended, flush, suspend, handler, estatus_mode;
+  logic        seq_change;
   trap_cause_e seq_dec_trap_cause;
   logic [ESEQ_W-1:0] eseq_now, eseq;
   logic       [TRAP_CAUSE_W-1:0] irq_ack_line;
@@ -220,7 +221,6 @@ module tb_fe;
       .i_dec_trap_cause    (dec_trap_cause),
       .i_halt_op           (halt_stop),
       .i_rti_issue         (issue && op_rti),
-      .i_start_l_issue     (issue && op_start_l),
       .i_rti_commit        (rti_commit),
       .o_block             (block),
       .o_epc               (epc),
@@ -263,6 +263,7 @@ module tb_fe;
       .i_mode              (loose),
       .i_seq_busy          (seq_busy),
       .i_suspended         (seq_suspended),
+      .i_seq_change        (seq_change),
       .i_trig_claim        (trig_rsp.start_ok),
       .i_eseq_now          (eseq_now),
       .o_flush             (flush),
@@ -317,6 +318,7 @@ module tb_fe;
       .o_seq_dec_trap_cause(seq_dec_trap_cause),
       .o_running           (seq_busy),
       .o_suspended         (seq_suspended),
+      .o_seq_change        (seq_change),
       .o_eseq_now          (eseq_now),
       .o_seq_vec           (seq_vec),
       .o_bpop_wr_spec      (bpop_wr_spec),
