@@ -458,6 +458,8 @@ Port                            Dir  Type                 Description
 ``i_estatus_mode``, ``i_eseq``  in   logic, 30 bits       ESTATUS.MODE and ESEQ for ``rti``
 ``o_seq_dec_trap_*``            out  valid, cause         decode trap of the SDI kernel packet
 ``o_running``, ``o_suspended``  out  logic                STATUS.SEQ_BUSY and STATUS.SUSPENDED
+``o_seq_change``                out  logic                ``start_l``, resume, drop or kernel end
+                                                          issues, for ESTATUS at a precise trap
 ``o_eseq_now``                  out  30 bits              ESEQ value for an interrupt entry
 ``o_seq_vec``                   out  ``vec_issue_t``      kernel packet to vector issue, stream 1
 ``o_bpop_wr_spec``, ``_wr``     out  ``csr_wr_t``         ``bpop`` at age 1 and age 4

@@ -260,6 +260,17 @@ that write and STATUS without that restore. The IE of ages 2 and 3 and both
 vectors are registered one cycle ahead, so that ``o_block`` and ``o_entry_pc``
 take them straight from flip-flops.
 
+A precise trap also cancels the sequencer change of a packet that is the
+trapping one or younger. Such a change is the kernel start of ``start_l``, the
+resume or drop of a loose-mode ``rti`` and the end of a kernel at its last
+packet, which the coupling control flags on ``i_seq_change``. ``mvd_csr`` keeps
+the flag and the SEQ_BUSY and SUSPENDED inputs of the issue cycle for ages 1 and
+2, cleared by a kill, and registers the values of the oldest change of ages 1 to
+3 one cycle ahead of the boundary. ESTATUS then takes SEQ_BUSY and SUSPENDED from
+them. A trigger start claimed in the cycle before the boundary is late, so
+ESTATUS takes SEQ_BUSY clear for it, while an earlier trigger start shows as
+the sequencer holds it at the boundary.
+
 The core CSRs held in ``mvd_csr`` are listed in the following table. MODE,
 SEQ_BUSY and SUSPENDED of STATUS come from the coupling control.
 
@@ -466,6 +477,9 @@ Port                                Dir  Type               Description
 ``i_vec_issue``                     in   logic              vector issue from either stream
 ``i_mode``, ``i_seq_busy``,         in   logic              STATUS.MODE, SEQ_BUSY, SUSPENDED
 ``i_suspended``
+``i_seq_change``                    in   logic              a packet issued this cycle changes
+                                                            SEQ_BUSY or SUSPENDED
+``i_trig_claim``                    in   logic              a trigger start claims the sequencer
 ``i_eseq_now``                      in   30 bits            ESEQ value for an interrupt entry
 ``o_flush``, ``o_suspend``          out  logic              trap and interrupt boundary
 ``o_handler``                       out  logic              STATUS.HANDLER

@@ -327,7 +327,12 @@ set (its reset value) the core halts at that boundary instead of entering the
 handler, and START_PC takes the PC of the faulting packet. Otherwise the trap handler at TVEC issues its first packet in cycle
 *t* + 6. A trap ends the running kernel, and the sequencer is idle in the
 handler, while a suspended kernel stays suspended. ESTATUS.MODE holds the mode in
-which the faulting packet issued.
+which the faulting packet issued. For a precise trap, SEQ_BUSY and SUSPENDED of
+ESTATUS hold the sequencer as the packets before the faulting packet left it, so
+the kernel start of a ``start_l``, the resume or drop of an ``rti`` and the end of
+a kernel at its last packet, in the faulting packet or a later one, do not show in
+them. A trigger start shows only when its first packet issued by the boundary,
+because it is otherwise late (section 7).
 
 A decode trap cancels nothing but its own packet, so a packet that the other stream
 issued in the same cycle completes. When that packet is the SU's beside a kernel

@@ -476,6 +476,10 @@ Program                       Cases
                               the suspended kernel and that of a line-5 handler that would
                               drop it (ESEQ valid clear), each beside a misaligned access,
                               with STATUS, ESTATUS, EPC and ESEQ read in the trap handler
+``trap_precise_startl``       ``start_l`` of a resident kernel beside a misaligned load and
+                              one and two packets after it in tight mode, and beside it in
+                              loose mode after ``vrel``, with ESTATUS, STATUS and CAUSE read
+                              in the trap handler
 ============================  ==============================================================
 
 ``dv/tests/lists/couple.txt`` and ``couple_verilator.txt`` list every one of
