@@ -480,6 +480,10 @@ Program                       Cases
                               one and two packets after it in tight mode, and beside it in
                               loose mode after ``vrel``, with ESTATUS, STATUS and CAUSE read
                               in the trap handler
+``trap_precise_kernel_end``   the last packet of a kernel issued beside a misaligned load in
+                              loose mode, and one and two packets after it, and the kernel
+                              ended one packet before it, with ESTATUS read in the trap
+                              handler
 ============================  ==============================================================
 
 ``dv/tests/lists/couple.txt`` and ``couple_verilator.txt`` list every one of
