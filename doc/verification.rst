@@ -476,11 +476,25 @@ Program                       Cases
                               the suspended kernel and that of a line-5 handler that would
                               drop it (ESEQ valid clear), each beside a misaligned access,
                               with STATUS, ESTATUS, EPC and ESEQ read in the trap handler
+``trap_precise_seq_*``        ten programs of a precise trap beside a sequencer change: the
+                              loose-mode ``rti`` that would resume or drop the suspended
+                              kernel in the faulting packet (``rti_keep``, ``rti_drop``) and
+                              one and two packets after it (``younger_keep``,
+                              ``younger_drop``), ``start_l`` (``startl``), ``vrel``,
+                              ``wait``, a kernel's VMEM_PARITY trap beside an SU ``rti`` and
+                              in its last packet (``kernel``), trigger starts around the
+                              boundary (``trigger``) and an interrupt entry as a loose-mode
+                              ``rti`` commits (``irq_rti``), with ESTATUS, STATUS, ESEQ and
+                              CAUSE read in the trap handler
+``trap_precise_kernel_end``   the last packet of a kernel issued beside a misaligned load in
+                              loose mode, and one and two packets after it, and the kernel
+                              ended one packet before it, with ESTATUS read in the trap
+                              handler
 ============================  ==============================================================
 
 ``dv/tests/lists/couple.txt`` and ``couple_verilator.txt`` list every one of
-them, and ``lanes4.txt`` lists the first four, ``irq_rti_csrr_status`` and
-``trap_inflight_rti`` as ``<name>_l4``. Those that fail on the present RTL are
+them, and ``lanes4.txt`` lists the first four, ``irq_rti_csrr_status``,
+``trap_inflight_rti`` and the ``trap_precise_seq_*`` programs as ``<name>_l4``. Those that fail on the present RTL are
 listed, each with its reason, in ``dv/tests/known_failures.txt``.
 
 3 Test Programs
