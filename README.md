@@ -369,26 +369,13 @@ known hang or data corruption.
   (bound by the VMEM slots) are not shortened by the new operations, and no
   kernel of the chain sums across lanes, so the four-`vshadd` reduction runs
   as a test program only.
-- Interrupts and traps: a precise trap of a packet that holds a loose-mode
-  `rti`, or of a packet issued before it, cancels the `rti`'s resume or drop
-  of the suspended kernel, but ESTATUS takes SEQ_BUSY and SUSPENDED as that
-  cancelled resume or drop left them, where the Programming Model, section
-  6.1, gives the state before it (`trap_precise_rti_kernel` and its Verilator
-  run, and `trap_precise_seq_rti_keep`, `trap_precise_seq_rti_drop`,
-  `trap_precise_seq_younger_keep` and `trap_precise_seq_younger_drop` with
-  their Verilator and 4-lane runs, known failures). IE, HANDLER and MODE of
-  that ESTATUS are right. In the same way ESTATUS takes SEQ_BUSY set by a
-  cancelled `start_l` in or after the faulting packet
-  (`trap_precise_seq_startl`), SEQ_BUSY clear when the fault is in a
-  kernel's last packet, whose end of the kernel is cancelled
-  (`trap_precise_seq_kernel`), and SEQ_BUSY set by a trigger entry claimed
-  two cycles after the faulting packet, which the boundary makes late before
-  its first packet (`trap_precise_seq_trigger`), each with its Verilator and
-  4-lane runs, known failures. The Programming Model does not state what
-  SEQ_BUSY reads between a trigger claim and the entry's first packet, so
-  the last case takes the model's reading that a late entry never ran its
-  kernel, while an entry claimed one cycle earlier, whose first packet issues
-  and is cancelled, leaves SEQ_BUSY set in both. The core has no in-service
+- Interrupts and traps: ESTATUS of a precise trap leaves out the start,
+  resume, drop or end of a kernel by the faulting packet or a younger one,
+  and a trigger start that the boundary makes late before its first packet
+  (Programming Model, section 6.1). Found by reasoning and not tested: when a
+  kernel packet traps precisely in the commit cycle of an older `rti` issued
+  while a kernel ran, the sequencer's restore also undoes that `rti`, which
+  the trap does not cancel. The core has no in-service
   priority: any enabled pending line preempts a handler that has set IE, so a
   handler holds back lower lines through IRQ_ENABLE, where the plan nested by
   priority (design review, section 11, finding 12). The packet in flight at an
@@ -408,7 +395,11 @@ known hang or data corruption.
   `trace_kernel_rti`, known failures). The datasheet, the encoder and the
   decoder must change together, and the decoder also drops a running kernel
   at a RETURN in loose mode with the ESEQ valid bit clear, where the
-  datasheet drops only a suspended one.
+  datasheet drops only a suspended one. The ENTRY of a VMEM_PARITY trap in a
+  kernel's last packet walks the kernel 3 packets past its end in the decoder
+  (`trap_precise_seq_kernel` with its Verilator and 4-lane runs, known
+  failures), while its commit log and ESTATUS match the model; whether the
+  encoder or the decoder is at fault is not yet settled.
 - The testbench's `a_outputs_known` requires `o_s_rresp` to be known in every
   cycle, where the Interface, section 1, lets it be unknown on a VMEM read
   beat that covers a byte never written, so a four-state test of such a read
