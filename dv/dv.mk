@@ -30,11 +30,10 @@ TB_COVER   = dv/tb/tb_cover.sv
 MODEL_BUILD_DIR ?= $(BUILD_DIR)
 MODEL_BIN        = $(MODEL_BUILD_DIR)/model/mvd_model
 
-# A program runs for a few seconds in Verilator, while the generated code of
-# the core takes many minutes to compile. With the coverage counters one
-# evaluation function holds over half a million lines, which took 97 s to
-# compile at -O0 and more than 6 minutes at -O1, so the build takes -O0.
-DV_VERILATOR_OPT ?= -O0
+# The generated code of the core is compiled at -O1, except the two files of
+# the sequential functions of the VMEM macros, which stay at -O0 (see the
+# file below). The runtime library takes -O0 as in every coverage build.
+DV_VERILATOR_MK := dv/verilator_opt.mk
 
 # ------------------------------------------------------------------------------
 # Builds
@@ -55,11 +54,11 @@ $(TB_BUILD)/lanes4/elab.stamp: $(TB_DEPENDS) tools/sim.mk
 
 # Unknown values start random, so that a missing reset shows up as a mismatch.
 # Warnings stay non-fatal here because the lint target already holds the RTL.
-$(TB_BUILD)/verilator/Vtb_top: $(TB_DEPENDS) $(TB_COVER) dv/dv.mk
+$(TB_BUILD)/verilator/Vtb_top: $(TB_DEPENDS) $(TB_COVER) dv/dv.mk $(DV_VERILATOR_MK)
 	@mkdir -p $(@D)
 	verilator --binary --timing --assert -j $(JOBS) --timescale 1ns/1ps \
 	  --x-assign unique --x-initial unique -Wno-fatal $(VL_COVERAGE) \
-	  -MAKEFLAGS OPT_FAST=$(DV_VERILATOR_OPT) -MAKEFLAGS OPT_GLOBAL=$(DV_VERILATOR_OPT) \
+	  -MAKEFLAGS "-f $(abspath $(DV_VERILATOR_MK))" \
 	  --Mdir $(TB_BUILD)/verilator --top-module tb_top \
 	  -F $(RTL_DIR)/mvd_top_sim.f -Idv/tb $(TB_SOURCES) $(TB_COVER)
 
