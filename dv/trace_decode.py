@@ -411,7 +411,7 @@ H_END = 0x0D
 H_FLUSH = 0x0E
 
 # Bytes of each packet, header included
-LENGTHS = {H_RUN_SU: 2, H_RUN_K: 2, H_VALUE: 5, H_KSTART: 4, H_KDROP: 1, H_RETURN: 7,
+LENGTHS = {H_RUN_SU: 2, H_RUN_K: 2, H_VALUE: 5, H_KSTART: 4, H_KDROP: 1, H_RETURN: 8,
            H_ENTRY: 12, H_HALT: 7, H_RESUME: 4, H_SYNC: 29, H_TS: 5, H_OVERFLOW: 1,
            H_END: 4, H_FLUSH: 4}
 NAMES = {H_RUN_SU: "RUN SU", H_RUN_K: "RUN K", H_VALUE: "VALUE", H_KSTART: "KSTART",
@@ -583,6 +583,9 @@ class Decoder:
         self.counts = {}
         self.overflows = 0
         self.syncs_checked = 0
+        self.returns = []
+        self.sequence = 0
+        self.kernel_stopped = None
 
     # -------------------------------------------------------------------------
     # Records and undo
@@ -593,9 +596,10 @@ class Decoder:
 
     def record(self, stream, pc, decided, note=None):
         records = self.segment.records[stream]
+        self.sequence += 1
         self.streams[stream].history.append(
             [len(records), self.su.snapshot() if stream == 0 else self.kernel.snapshot(),
-             len(self.values), None])
+             len(self.values), None, self.sequence])
         if len(self.streams[stream].history) > HISTORY:
             del self.streams[stream].history[0]
         records.append(Record(pc, self.offset, note))
@@ -603,6 +607,19 @@ class Decoder:
             self.streams[stream].since = 0
         else:
             self.streams[stream].since += 1
+
+    def kernel_before(self, su_drop, k_drop):
+        """The kernel state ahead of the oldest cancelled change of the kernel
+        stream: a cancelled kernel packet or the RETURN of a cancelled rti."""
+        found = None
+        if 0 < k_drop <= len(self.streams[1].history):
+            entry = self.streams[1].history[-k_drop]
+            found = (entry[4], entry[1])
+        if 0 < su_drop <= len(self.streams[0].history):
+            for entry in self.streams[0].history[-su_drop:]:
+                if entry[3] is not None and (found is None or entry[3][0] < found[0]):
+                    found = entry[3]
+        return found[1] if found else None
 
     def undo(self, stream, drop):
         """Removes the effect of the last drop packets of a stream, which a
@@ -618,10 +635,7 @@ class Decoder:
                 return False
             self.fail("stream %d: %d packets to cancel, %d walked" % (stream, drop, len(history)))
         records = self.segment.records[stream]
-        index, state, values, kernel_before = history[-drop]
-        for entry in reversed(history[-drop:]):
-            if entry[3] is not None:
-                self.kernel = entry[3]
+        index, state, values = history[-drop][:3]
         for record in records[index:]:
             record.note = "cancelled"
         if stream == 0:
@@ -1059,30 +1073,53 @@ class Decoder:
         target = bits(payload, 0, 10)
         loose = bits(payload, 11, 11)
         eseq = bits(payload, 12, 41)
+        k_pos = bits(payload, 42, 49)
         resume = bits(eseq, 0, 10)
         valid = bits(eseq, 11, 11)
         start = bits(eseq, 19, 29)
         count = bits(eseq, 12, 18) or 128
         su.waiting = None
         su.next = target
+
+        # Kernel packets up to the rti's cycle
+        self.k_walk_to(k_pos, "RETURN")
+        if not self.synced:
+            return
+        if self.on[1] and self.on[0] and self.segment.records[0]:
+            self.returns.append((self.segment, len(self.segment.records[0]) - 1,
+                                 len(self.segment.records[1]), k_pos, self.offset))
+
+        # Undo point of a precise trap that cancels the rti
         history = self.streams[0].history
         if history:
-            history[-1][3] = self.kernel.snapshot()
+            self.sequence += 1
+            history[-1][3] = (self.sequence, self.kernel.snapshot())
+
         kernel = self.kernel
+        running = kernel.running
+        if running and (not loose or valid):
+            kernel.valid = False
+            kernel.next = None
+            self.counts["kernels_ended"] = self.counts.get("kernels_ended", 0) + 1
+            self.kernel_stopped = (self.segment, len(self.segment.records[1]))
+            for stamp in self.stamps[-2:]:
+                kind, stream, segment, index, _ = stamp[0]
+                if kind == "KSTART" and (segment, index) == self.kernel_stopped:
+                    stamp[2] = False
         if loose and valid:
-            if kernel.valid and not kernel.suspended:
-                self.fail("RETURN resumes a kernel while %s" % kernel)
             # A handler may write ESEQ, so the kernel resumes where the RETURN
             # says, as the SU does at its target
             kernel.valid, kernel.suspended = True, False
             kernel.start, kernel.count, kernel.next = start, count, resume
             self.counts["kernel_resumes"] = self.counts.get("kernel_resumes", 0) + 1
-        elif loose:
+        elif loose and kernel.suspended:
             kernel.valid = False
             kernel.suspended = False
             kernel.next = None
-        # RETURN moves the kernel stream's reference point in every case
-        self.streams[1].since = 0
+            self.counts["kernels_dropped"] = self.counts.get("kernels_dropped", 0) + 1
+        elif loose and running:
+            self.counts["kernels_kept"] = self.counts.get("kernels_kept", 0) + 1
+        self.streams[1].reset()
 
     def entry(self, payload):
         irq = bits(payload, 0, 0)
@@ -1104,8 +1141,11 @@ class Decoder:
             return
         if (su_drop or k_drop) and not precise:
             self.fail("%s cancels packets without the precise bit" % what)
+        kernel = self.kernel_before(su_drop, k_drop)
         if not self.undo(1, k_drop) or not self.undo(0, su_drop):
             return
+        if kernel is not None:
+            self.kernel = kernel
         if self.on[0] and self.su.next != epc:
             self.fail("%s EPC 0x%03x, decoded SU next 0x%03x" % (what, epc, self.su.next or 0))
         kernel = self.kernel
@@ -1217,7 +1257,10 @@ class Decoder:
             self.fail("TS with no KSTART or interrupt ENTRY of a cycle with TS_EN set before it")
         low = payload & 0xFFFFFFFF
         self.time += (low - self.time) & 0xFFFFFFFF
-        self.stamps.append([self.ts_due, self.time, True])
+        # A KSTART whose kernel an rti of the same cycle ended has no first packet
+        kind, _, segment, index, _ = self.ts_due
+        checkable = not (kind == "KSTART" and (segment, index) == self.kernel_stopped)
+        self.stamps.append([self.ts_due, self.time, checkable])
         self.ts_due = None
 
     def flush(self, payload):
@@ -1333,6 +1376,35 @@ def check_flushes(capture, segments, placed, problems):
                             "0x%03x of stream %d issued in cycle %d is decided by byte %d"
                             % (requested, done, limit, record.pc, stream, cycle, record.offset))
                         return checked
+    return checked
+
+
+def check_returns(decoder, streams, placed, problems):
+    """The kernel position of every RETURN against the model's kernel packets
+    issued up to and including the cycle of its rti. Returns the number
+    checked."""
+    checked = 0
+    cycles = [event[0] for event in streams[1]]
+    for segment, su_index, k_records, k_pos, offset in decoder.returns:
+        number = decoder.segments.index(segment)
+        su_cycles = placed[0][number]
+        k_cycles = placed[1][number]
+        if not su_cycles or su_index >= len(su_cycles) or k_cycles is None:
+            continue
+        rti = su_cycles[su_index]
+        if k_cycles:
+            base = bisect.bisect_left(cycles, k_cycles[0])
+        elif segment.cycle is not None:
+            base = bisect.bisect_left(cycles, segment.cycle)
+        else:
+            continue
+        issued = bisect.bisect_right(cycles, rti) - base
+        checked += 1
+        if issued != k_records:
+            problems.append("RETURN at byte %d of the rti issued in cycle %d gives k_pos %d, "
+                            "the model's kernel packets up to that cycle give %d"
+                            % (offset, rti, k_pos, k_pos + issued - k_records))
+            return checked
     return checked
 
 
@@ -1507,6 +1579,7 @@ def main():
         flushes = check_flushes(capture, decoder.segments, placed, problems)
         check_entries(decoder, traps, problems)
         stamps = check_stamps(decoder, placed, time, problems)
+        decoder.counts["returns_checked"] = check_returns(decoder, streams, placed, problems)
     if not problems and states is not None:
         states_checked = check_sync_states(decoder, time, states, problems)
     decoder.counts["flushes"] = len(capture.flushes)
