@@ -35,7 +35,7 @@ FLUSH_PASS = 5
 
 RUN_SU, RUN_K, VALUE, KSTART, KDROP, RETURN = 0x01, 0x02, 0x03, 0x04, 0x05, 0x06
 ENTRY, HALT, RESUME, SYNC, TS, OVERFLOW, END, FLUSH = 0x07, 0x08, 0x09, 0x0A, 0x0B, 0x0C, 0x0D, 0x0E
-LENGTHS = {RUN_SU: 2, RUN_K: 2, VALUE: 5, KSTART: 4, KDROP: 1, RETURN: 7, ENTRY: 12, HALT: 7,
+LENGTHS = {RUN_SU: 2, RUN_K: 2, VALUE: 5, KSTART: 4, KDROP: 1, RETURN: 8, ENTRY: 12, HALT: 7,
            RESUME: 4, SYNC: 29, TS: 5, OVERFLOW: 1, END: 4, FLUSH: 4}
 NAMES = {RUN_SU: "RUN_SU", RUN_K: "RUN_K", VALUE: "VALUE", KSTART: "KSTART", KDROP: "KDROP",
          RETURN: "RETURN", ENTRY: "ENTRY", HALT: "HALT", RESUME: "RESUME", SYNC: "SYNC", TS: "TS",
@@ -383,7 +383,8 @@ class Reference:
                 group5 += [0x60 | (ev.target & 0x1F), ev.target >> 5]
             form.addr_ref = ev.target
         elif ev.rti_taken and (su_stream or k_stream):
-            group5 += packet(RETURN, [(ev.target, 11), (ev.estatus_mode, 1), (ev.eseq, 30)])
+            group5 += packet(RETURN, [(ev.target, 11), (ev.estatus_mode, 1), (ev.eseq, 30),
+                                      self.positions(form)[1]])
             form.k_pos = 0
         if ev.drop and k_stream:
             group5 += packet(KDROP)
@@ -770,7 +771,7 @@ def main():
         if ref.counts[name] == 0:
             errors += 1
             print(f"ERROR: {name} never reached")
-    for free in (57, 56):
+    for free in (58, 57):
         if ref.edge_free[free] == 0:
             errors += 1
             print(f"ERROR: the worst cycle never met {free} free bytes")

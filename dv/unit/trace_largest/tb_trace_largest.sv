@@ -8,7 +8,7 @@ module tb_trace_largest;
 
   localparam int MAX_CYCLES = 5000;
   localparam int FIFO_BYTES = 256;
-  localparam int LARGEST_CYCLE = 57;
+  localparam int LARGEST_CYCLE = 58;
   localparam int STALLED_CYCLES = 8;
   localparam int RUN_CYCLES = 3;
 
@@ -246,7 +246,8 @@ module tb_trace_largest;
       H_VALUE:             return 5;
       H_KSTART:            return 4;
       H_KDROP, H_OVERFLOW: return 1;
-      H_RETURN, H_HALT:    return 7;
+      H_RETURN:            return 8;
+      H_HALT:              return 7;
       H_ENTRY:             return 12;
       H_RESUME:            return 4;
       H_SYNC:              return 29;
@@ -342,10 +343,11 @@ module tb_trace_largest;
     // Runs of one E atom each in group 4
     expect_field("RUN SU after group 3", packets[4].payload[7:0], 1);
     expect_field("RUN K after group 3", packets[5].payload[7:0], 1);
-    // RETURN: target, mode, ESEQ
+    // RETURN: target, mode, ESEQ, and kernel position 0 after the atom
     expect_field("RETURN target", packets[6].payload[10:0], RETURN_TARGET);
     expect_field("RETURN mode", packets[6].payload[11], 1);
     expect_field("RETURN eseq", packets[6].payload[41:12], RETURN_ESEQ);
+    expect_field("RETURN k_pos", packets[6].payload[49:42], 0);
     // ENTRY: interrupt, line, entered, EPC, ESEQ, handler
     expect_field("ENTRY irq", packets[8].payload[0], 1);
     expect_field("ENTRY line", packets[8].payload[5:1], ENTRY_LINE);
