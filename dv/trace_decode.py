@@ -303,12 +303,13 @@ class Record:
     """One decoded packet issue. offset is the end of the trace packet that
     decided it, or None for a packet that follows from the image alone."""
 
-    __slots__ = ("pc", "offset", "note")
+    __slots__ = ("pc", "offset", "note", "decided")
 
-    def __init__(self, pc, offset, note=None):
+    def __init__(self, pc, offset, note=None, decided=False):
         self.pc = pc
         self.offset = offset
         self.note = note
+        self.decided = decided
 
 
 class Segment:
@@ -602,7 +603,7 @@ class Decoder:
              len(self.values), None, self.sequence])
         if len(self.streams[stream].history) > HISTORY:
             del self.streams[stream].history[0]
-        records.append(Record(pc, self.offset, note))
+        records.append(Record(pc, self.offset, note, decided))
         if decided:
             self.streams[stream].since = 0
         else:
@@ -1400,6 +1401,12 @@ def check_returns(decoder, streams, placed, problems):
             continue
         issued = bisect.bisect_right(cycles, rti) - base
         checked += 1
+        if 0 < k_records <= len(k_cycles) and k_cycles[k_records - 1] == rti:
+            decoder.counts["returns_beside_kernel"] = \
+                decoder.counts.get("returns_beside_kernel", 0) + 1
+            if segment.records[1][k_records - 1].decided:
+                decoder.counts["returns_beside_kernel_atom"] = \
+                    decoder.counts.get("returns_beside_kernel_atom", 0) + 1
         if issued != k_records:
             problems.append("RETURN at byte %d of the rti issued in cycle %d gives k_pos %d, "
                             "the model's kernel packets up to that cycle give %d"
