@@ -1393,7 +1393,9 @@ def check_returns(decoder, streams, placed, problems):
         if not su_cycles or su_index >= len(su_cycles) or k_cycles is None:
             continue
         rti = su_cycles[su_index]
-        if k_cycles:
+        if number == 0:
+            base = 0
+        elif k_cycles:
             base = bisect.bisect_left(cycles, k_cycles[0])
         elif segment.cycle is not None:
             base = bisect.bisect_left(cycles, segment.cycle)
