@@ -2522,10 +2522,24 @@ decoder also checks the following:
   of the time of the cycle in which the ``start_l`` issued. That of a trigger start or an
   entry must hold the time of a cycle after the stream's previous packet and
   at least two before the kernel's or the handler's first packet, because a
-  hold can delay that packet. A TS whose packet an entry or a halt stops
-  before it issues is not checked,
+  hold can delay that packet. A TS whose packet an entry, a halt or an
+  ``rti`` stops before it issues is not checked,
+* the kernel position of every RETURN against the model's kernel packets
+  issued up to and including the cycle of its ``rti``, which the decoded SU
+  stream places. A RETURN of a stretch that starts after a gap and has no
+  kernel packet of its own is not checked,
 * the counts that ``;! trace expect`` names, such as ``overflows``, ``KDROP``,
-  ``flushes`` or ``trigger_starts``.
+  ``flushes`` or ``trigger_starts``. The decoder also counts the RETURNs
+  that ended, kept, resumed or dropped a kernel (``kernels_ended``,
+  ``kernels_kept``, ``kernel_resumes``, ``kernels_dropped``), the RETURNs
+  checked (``returns_checked``), and those beside a kernel packet and beside
+  a kernel atom of the same cycle (``returns_beside_kernel``,
+  ``returns_beside_kernel_atom``).
+
+A RETURN walks the kernel stream to its position and applies the table of
+the Trace datasheet, section 3.6. A precise trap that cancels the ``rti``
+undoes the RETURN together with the cancelled kernel packets, and the decoder
+restores the kernel state from before the oldest of them in decode order.
 
 A bus test has no model. For ``bus_trace_reset`` the capture after the last
 reset is decoded and not compared, which still fails on a stream that does not
@@ -2538,56 +2552,78 @@ The trace programs are listed in ``dv/tests/lists/trace.txt``, and
 ``trace_verilator.txt`` runs a subset in Verilator. They are listed in the
 following table.
 
-============================  ==============================================================
-Program                       Case
-============================  ==============================================================
-``trace_poll_flush``          flush in cycle 5,000 of a one-packet polling loop of 10,200
-                              cycles, whose iterations before it must be in the stream
-``trace_flush_mid``           flushes while running, with the sink held and in overflow
-``trace_stall_long``          the sink held for 380 and then 100 cycles while VALUE packets
-                              pile up
-``trace_stall_random``        random stalls of up to 48 cycles in three ready cycles of four
-``trace_sync_min``            PERIOD 1, a SYNC due after every byte
-``trace_sync_max``            PERIOD 0xFFFF
-``trace_sync_off``            PERIOD 0, the enable SYNC alone
-``trace_sync_nested``         overflows and SYNCs inside nested SU and kernel loops
-``trace_sync_suspended``      overflow and SYNC in a handler over a suspended kernel
-``trace_enable_toggle``       TRC_CTRL cleared and set again during the run, with a new
-                              TRC_ATID between the two traces
-``trace_disable_overflow``    the trace disabled in the overflow state, so END follows an
-                              OVERFLOW, and enabled again
-``trace_ts_off``              TS_EN clear
-``trace_ts_steps``            TS packets with ``i_sys_time`` stepping by 3
-``trace_ts_toggle``           TS_EN cleared and set during the run, in the cycles of a
-                              KSTART and an ENTRY, so that 2 of 5 packets take a TS
-``trace_kdrop``               trigger starts dropped by interrupts before their first packet
-``trace_kernel_rti``          a handler's own kernel that runs and ends ahead of its ``rti``,
-                              then a halt that gives the kernel position
-``trace_su_only``             K_EN clear
-``trace_k_only``              SU_EN clear
-``trace_stream_toggle``       K_EN cleared, then SU_EN cleared and K_EN set, then both set,
-                              during the run
-``trace_irq_kstart``          interrupts in the cycle of a ``start_l`` and of a kernel's first
-                              packet
-``trace_trap_kstart``         a precise trap taken in the cycle of a kernel's first packet
-``trace_trap_loose``          a misaligned load trapping in loose mode with a kernel running,
-                              to a TVEC written at run time
-``trace_trig_arm``            kernels of trigger entries armed over the APB and by ``csrw``
-``trace_loop_pred``           predicated ``loop`` taken and not taken, nested, and two returns
-                              by ``jr`` that give a long and a short ADDR
-``trace_loop_restore``        a handler that runs its own loop on LP0 and restores LP0 by
-                              ``csrw``
-``trace_dbg_resume``          debug halt and step in loose mode, then RUN from a new START_PC
-``trace_registers``           ``apbr`` of every trace register after the set-up, after
-                              writes with reserved bits, a refused TRC_ATID write and a
-                              STATUS write, and around a disable and enable
-``trace_err_read_reserved``   ``apbr`` of a reserved trace word, a model program error
-``trace_err_read_atid``       ``apbr`` of TRC_ATID after a write between two traces, a model
-                              program error
-``bus_trace_reset``           reset with a transfer held and a flush waiting, the flush held
-                              into the first cycle after reset, an APB write in that cycle,
-                              reset values, a new trace that starts with a SYNC
-============================  ==============================================================
+==================================  ==============================================================
+Program                             Case
+==================================  ==============================================================
+``trace_poll_flush``                flush in cycle 5,000 of a one-packet polling loop of 10,200
+                                    cycles, whose iterations before it must be in the stream
+``trace_flush_mid``                 flushes while running, with the sink held and in overflow
+``trace_stall_long``                the sink held for 380 and then 100 cycles while VALUE packets
+                                    pile up
+``trace_stall_random``              random stalls of up to 48 cycles in three ready cycles of four
+``trace_sync_min``                  PERIOD 1, a SYNC due after every byte
+``trace_sync_max``                  PERIOD 0xFFFF
+``trace_sync_off``                  PERIOD 0, the enable SYNC alone
+``trace_sync_nested``               overflows and SYNCs inside nested SU and kernel loops
+``trace_sync_suspended``            overflow and SYNC in a handler over a suspended kernel
+``trace_enable_toggle``             TRC_CTRL cleared and set again during the run, with a new
+                                    TRC_ATID between the two traces
+``trace_disable_overflow``          the trace disabled in the overflow state, so END follows an
+                                    OVERFLOW, and enabled again
+``trace_ts_off``                    TS_EN clear
+``trace_ts_steps``                  TS packets with ``i_sys_time`` stepping by 3
+``trace_ts_toggle``                 TS_EN cleared and set during the run, in the cycles of a
+                                    KSTART and an ENTRY, so that 2 of 5 packets take a TS
+``trace_kdrop``                     trigger starts dropped by interrupts before their first packet
+``trace_kernel_rti``                a handler's own kernel that runs and ends ahead of its ``rti``,
+                                    then a halt that gives the kernel position
+``trace_rti_ended_tight``           the handler's kernel ended before an ``rti`` to tight mode
+                                    with the ESEQ valid bit clear
+``trace_rti_ended_tight_eseq``      the same with the valid bit set, the kernel ended by ``wait``
+``trace_rti_ended_loose``           the handler's kernel ended before an ``rti`` to loose mode
+                                    with the valid bit clear
+``trace_rti_ended_loose_eseq``      the same with the valid bit set, so the ESEQ kernel resumes
+``trace_rti_running_tight``         the handler's kernel running at an ``rti`` to tight mode,
+                                    which ends it after its packets of that cycle
+``trace_rti_running_tight_eseq``    the same with the valid bit set
+``trace_rti_running_loose``         the handler's kernel running at an ``rti`` to loose mode with
+                                    the valid bit clear, which keeps it running
+``trace_rti_running_loose_eseq``    the same with the valid bit set, which ends it and resumes the
+                                    ESEQ kernel
+``trace_rti_startl_unissued``       ``start_l`` followed at once by an ``rti`` to tight mode,
+                                    which ends the kernel before its first packet
+``trace_rti_resume``                an ``rti`` that resumes a kernel suspended inside its loop
+``trace_rti_beside_atom``           RETURN in the cycle of a kernel loop-end atom, the kernel kept
+``trace_rti_beside_kstart``         RETURN in the cycle of a trigger KSTART, the kernel kept
+``trace_rti_ends_trigger``          the same with an ``rti`` to tight mode, which ends the claimed
+                                    kernel before its first packet
+``trace_rti_cancelled``             an ``rti`` to tight mode cancelled by a precise trap beside a
+                                    running kernel, in the cycle before the boundary
+``trace_su_only``                   K_EN clear
+``trace_k_only``                    SU_EN clear
+``trace_stream_toggle``             K_EN cleared, then SU_EN cleared and K_EN set, then both set,
+                                    during the run
+``trace_irq_kstart``                interrupts in the cycle of a ``start_l`` and of a kernel's first
+                                    packet
+``trace_trap_kstart``               a precise trap taken in the cycle of a kernel's first packet
+``trace_trap_loose``                a misaligned load trapping in loose mode with a kernel running,
+                                    to a TVEC written at run time
+``trace_trig_arm``                  kernels of trigger entries armed over the APB and by ``csrw``
+``trace_loop_pred``                 predicated ``loop`` taken and not taken, nested, and two returns
+                                    by ``jr`` that give a long and a short ADDR
+``trace_loop_restore``              a handler that runs its own loop on LP0 and restores LP0 by
+                                    ``csrw``
+``trace_dbg_resume``                debug halt and step in loose mode, then RUN from a new START_PC
+``trace_registers``                 ``apbr`` of every trace register after the set-up, after
+                                    writes with reserved bits, a refused TRC_ATID write and a
+                                    STATUS write, and around a disable and enable
+``trace_err_read_reserved``         ``apbr`` of a reserved trace word, a model program error
+``trace_err_read_atid``             ``apbr`` of TRC_ATID after a write between two traces, a model
+                                    program error
+``bus_trace_reset``                 reset with a transfer held and a flush waiting, the flush held
+                                    into the first cycle after reset, an APB write in that cycle,
+                                    reset values, a new trace that starts with a SYNC
+==================================  ==============================================================
 
 A random program named with the suffix ``_stall_random`` or ``_stall_long``
 (for example ``rand_couple_3_stall_random``) runs with the ATB sink settings of
@@ -2613,18 +2649,20 @@ bytes than the port carries for the whole program, and ``dv/trace_rate.py``
 finds the longest stretch of consecutive cycles that each carry a full 4-byte
 transfer. It fails when that stretch is shorter than the 64 cycles in which the
 port drains a full 256-byte FIFO. The figures of the following table were
-measured on this revision.
+measured on this revision, the two of the largest cycle on the encoder that
+sends the 8-byte RETURN, with the unit bench of the 8-byte RETURN. The rate
+was measured with the 7-byte RETURN and was not run again.
 
 ======================================  ==================================  ==========================================
 Measure                                 Result                              Make target
 ======================================  ==================================  ==========================================
 Full transfers in consecutive cycles    879 cycles, 4 bytes a cycle, 1.70   ``make trace-rate``
 under a flood of SYNC packets           GB/s at 425 MHz
-Largest cycle of the datasheet          57 bytes in 13 packets, in the      ``make sim TEST=unit_trace_largest_s1``
+Largest cycle of the datasheet          58 bytes in 13 packets, in the      ``make sim TEST=unit_trace_largest_s1``
                                         order and with the fields of the
                                         datasheet
-Bytes written before the first drop     246 (a drop needs fewer free        ``make sim TEST=unit_trace_largest_s1``
-with the port held                      bytes than the cycle's 57)
+Bytes written before the first drop     249 (a drop needs fewer free        ``make sim TEST=unit_trace_largest_s1``
+with the port held                      bytes than the cycle's 58)
 ======================================  ==================================  ==========================================
 
 The unit bench ``dv/unit/trace_largest/tb_trace_largest.sv`` drives
@@ -2698,8 +2736,8 @@ registers     reset values, random writes with strobes, reserved words, a STATUS
 worst         the cycle of the Trace datasheet, section 8, with every packet
               group (open runs in both streams, VALUE, KSTART, RETURN, KDROP,
               interrupt ENTRY, HALT, RESUME, TS and FLUSH), after a fill with
-              the sink stalled, at ten levels of free bytes that include 57
-              and 56 (61 down to 52 in the runs of section 16.4)
+              the sink stalled, at ten levels of free bytes that include 58
+              and 57 (61 down to 52 in the runs of section 16.4)
 random        six traces of random events with the sink ready, ready at random
               and in long stretches, TS switched halfway, flushes at random
 streams       one stream on, the other switched on, then one switched off in
@@ -2719,7 +2757,7 @@ type, both ADDR forms, a RUN of 255, a drop, a recovery, a lone OVERFLOW, an
 OVERFLOW with END, a flush in the overflow state and in the disable cycle,
 SYNC after PERIOD 1 and 0xFFFF, after the SU position limit, after a precise
 trap and after RESUME, STATUS reads with overflows and in the overflow state,
-a reset, and the worst cycle at exactly 57 and 56 bytes free. A missing end
+a reset, and the worst cycle at exactly 58 and 57 bytes free. A missing end
 line in the log, or a flush that the bench gave up on after 3,000 cycles, also
 fails it.
 
@@ -2747,7 +2785,10 @@ kinds of write.
 
 ``make test-unit_trace_s1`` to ``_s3`` take about 5 s each and
 ``make test-unit_trace_vl`` about 10 s with its build, for about 47,000 cycles
-a run. All four pass on the encoder of this revision.
+a run. The reference and the largest-cycle bench expect the 8-byte RETURN,
+so ``unit_trace_s1`` and ``unit_trace_largest_s1`` fail on the encoder of this
+revision, which sends 7 bytes, and both passed on the encoder that sends 8.
+The other runs were not made with the 8-byte RETURN.
 
 Earlier revisions of the encoder failed the bench on the cases listed below.
 The datasheet was changed instead for the completion of a flush after a drop

@@ -386,15 +386,40 @@ known hang or data corruption.
   restore from the cycle after the `rti`, which no document states and no
   test reaches, and it does not undo a prefetch request of a resume that a
   precise trap cancels.
-- Instruction trace: a RETURN moves the kernel reference point even when it
-  resumes no kernel (Trace datasheet, section 4), so the packets that a
-  kernel started inside a handler issues before the handler's `rti` are
-  carried by no position, and the decoder cannot place them
-  (`trap_inflight_rti` with its Verilator and 4-lane runs, and
-  `trace_kernel_rti`, known failures). The datasheet, the encoder and the
-  decoder must change together, and the decoder also drops a running kernel
-  at a RETURN in loose mode with the ESEQ valid bit clear, where the
-  datasheet drops only a suspended one.
+- Instruction trace: the Trace datasheet, section 3.6, now gives RETURN the
+  kernel position (8 bytes), and the decoder, the model and the unit benches
+  follow it, while the encoder and the coupling control of this revision
+  still send the 7-byte RETURN and leave a running kernel running at every
+  `rti`. Every traced program with an `rti` therefore fails on this
+  revision: 30 of the 52 runs of `dv/tests/lists/trace.txt` and 30 of the 50
+  trap and interrupt programs of `couple.txt` (beside the known failure
+  `trap_precise_rti_kernel`). The new `trace_rti_` programs and the four
+  programs of the old fault are listed as known failures, and the other 44
+  are not. The unit benches of the encoder (`unit_trace_s1`,
+  `unit_trace_largest_s1`) fail on this revision as well. Programs of other
+  lists that take an interrupt were not run and are expected to fail the same
+  way. All the
+  programs named here passed on the encoder and coupling change of the same
+  datasheet, but for `trace_rti_startl_unissued` and `trace_rti_ends_trigger`
+  below.
+- Programming Model, section 5.3, gives the first packet of every `start_l`
+  2 cycles after it, while section 6.2 lets an `rti` in the next cycle end
+  the kernel before that packet. The model ends it, and the RTL's assertion
+  `a_start_latency` fails (`trace_rti_startl_unissued`, known failure).
+- An `rti` into tight mode in the cycle of a trigger claim ends the claimed
+  kernel in the model, because Coupling Control, section 6.3, counts a claimed
+  kernel as running, while the RTL keeps it running in tight mode and
+  `a_kernel_in_loose_mode` fails (`trace_rti_ends_trigger`, known failure).
+- The decoder treats an ENTRY whose drop count exceeds the packets it walked
+  in the stretch as one that began inside the cancel window, and starts again
+  at the next SYNC without a failure. A kernel position that is too small
+  ahead of a precise ENTRY is hidden that way, as a RETURN patched to 0 in
+  the capture of `trace_rti_cancelled` showed. That program guards against it
+  with `trace expect precise_entries=1`, and other programs do not.
+- No program has a RETURN in the cycle of an ENTRY or a KDROP. Nothing issues
+  in the cycle after a trap or interrupt boundary, which is the cycle of an
+  ENTRY, and a KDROP needs the first packet of a trigger start to be blocked,
+  which blocks the SU too. Neither claim was checked by a probe.
 - The testbench's `a_outputs_known` requires `o_s_rresp` to be known in every
   cycle, where the Interface, section 1, lets it be unknown on a VMEM read
   beat that covers a byte never written, so a four-state test of such a read
