@@ -398,10 +398,9 @@ known hang or data corruption.
   are not. The unit benches of the encoder (`unit_trace_s1`,
   `unit_trace_largest_s1`) fail on this revision as well. Programs of other
   lists that take an interrupt were not run and are expected to fail the same
-  way. All the
-  programs named here passed on the encoder and coupling change of the same
-  datasheet, but for `trace_rti_startl_unissued` and `trace_rti_ends_trigger`
-  below.
+  way. All the programs named here passed on the encoder and coupling change
+  of the same datasheet, but for `trace_rti_startl_unissued` and
+  `trace_rti_ends_trigger` below.
 - Programming Model, section 5.3, gives the first packet of every `start_l`
   2 cycles after it, while section 6.2 lets an `rti` in the next cycle end
   the kernel before that packet. The model ends it, and the RTL's assertion
