@@ -2599,6 +2599,9 @@ Program                             Case
                                     kernel before its first packet
 ``trace_rti_cancelled``             an ``rti`` to tight mode cancelled by a precise trap beside a
                                     running kernel, in the cycle before the boundary
+``trace_rti_cancelled_own``         the same with the trap in the packet of the ``rti``
+``trace_rti_cancelled_resume``      the same with an ``rti`` to loose mode and the valid bit set,
+                                    whose resumed kernel issues once before the boundary
 ``trace_su_only``                   K_EN clear
 ``trace_k_only``                    SU_EN clear
 ``trace_stream_toggle``             K_EN cleared, then SU_EN cleared and K_EN set, then both set,
