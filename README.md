@@ -391,7 +391,7 @@ known hang or data corruption.
   follow it, while the encoder and the coupling control of this revision
   still send the 7-byte RETURN and leave a running kernel running at every
   `rti`. Every traced program with an `rti` therefore fails on this
-  revision: 30 of the 52 runs of `dv/tests/lists/trace.txt` and 30 of the 50
+  revision: 32 of the 54 runs of `dv/tests/lists/trace.txt` and 30 of the 50
   trap and interrupt programs of `couple.txt` (beside the known failure
   `trap_precise_rti_kernel`). The new `trace_rti_` programs and the four
   programs of the old fault are listed as known failures, and the other 44
