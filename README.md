@@ -399,14 +399,13 @@ known hang or data corruption.
   `unit_trace_largest_s1`) fail on this revision as well. Programs of other
   lists that take an interrupt were not run and are expected to fail the same
   way. All the programs named here passed on the encoder and coupling change
-  of the same datasheet, but for `trace_rti_startl_unissued` and
-  `trace_rti_ends_trigger` below.
+  of the same datasheet, but for `trace_rti_ends_trigger` below.
 - Programming Model, section 5.3, gives the first packet of every `start_l`
   2 cycles after it, while section 6.2 lets an `rti` in the next cycle end
-  the kernel before that packet. The model ends it, and the RTL's assertion
-  `a_start_latency` fails (`trace_rti_startl_unissued`, known failure).
+  the kernel before that packet (`trace_rti_startl_unissued`). No document
+  states that exception.
 - An `rti` into tight mode in the cycle of a trigger claim ends the claimed
-  kernel in the model, because Coupling Control, section 6.3, counts a claimed
+  kernel in the model, because Coupling Control, section 4.1, counts a claimed
   kernel as running, while the RTL keeps it running in tight mode and
   `a_kernel_in_loose_mode` fails (`trace_rti_ends_trigger`, known failure).
 - The decoder treats an ENTRY whose drop count exceeds the packets it walked
