@@ -53,7 +53,7 @@ Event                    New mode            Notes
 ``start_l`` issues       loose from *t* + 1  kernel's first packet issues in *t* + 2
 ``vrel`` issues          loose from *t* + 1  sequencer stays idle
 ``wait`` issues          tight from *t* + 1  issues only with the SIMD side idle
-``rti`` issues           ESTATUS.MODE        resumes a suspended kernel, section 6.3
+``rti`` issues           ESTATUS.MODE        resumes, drops or ends a kernel, section 6.3
 trap or interrupt entry  tight               at the boundary, for the handler
 =======================  ==================  =============================================
 
@@ -398,6 +398,27 @@ resident, which is *g* + 5 for a copy whose last packet is read in *g*. With
 ESTATUS.MODE loose and the valid bit clear, a suspended kernel is dropped. With
 ESTATUS.MODE tight, as after a nested entry from a handler, a suspended kernel
 stays suspended. A trap that cancels the ``rti`` leaves the kernel suspended.
+
+A kernel that the handler started can still be running when the ``rti`` issues.
+The sequencer's action for each ESTATUS.MODE and ESEQ valid bit is listed in the
+following table, where the sequencer holds either a running kernel or a
+suspended one, never both.
+
+============  =========  ================================  ==============================
+MODE          Valid bit  Suspended kernel or none          Running kernel
+============  =========  ================================  ==============================
+loose         set        the ESEQ kernel resumes           ended, and the ESEQ kernel
+                                                           resumes
+loose         clear      a suspended kernel is dropped     keeps running
+tight         either     a suspended kernel stays          ended
+                         suspended
+============  =========  ================================  ==============================
+
+An ended kernel's packet in SDI issues in *t* if it can, the fetch stages are
+cleared at the end of *t*, and no packet of that kernel issues from *t* + 1.
+SLP0 and SLP1 keep the state that its issued packets left. The ESEQ kernel
+then resumes with the timing above. A trap that cancels the ``rti`` ends a
+running kernel as every trap does (section 6.2).
 
 A handler nests once it has saved EPC, ESTATUS and ESEQ and set IE. A nested
 entry writes the suspended kernel into ESEQ again and ESTATUS.MODE tight.

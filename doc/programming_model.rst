@@ -402,6 +402,16 @@ state while the kernel is suspended. With ESTATUS.MODE loose and the valid bit
 clear, a suspended kernel is dropped, and with ESTATUS.MODE tight it stays
 suspended, which is the case of an ``rti`` from a nested handler.
 
+A kernel that the handler started and that still runs when the ``rti`` issues
+keeps running only when ESTATUS.MODE is loose and the valid bit of ESEQ is
+clear, and the interrupted program then continues in loose mode beside it. With
+ESTATUS.MODE tight, or with the valid bit set, the ``rti`` ends that kernel. Its
+packets issued up to and including the cycle of the ``rti`` complete, no later
+packet of it issues, and SLP0 and SLP1 keep the state that those packets left.
+The sequencer then resumes the kernel of ESEQ as above, or is idle in tight
+mode. A handler whose kernel must run to its end issues ``wait`` before the
+``rti``.
+
 7 Triggers
 ==========
 
