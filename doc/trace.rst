@@ -184,7 +184,8 @@ kernel claimed by ``start_l`` or by a   KSTART with the full descriptor
 trigger entry
 trigger start dropped before its first  KDROP
 packet
-kernel resumed or dropped by ``rti``    RETURN of the SU stream
+``rti`` taken                           RETURN of the SU stream, with the
+                                        kernel position
 kernel ended or suspended at an entry   ENTRY
 ======================================  ==========================================
 
@@ -213,6 +214,8 @@ loop START or END written by ``csrw``          VALUE
 ``jr`` target from a register                  ADDR
 ``rti`` target (EPC) and resume state          RETURN
 (ESTATUS.MODE, ESEQ), all writable CSRs
+kernel packets issued up to an ``rti``, and    RETURN, kernel position
+whether a running kernel ended before it
 kernel started by a trigger armed from         KSTART
 registers or over the APB
 trap or interrupt vector (TVEC, IVEC)          ENTRY, handler's first PC
@@ -247,7 +250,7 @@ Header        Packet        Bytes   Contents
 0x03          VALUE         5       ``csrw`` to a loop register
 0x04          KSTART        4       kernel start with descriptor
 0x05          KDROP         1       trigger start dropped
-0x06          RETURN        7       ``rti`` target and resume state
+0x06          RETURN        8       ``rti`` target, resume state, kernel position
 0x07          ENTRY         12      trap or interrupt entry
 0x08          HALT          7       both stop points of a halt
 0x09          RESUME        4       start PC and sequencer state of RUN or STEP
@@ -356,12 +359,29 @@ Bits     Field   Meaning
 [11]     mode    ESTATUS.MODE that the ``rti`` restored, 1 for loose
 [41:12]  eseq    ESEQ that the ``rti`` read: [10:0] resume packet, [11]
                  valid, [29:12] descriptor (start [29:19], count [18:12])
+[49:42]  k_pos   kernel packets issued after the kernel reference point,
+                 up to and including the cycle of the ``rti``
 =======  ======  ========================================================
 
-With *mode* loose and the ESEQ valid bit set, the kernel stream resumes at the
-resume packet with SLP0 and SLP1 as they were. With *mode* loose and the valid
-bit clear, a suspended kernel is dropped. With *mode* tight a suspended kernel
-stays suspended.
+RETURN places every kernel packet that issued before the ``rti`` and beside
+it. The decoder walks the kernel stream to *k_pos*, and the kernel reference
+point then moves to the RETURN, so that a kernel packet issued after the
+``rti`` is counted from 0. A kernel is running at the RETURN when it has not
+ended by the end of that walk, that is when the walk has not reached its last
+packet with no loop branching back. The kernel stream then continues as listed
+in the following table (Meilen-VDSP Coupling Control datasheet, section 6.3).
+
+======  =========  ==============================  ==============================
+*mode*  ESEQ       Suspended kernel or none        Running kernel
+        valid bit
+======  =========  ==============================  ==============================
+loose   set        the kernel stream resumes at    ends at *k_pos*, and the kernel
+                   the resume packet, with SLP0    stream resumes at the resume
+                   and SLP1 as they are            packet
+loose   clear      a suspended kernel is dropped   keeps running from *k_pos*
+tight   either     a suspended kernel stays        ends at *k_pos*
+                   suspended
+======  =========  ==============================  ==============================
 
 3.7 ENTRY
 ---------
@@ -523,7 +543,8 @@ The positions of a cycle are taken as follows:
 
 * VALUE counts the packets issued before its cycle. The write takes effect for
   the packet that issues in the commit cycle.
-* ENTRY and HALT count the packets issued up to and including their cycle.
+* ENTRY, HALT and the *k_pos* of RETURN count the packets issued up to and
+  including their cycle.
 * END counts the packets issued before its cycle, because the events of the
   disable cycle are not traced.
 * FLUSH counts like ENTRY, and SYNC like VALUE.
@@ -661,12 +682,12 @@ disable during a flush does not end the flush early.
 
 CTRL.SU_EN and CTRL.K_EN suppress the atoms, runs and stream packets of one
 stream (ADDR and VALUE for the SU, KSTART and KDROP for the kernel stream).
-RETURN is sent while either stream is on, because it also reports a resumed or
-dropped kernel. ENTRY, HALT, RESUME, SYNC, FLUSH and END are sent whatever the
-stream enables, and the position of a stream that is off reads 0. A stream that
-is switched on while the trace runs writes nothing until the SYNC that this
-requests. A change of SU_EN, K_EN or TS_EN applies to the events of the cycle
-of the APB write, as clearing EN does. A change of either stream enable requests
+RETURN is sent while either stream is on, because it also reports the kernel
+position and what the ``rti`` did to the kernel. ENTRY, HALT, RESUME, SYNC,
+FLUSH and END are sent whatever the stream enables, and the position of a
+stream that is off reads 0. A stream that is switched on while the trace runs
+writes nothing until the SYNC that this requests. A change of SU_EN, K_EN or
+TS_EN applies to the events of the cycle of the APB write, as clearing EN does. A change of either stream enable requests
 a SYNC, which is written from the cycle after the APB write at the earliest and
 carries both enables, so a decoder takes the enables from the last SYNC and
 rebuilds only the streams that are on. Between a stream being switched off and
@@ -675,17 +696,21 @@ that SYNC, a position of that stream reads 0 and must not be checked.
 8 Rates
 =======
 
-The largest cycle writes 57 bytes: 8 bytes of atoms (each stream at most a RUN
-closed before group 2 and another before group 5), VALUE 5, KSTART 4, RETURN 7,
+The largest cycle writes 58 bytes: 8 bytes of atoms (each stream at most a RUN
+closed before group 2 and another before group 5), VALUE 5, KSTART 4, RETURN 8,
 KDROP 1, ENTRY 12, HALT 7, RESUME 4, TS 5 and FLUSH 4. A SYNC cycle writes at
 most 44 bytes: atoms 8, OVERFLOW 1, SYNC 29, ADDR 2 and FLUSH 4. An END cycle
-writes at most 13. The FIFO write port is 64 bytes wide, above all three.
+writes at most 13. The FIFO write port is 64 bytes wide, above all three. The
+fit check of section 7.2 therefore asks for at most 58 free bytes, and every
+cycle is written while that many are free.
 
 The port carries 4 bytes a cycle, 1.7 GB/s at 425 MHz. A loop body that gives
 one atom per iteration costs one RUN of 2 bytes per 255 iterations, and a
 program branching every cycle in a pattern of taken and not-taken branches
-costs 0.2 bytes a cycle. ENTRY, RETURN and SYNC are rare, so the FIFO overflows
-only with ``i_atready`` held low or a SYNC.PERIOD that is set very short.
+costs 0.2 bytes a cycle. An interrupt with its ``rti`` costs 20 bytes (ENTRY 12
+and RETURN 8) and the atom packets that they close. ENTRY, RETURN and SYNC are
+rare, so the FIFO overflows only with ``i_atready`` held low or a SYNC.PERIOD
+that is set very short.
 
 9 Registers
 ===========
@@ -739,11 +764,13 @@ issued, as follows:
    packet.
 4. ENTRY walks both streams to their positions and removes the last *su_drop*
    and *k_drop* packets, undoing their loop changes, ``loop`` set-ups and
-   RETURN. The SU then continues at *handler* (or stops when *entered* is
-   clear), the running kernel ends or is suspended, and *epc* and the ESEQ
-   resume packet must equal the next packets of the walks.
+   RETURN (its change of the kernel stream included). The SU then continues at
+   *handler* (or stops when *entered* is clear), the running kernel ends or is
+   suspended, and *epc* and the ESEQ resume packet must equal the next packets
+   of the walks.
 5. KSTART walks the previous kernel to its end and starts the new kernel at its
-   start packet. KDROP ends that kernel with no packet.
+   start packet. KDROP ends that kernel with no packet. RETURN walks the kernel
+   stream to *k_pos* and applies the table of section 3.6.
 6. HALT walks both streams to their positions and checks the stop points.
    RESUME continues the SU at *start* and the kernel at *k_next*.
 7. SYNC, for a decoder already decoding, walks both streams to its positions
