@@ -543,8 +543,10 @@ cover, couple_progress_cover)    cycles (coupling harness) are reached for both 
                                  running kernel that has its copy (``a_head_waits_on_running``),
                                  and a stretch of a wait lasts at most *B* = 778 free cycles
                                  (``a_copy_progress``)
-``mvd_seq`` assertion            in every simulation: a resumed kernel issues its packet 2 cycles
-                                 after it becomes resident (``a_resume_after_copy``)
+``mvd_seq`` assertions           in every simulation: a resumed kernel issues its packet 2 cycles
+                                 after it becomes resident (``a_resume_after_copy``), and a
+                                 kernel that an ``rti`` ends issues nothing after the ``rti``'s
+                                 cycle (``a_rti_ends_kernel``)
 ===============================  ==================================================================
 
 ``couple_order`` covers every program of a 16-packet IMEM whose packet kinds

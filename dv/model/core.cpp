@@ -550,6 +550,7 @@ void Model::try_issue() {
   if (fatal_) return;
   sequencer_refill();
   if (!blocked) sequencer_issue();
+  rti_end_kernel();
 
   // Neither side can move again
   bool deadlock = su_held && (reason == 1 || reason == 2) && seq_held_on_pop_;

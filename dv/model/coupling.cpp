@@ -523,8 +523,17 @@ void Model::exec_rti() {
   branch_target_ = vis_.epc;
 
   bool loose = (restored >> 1) & 1;
+  bool valid = (eseq >> 11) & 1;
   if (loose != loose_) mode_changes_.push_back({issue_, loose});
   loose_ = loose;
+
+  // A running kernel keeps running only into loose mode with no kernel to
+  // resume. Otherwise it ends after its packet of this cycle, which still
+  // issues or traps, so the end and the resume wait for the sequencer's turn.
+  bool running = seq_.busy && !seq_.suspended;
+  rti_end_kernel_ = running && (!loose || valid);
+  rti_resume_ = loose && valid;
+  rti_eseq_ = eseq;
   if (!loose) return;
   auto stale = [this](const std::pair<int64_t, Sequencer> &saved) {
     return saved.first + 4 <= issue_;
@@ -532,20 +541,30 @@ void Model::exec_rti() {
   rti_sequencer_.erase(std::remove_if(rti_sequencer_.begin(), rti_sequencer_.end(), stale),
                        rti_sequencer_.end());
   rti_sequencer_.push_back({issue_, seq_});
-  if ((eseq >> 11) & 1) {
-    Kernel kernel;
-    kernel.start = bits(eseq, 29, 19);
-    kernel.count = bits(eseq, 18, 12);
-    if (kernel.count == 0) kernel.count = IBUF_PACKETS;
-    start_kernel(kernel, issue_ + 3);
-    seq_.pc = eseq & PC_MASK;
-    seq_.refetch = true;
+  if (valid) {
+    if (!rti_end_kernel_) resume_eseq();
   } else if (seq_.suspended) {
-    // A kernel that the handler started is not dropped, so its packet of
-    // this cycle still issues or traps
     seq_.suspended = false;
     seq_.busy = false;
   }
+}
+
+void Model::resume_eseq() {
+  Kernel kernel;
+  kernel.start = bits(rti_eseq_, 29, 19);
+  kernel.count = bits(rti_eseq_, 18, 12);
+  if (kernel.count == 0) kernel.count = IBUF_PACKETS;
+  start_kernel(kernel, issue_ + 3);
+  seq_.pc = rti_eseq_ & PC_MASK;
+  seq_.refetch = true;
+}
+
+// Called after the sequencer's packet of the rti's cycle
+void Model::rti_end_kernel() {
+  if (!rti_end_kernel_) return;
+  rti_end_kernel_ = false;
+  seq_.busy = false;
+  if (rti_resume_) resume_eseq();
 }
 
 uint32_t Model::status_value() const {

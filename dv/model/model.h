@@ -501,6 +501,8 @@ class Model {
   void exec_kernel_ctl(uint32_t word);
   void exec_coupling(uint32_t word);
   void exec_rti();
+  void resume_eseq();
+  void rti_end_kernel();
   void exec_trigger(uint32_t word, uint64_t literal = 0);
   void trigger_late(int index);
   void trigger_arm(int index, uint64_t time, uint32_t descriptor, int64_t cycle);
@@ -521,6 +523,10 @@ class Model {
   Sequencer seq_;
   // Sequencer ahead of each loose-mode rti of the last four cycles
   std::vector<std::pair<int64_t, Sequencer>> rti_sequencer_;
+  // Action of an rti of this cycle on a running kernel
+  bool rti_end_kernel_ = false;
+  bool rti_resume_ = false;
+  uint32_t rti_eseq_ = 0;
   int64_t seq_start_busy_ = 0;
   bool seq_busy_at_start_ = false;
   bool seq_suspended_at_start_ = false;

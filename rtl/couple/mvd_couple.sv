@@ -216,8 +216,10 @@ module mvd_couple
   // ===========================================================================
 
   assign claim = (i_su_issue && i_op_start_l) || start_ok;
+  // An rti to tight mode ends a running kernel, so that only the SU issues
+  // vector slots. A resume replaces it in the sequencer.
   assign resume = i_su_issue && i_op_rti && i_estatus_mode && eseq_valid;
-  assign drop = i_su_issue && i_op_rti && i_estatus_mode && !eseq_valid && suspended;
+  assign drop = i_su_issue && i_op_rti && (i_estatus_mode ? !eseq_valid && suspended : running);
 
   mvd_seq #(
       .LANES(LANES)

@@ -5,9 +5,10 @@
 
 // The property of the issue-order proof, checked on every simulated program.
 // A kernel whose packets set up sequencer loops is followed only to its first
-// loop, because the reference steps one packet at a time. A write of ESEQ
-// stops the following of the kernel, and a write of EPC the check of the
-// SU's return, because a handler may move either resume point.
+// loop, because the reference steps one packet at a time. A write of ESEQ,
+// from its commit cycle, stops the following of the kernel, and a write of
+// EPC the check of the SU's return, because a handler may move either resume
+// point.
 module mvd_issue_order_check
   import mvd_pkg::*;
 (
@@ -109,7 +110,7 @@ module mvd_issue_order_check
 
   a_resume_at_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_resume && following_r |-> i_resume_pc == expect_r);
+      i_resume && following_r && !i_eseq_written |-> i_resume_pc == expect_r);
 
   a_start_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -120,6 +120,7 @@ module mvd_seq
   logic                       kernel_end;
   logic                       cancel_drop;
   logic                       sync;
+  logic                       rti_end;
   pc_t                        di_next_pc;
 
   assign go_resident = state_r == SEQ_RUN && need_resident_r && i_resident
@@ -135,6 +136,10 @@ module mvd_seq
   assign o_trig_started = trig_age_r[TRIG_AGES-1] && state_r == SEQ_RUN && !i_block;
   assign o_trig_cancelled = trig_age_r[TRIG_AGES-1] && !o_trig_started;
   assign cancel_drop = o_trig_cancelled && state_r == SEQ_RUN;
+
+  // An rti that resumes or drops while a kernel runs ends that kernel after
+  // its packet of this cycle
+  assign rti_end = (i_resume || i_drop) && state_r == SEQ_RUN;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -218,7 +223,7 @@ module mvd_seq
   assign advance    = !sdi_valid_r || issue;
   assign f1_step    = f1_active && (advance || start_fetch);
   assign f1_more    = !(f1_pc == fetch_last && f1_next_pc == f1_pc + PC_W'(1));
-  assign clear      = i_flush || i_suspend || cancel_drop;
+  assign clear      = i_flush || i_suspend || cancel_drop || rti_end;
   assign sync       = clear || kernel_end;
   assign sf2_packet = skid_valid_r ? skid_r : i_rd_packet;
   assign sf2_hit    = skid_valid_r ? skid_hit_r : i_rd_hit;
@@ -541,6 +546,9 @@ module mvd_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       go_resident && !clear ##1 !clear |=> sdi_valid_r
       && (issue || o_pop_hold || o_dec_trap_valid || i_block));
+
+  a_rti_ends_kernel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rti_end |=> !issue && !sdi_valid_r);
 
   a_issue_or_trap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && o_dec_trap_valid));
