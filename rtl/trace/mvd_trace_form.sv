@@ -50,6 +50,8 @@ module mvd_trace_form
   localparam int ACC_N_W = 3;
   localparam int ATOM_BOUND = 8;
   localparam int SU_ATOMS = 3;
+  localparam int LARGEST_CYCLE = ATOM_BOUND + LEN_VALUE + LEN_KSTART + LEN_RETURN + LEN_KDROP
+      + LEN_ENTRY + LEN_HALT + LEN_RESUME + LEN_TS + LEN_FLUSH;
 
   // Open atoms of one stream. A run and open atoms are never held together.
   typedef struct packed {
@@ -414,6 +416,7 @@ module mvd_trace_form
     return_pl.target    = i_events.ctl.target;
     return_pl.mode      = i_events.estatus_mode;
     return_pl.eseq      = i_events.eseq;
+    return_pl.k_pos     = i_k_on ? k_pos_post : '0;
 
     entry_pl            = '0;
     entry_pl.irq        = i_events.entry_irq;
@@ -751,6 +754,13 @@ module mvd_trace_form
 
   a_cycle_bound :
   assert property (total <= CYCLE_LEN_W'(CYCLE_BYTES));
+
+  a_largest_cycle :
+  assert property (total <= CYCLE_LEN_W'(LARGEST_CYCLE));
+
+  // The RETURN places the kernel packets up to its cycle
+  a_return_restarts_kernel :
+  assert property (write && rti && state_r == ST_RUN |=> k_pos_r == '0);
 
   a_atoms_bound :
   assert property (total <= need);

@@ -114,7 +114,7 @@ package mvd_trace_pkg;
   localparam int LEN_VALUE = 5;
   localparam int LEN_KSTART = 4;
   localparam int LEN_KDROP = 1;
-  localparam int LEN_RETURN = 7;
+  localparam int LEN_RETURN = 8;
   localparam int LEN_ENTRY = 12;
   localparam int LEN_HALT = 7;
   localparam int LEN_RESUME = 4;
@@ -138,10 +138,11 @@ package mvd_trace_pkg;
   } kstart_t;
 
   typedef struct packed {
-    logic [5:0]        zero;
-    logic [ESEQ_W-1:0] eseq;
-    logic              mode;
-    pc_t               target;
+    logic [5:0]         zero;
+    logic [K_POS_W-1:0] k_pos;
+    logic [ESEQ_W-1:0]  eseq;
+    logic               mode;
+    pc_t                target;
   } return_t;
 
   typedef struct packed {
