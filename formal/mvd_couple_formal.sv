@@ -476,6 +476,7 @@ module mvd_couple_formal
   logic                             trig_cancel;
   logic                             su_start_l;
   logic                             su_rti;
+  logic                             rti_ends_kernel;
 
   assign su_kind = kind_at(su_expect_r);
   assign su_arg = arg_at(su_expect_r);
@@ -489,6 +490,10 @@ module mvd_couple_formal
   );
   assign su_start_l = issue && su_kind == KIND_START_L;
   assign su_rti = issue && su_kind == KIND_RTI;
+
+  // Programming model, section 6.2: a running kernel survives only an rti
+  // into loose mode with the ESEQ valid bit clear
+  assign rti_ends_kernel = su_rti && kernel_state_r == K_RUN && (!estatus_loose_r || eseq_valid_r);
 
   // The claim of a due trigger is the design's decision, because residency
   // depends on the copy timing. Its first packet is due 2 cycles later, and
@@ -517,8 +522,8 @@ module mvd_couple_formal
       claim_age_r     <= '0;
       entry_age_r     <= '0;
     end else begin
-      trig_age_r  <= {trig_age_r[START_L_LATENCY-2:0], trig_claim};
-      claim_age_r <= {claim_age_r[START_L_LATENCY-2:0], trig_claim || su_start_l};
+      trig_age_r <= {trig_age_r[START_L_LATENCY-2:0], trig_claim};
+      claim_age_r <= rti_ends_kernel ? '0 : {claim_age_r[START_L_LATENCY-2:0], trig_claim || su_start_l};
       entry_age_r <= {entry_age_r[1:0], irq_ack};
 
       // Interrupt entry between packets
@@ -577,6 +582,8 @@ module mvd_couple_formal
               kernel_expect_r <= eseq_pc_r;
               kernel_last_r   <= kernel_last(eseq_kernel_r);
             end else if (estatus_loose_r && kernel_state_r == K_SUSPEND) begin
+              kernel_state_r <= K_IDLE;
+            end else if (rti_ends_kernel) begin
               kernel_state_r <= K_IDLE;
             end
           end

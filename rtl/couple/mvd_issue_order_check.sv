@@ -32,6 +32,7 @@ module mvd_issue_order_check
     input logic         i_irq_entry,
     input pc_t          i_epc,
     input logic         i_rti,
+    input logic         i_rti_end,
     input pc_t          i_rti_target,
     input logic         i_epc_written
 );
@@ -57,7 +58,7 @@ module mvd_issue_order_check
       last_r      <= '0;
       claim_age_r <= '0;
     end else begin
-      claim_age_r <= i_flush ? '0 : {claim_age_r[START_L_LATENCY-2:0], claim};
+      claim_age_r <= (i_flush || i_rti_end) ? '0 : {claim_age_r[START_L_LATENCY-2:0], claim};
       if (claim) begin
         following_r <= 1'b1;
         expect_r    <= claim_kernel.start;
@@ -147,6 +148,7 @@ bind mvd_top mvd_issue_order_check u_issue_order_check (
     .i_irq_entry   (irq_ack),
     .i_epc         (trace_trap.pc),
     .i_rti         (issue && op_rti),
+    .i_rti_end     (issue && op_rti && seq_busy && !(estatus_mode && !eseq[ESEQ_VALID_BIT])),
     .i_rti_target  (branch_pc),
     .i_epc_written (csr_wr.valid && csr_wr.addr == mvd_pkg::CSR_EPC)
 );
