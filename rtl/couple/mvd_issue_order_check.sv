@@ -148,7 +148,7 @@ bind mvd_top mvd_issue_order_check u_issue_order_check (
     .i_irq_entry   (irq_ack),
     .i_epc         (trace_trap.pc),
     .i_rti         (issue && op_rti),
-    .i_rti_end     (issue && op_rti && seq_busy && !(estatus_mode && !eseq[ESEQ_VALID_BIT])),
+    .i_rti_end     (issue && op_rti && seq_busy && !(estatus_mode && !u_couple.eseq_valid)),
     .i_rti_target  (branch_pc),
     .i_epc_written (csr_wr.valid && csr_wr.addr == mvd_pkg::CSR_EPC)
 );
