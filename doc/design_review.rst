@@ -987,3 +987,194 @@ redirected, so nothing is counted. A kernel decode trap while the SU waits
 counts in the same way. Before a precise trap of a kernel packet the holds are
 counted up to the boundary, as its issues are, and a pop that an issued push
 will serve is counted as a hold until that push commits.
+
+12 Review of the Rti Kernel Rule and the Trace Return Position
+==============================================================
+
+The rule for a kernel that still runs when ``rti`` issues, given in the
+Programming Model, section 6.2, and the Coupling Control datasheet, sections
+2.1 and 6.3, and the RETURN packet that carries the kernel position, given in
+the Instruction Trace datasheet, sections 2, 3.6, 4, 7.5, 8 and 10, had the
+same review. The requirements, the plan (sections 12 and 13) and its review
+were read, with the Instruction Trace and Coupling Control datasheets in full,
+the Programming Model (sections 5.3 to 7), the Memory Map (section 4), the
+Front End datasheet (section 4.2), the Interface (sections 2.6 and 2.8), the
+Trigger and Interrupt Unit datasheet (section 4.3), the Verification document
+(sections 2.13, 15 and 16), the Test Plan and sections 9 and 11 of this
+document. The cases below were worked through them cycle by cycle. The RTL,
+the reference model, the decoder and the tests were not read, and no test was
+run. The findings are listed in the following table.
+
+===  ==============================================  ========  ==================================================  ==================================
+#    Failing case                                    Severity  Fix or outcome                                      Coverage
+===  ==============================================  ========  ==================================================  ==================================
+1    A loose-mode program runs kernel S (start       medium    Section 3.6 says that a kernel that the decoder     to be written (an ``rti`` that
+     0x100, 20 packets), and line 2 suspends it at             holds as suspended takes the column of a suspended  drops a suspended kernel and a
+     0x105. The handler clears the ESEQ valid bit              kernel, and that only a kernel that was running     nested ``rti`` that keeps one,
+     and issues ``rti``, which gives RETURN with               before the walk, and has not ended by its end,      both decoded)
+     *mode* loose, the valid bit clear and                     takes the column of a running kernel.
+     *k_pos* 0. The Instruction Trace datasheet,
+     section 3.6, calls a kernel running when the
+     walk to *k_pos* has not reached its last
+     packet, which holds for S at 0x105. The
+     decoder therefore takes the column of a
+     running kernel and keeps S running, while the
+     Coupling Control datasheet, section 6.3, drops
+     it. The next KSTART walks S from 0x105 to
+     0x113 as issued packets, and a SYNC in between
+     fails its kernel check. A nested ``rti`` in
+     tight mode over a suspended kernel ends that
+     kernel in the decoder in the same way,
+     although the core keeps it suspended.
+2    A tight-mode program with no kernel takes line  medium    Proposed: section 6.3 says that a packet of the     to be written (the ILLEGAL packet
+     3, so ESTATUS.MODE is tight and the ESEQ valid            ended kernel that cannot issue in t is discarded    in t for the tight row and the row
+     bit is clear. The handler starts K (start                 with the kernel and raises no decode trap. If the   of a set valid bit)
+     0x140, 6 packets) with ``start_l`` in s, and              trap is kept instead, ESTATUS.MODE must take the
+     packet 0x143, which is ILLEGAL, is in SDI in              mode that the ``rti`` restores. The Programming
+     s + 5, the cycle t in which the handler's                 Model, section 6.1, and the Verification document,
+     ``rti`` issues. The ``rti`` ends K. The                   section 2.13, follow the choice.
+     Coupling Control datasheet, section 6.3,
+     issues the SDI packet of an ended kernel in t
+     if it can, but does not say whether the decode
+     trap of this packet is taken. If it is, the
+     trap is taken at the end of t + 3 with EPC at
+     the ``rti`` target and, by the Programming
+     Model, section 6.1, ESTATUS.MODE loose, the
+     mode in which the packet would have issued.
+     The trap handler's ``rti`` then returns the
+     program in loose mode, and its next vector
+     packet is a LOOSE_VECTOR decode trap. With
+     TRAP_HALT set, its reset value, the core halts
+     there instead. If the trap is not taken, the
+     program resumes in t + 3 in tight mode. The
+     Verification document, section 2.13, and
+     ``trap_inflight_rti`` cover only the row in
+     which the kernel keeps running.
+3    A loose-mode program with the sequencer idle    medium    Section 6.3 says that a nested entry takes          to be written
+     takes line 3, so ESEQ is 0 and ESTATUS.MODE               ESTATUS.MODE from STATUS like every entry. The
+     loose. The handler saves EPC, ESTATUS and                 mode is tight in a handler over a suspended kernel
+     ESEQ, starts K (40 packets) with ``start_l``              and loose in a handler that runs a kernel of its
+     and sets IE, and line 1 is taken after 10                 own, which the nested entry suspends and the
+     packets of K, which suspends K and writes ESEQ            nested ``rti`` resumes.
+     with K valid. The Programming Model, section
+     6.2, and the Memory Map, section 4, give
+     ESTATUS the STATUS before the entry, with MODE
+     loose, while the Coupling Control datasheet,
+     section 6.3, has every nested entry write
+     ESTATUS.MODE tight. With loose, the line-1
+     ``rti`` resumes K, and the handler's ``wait``
+     holds until K ends. With tight, K stays
+     suspended, the ``wait`` completes at once
+     (Coupling Control, section 2.3), and the
+     handler's ``rti``, with the restored
+     ESTATUS.MODE loose and the valid bit clear,
+     drops K. Its last 30 packets never issue,
+     although the handler issued ``wait`` as the
+     new text of the Programming Model, section
+     6.2, advises.
+4    At top level in loose mode with the sequencer   low       The Coupling Control, section 7, and the Trigger    to be written
+     idle and IE and HANDLER clear, a program                  and Interrupt Unit datasheet, section 4.3, count
+     writes ESTATUS 0x0 (MODE tight) and EPC, and              an ``rti`` that ends a claimed start before its
+     trigger entry 0 falls due in D = t - 1 with               first packet as a cancel, with ``cancelled`` in
+     its kernel T resident. The start claims the               D + 2 and a late event. The Instruction Trace
+     sequencer in D, and the ``rti`` that issues in            datasheet, section 3.5, says that no KDROP
+     t ends T before its first packet, which is due            follows, because the RETURN has ended the kernel.
+     in t + 1. The Coupling Control datasheet,                 The Programming Model, section 6.2, states the
+     section 7, pulses ``started`` when that packet            rule for every running kernel.
+     is not blocked, the Trigger and Interrupt Unit
+     datasheet, section 4.3, cancels a start only
+     at an interrupt or halt boundary, and neither
+     names an ``rti``. The start therefore gives
+     either ``started`` with no packet and no late
+     event, or a late event. In the trace the
+     RETURN ends T with *k_pos* 0, and a KDROP in
+     t + 1, which section 3.5 of the Instruction
+     Trace datasheet sends for a start dropped when
+     its first packet is due, finds no kernel to
+     end. A claim in D = t meets the ``rti`` in its
+     own cycle with the same outcome. The
+     Programming Model, section 6.2, states the
+     rule only for a kernel that the handler
+     started.
+5    A handler entered with no kernel suspended      low       The Coupling Control, section 6.3, and the          to be written
+     starts K, writes ESEQ with kernel S valid and             Verification document, section 2.13, say that a
+     ESTATUS.MODE loose, and issues ``rti`` in t in            cancelled ``rti`` leaves the sequencer as it was
+     a packet that also holds a misaligned load.               before the ``rti`` issued. A kernel that it
+     The ``rti`` ends K and resumes S, and the trap            resumed from ESEQ beside a running kernel is then
+     taken at the end of t + 3 cancels it. The                 not suspended, and the trap ends the running
+     Programming Model, section 6.1, cancels every             kernel.
+     change of the packet, so K is running again
+     and the trap ends it, which leaves the
+     sequencer idle. The Verification document,
+     section 2.13, suspends again a kernel that the
+     ``rti`` resumed, so the model holds S
+     suspended. STATUS.SUSPENDED read in the trap
+     handler then gives 1 where the first reading
+     gives 0, and a ``start_l`` there is a
+     HANDLER_COUPLING decode trap. The SYNC after
+     that ENTRY differs in the same way from the
+     decoder, which undoes the RETURN.
+6    The encoder is in the overflow state, the FIFO  low       Section 8 says that outside the overflow state,     ``unit_trace_s1`` to ``_s3`` (drop
+     has 100 bytes free and the pack and write                 and after the SYNC of an enable, a cycle always     and recovery)
+     stages are empty. A cycle with one SU atom                fits when 58 bytes are free.
+     counts 8 bytes. The Instruction Trace
+     datasheet, section 8, now says that every
+     cycle is written while 58 bytes are free, but
+     section 7.2 drops every cycle in the overflow
+     state until 128 bytes are free, and section 6
+     writes no packet before the SYNC of an enable.
+     A reference written from section 8 writes this
+     cycle.
+7    The Verification document, section 15.4, gives  low       The bench levels and the required reach move to 58  ``unit_trace_largest_s1``,
+     the largest cycle as 57 bytes with a drop                 and 57. The figures of section 15.4 and of the      ``unit_trace_s1`` to ``_s3``
+     below 57 free. Section 16.2 runs the worst                README are measured again once the encoder sends    (worst part)
+     cycle at levels that include 57 and 56 and                the 8-byte RETURN, and until then they are marked
+     fails the run unless both are reached, and the            as figures of the earlier encoder.
+     Test Plan gives the same levels. With RETURN
+     at 8 bytes the boundary moves to 58 and 57, so
+     the level at which the largest cycle is just
+     written is no longer required, and the figure
+     of ``make sim TEST=unit_trace_largest_s1``
+     belongs to the encoder before the change.
+===  ==============================================  ========  ==================================================  ==================================
+
+The following cases were worked through with no finding. The RETURN payload
+of 50 bits fits 7 bytes after its header, and *k_pos* of 8 bits holds a run of
+at most 128 kernel packets. The largest cycle, recomputed from the packet
+lengths, is 8 + 5 + 4 + 8 + 1 + 12 + 7 + 4 + 5 + 4 = 58 bytes, below the 64-byte
+write port and the 128 free bytes of a recovery, and an interrupt with its
+``rti`` writes 20 bytes besides atoms. A SYNC cycle (44 bytes) and an END cycle
+(13 bytes) hold no RETURN and are unchanged. In the tight row, an ``rti`` that
+issues 2 cycles after ``start_l`` gives *k_pos* 1 from the KSTART and ends the
+kernel after its first packet, and one that issues 1 cycle after it gives
+*k_pos* 0 and ends the kernel with no packet, both of which the decoder
+follows. An ``rti`` beside a last packet whose SLP0 branches back gives the E
+atom in group 3 and *k_pos* 0, and the kernel ends in the tight row, while a
+last packet with no branch back has ended the kernel by itself, with the same
+result in every row. A precise trap that cancels the ``rti``, from a kernel
+packet of *t* - 1 or *t* or with the ``rti`` in the kill cycle, where RETURN
+and ENTRY share a cycle, gives ENTRY a kernel position counted from the RETURN
+and a drop count that reaches back over it, which section 10, step 4, undoes.
+Because the ``rti`` issues with IE clear, no line is accepted before *t* + 4,
+and a later entry suspends the running or resumed kernel at a packet that the
+decoder reaches. A trace enabled for the cycle of the ``rti`` writes no RETURN,
+and its first SYNC, in *t* + 1, holds the state after the ``rti``. With K_EN
+switched in that cycle, or the cycle dropped, the kernel stream is taken from
+the next SYNC. A group 5 packet after a RETURN of its cycle has kernel
+position 0, as the moved reference point gives. SLP0 and SLP1 keep the state
+that the ended kernel left, which the decoder holds, and the ESEQ kernel of
+the loose row with the valid bit set loops from that state. The queue keeps
+its words across kernels (Programming Model, section 5.4), so words that an
+ended kernel did not pop stay at the head. A kernel breakpoint on the packet in
+SDI blocks issue from its own cycle (Interface, section 2.8), so the ``rti``
+does not issue beside it. The rule is stated in the Programming Model,
+section 6.2, the Coupling Control datasheet, section 6.3, and the Instruction
+Trace datasheet, section 3.6, and the three agree in every other case worked
+here.
+
+In the loose row with the valid bit clear, a kernel that the handler leaves
+running holds the interrupted program's ``start_l`` until it ends, makes a due
+trigger late, and turns an ``ibpf`` over its packets into a KERNEL_OVERWRITE
+decode trap. These follow from the rules as written and are not listed as
+findings, but the Programming Model, section 6.2, could name them beside its
+advice to issue ``wait`` before the ``rti``.
