@@ -5,9 +5,10 @@
 
 // The property of the issue-order proof, checked on every simulated program.
 // A kernel whose packets set up sequencer loops is followed only to its first
-// loop, because the reference steps one packet at a time. A write of ESEQ
-// stops the following of the kernel, and a write of EPC the check of the
-// SU's return, because a handler may move either resume point.
+// loop, because the reference steps one packet at a time. A write of ESEQ,
+// from its commit cycle, stops the following of the kernel, and a write of
+// EPC the check of the SU's return, because a handler may move either resume
+// point.
 module mvd_issue_order_check
   import mvd_pkg::*;
 (
@@ -31,6 +32,7 @@ module mvd_issue_order_check
     input logic         i_irq_entry,
     input pc_t          i_epc,
     input logic         i_rti,
+    input logic         i_rti_end,
     input pc_t          i_rti_target,
     input logic         i_epc_written
 );
@@ -56,7 +58,7 @@ module mvd_issue_order_check
       last_r      <= '0;
       claim_age_r <= '0;
     end else begin
-      claim_age_r <= i_flush ? '0 : {claim_age_r[START_L_LATENCY-2:0], claim};
+      claim_age_r <= (i_flush || i_rti_end) ? '0 : {claim_age_r[START_L_LATENCY-2:0], claim};
       if (claim) begin
         following_r <= 1'b1;
         expect_r    <= claim_kernel.start;
@@ -109,7 +111,7 @@ module mvd_issue_order_check
 
   a_resume_at_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_resume && following_r |-> i_resume_pc == expect_r);
+      i_resume && following_r && !i_eseq_written |-> i_resume_pc == expect_r);
 
   a_start_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -146,6 +148,7 @@ bind mvd_top mvd_issue_order_check u_issue_order_check (
     .i_irq_entry   (irq_ack),
     .i_epc         (trace_trap.pc),
     .i_rti         (issue && op_rti),
+    .i_rti_end     (issue && op_rti && seq_busy && !(estatus_mode && !u_couple.eseq_valid)),
     .i_rti_target  (branch_pc),
     .i_epc_written (csr_wr.valid && csr_wr.addr == mvd_pkg::CSR_EPC)
 );
