@@ -219,9 +219,11 @@ module mvd_couple
 
   assign claim = (i_su_issue && i_op_start_l) || start_ok;
   // An rti to tight mode ends a running kernel, so that only the SU issues
-  // vector slots. A resume replaces it in the sequencer.
+  // vector slots, and a kernel that a trigger claims in the same cycle counts
+  // as running. A resume replaces it in the sequencer.
   assign resume = i_su_issue && i_op_rti && i_estatus_mode && eseq_valid;
-  assign drop = i_su_issue && i_op_rti && (i_estatus_mode ? !eseq_valid && suspended : running);
+  assign drop = i_su_issue && i_op_rti
+      && (i_estatus_mode ? !eseq_valid && suspended : running || start_ok);
 
   mvd_seq #(
       .LANES(LANES)

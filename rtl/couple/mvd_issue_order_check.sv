@@ -32,7 +32,7 @@ module mvd_issue_order_check
     input logic         i_irq_entry,
     input pc_t          i_epc,
     input logic         i_rti,
-    input logic         i_rti_end,
+    input logic         i_rti_ends,
     input pc_t          i_rti_target,
     input logic         i_epc_written
 );
@@ -47,9 +47,12 @@ module mvd_issue_order_check
   logic   [START_L_LATENCY-1:0] claim_age_r;
   logic                         claim;
   kdesc_t                       claim_kernel;
+  logic                         rti_end;
 
+  // A kernel that a trigger claims in the rti's cycle counts as running
   assign claim        = i_start_l || i_trig_start;
   assign claim_kernel = i_trig_start ? i_trig_kernel : i_start_kernel;
+  assign rti_end      = i_rti_ends && (i_running || i_trig_start);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -58,7 +61,7 @@ module mvd_issue_order_check
       last_r      <= '0;
       claim_age_r <= '0;
     end else begin
-      claim_age_r <= (i_flush || i_rti_end) ? '0 : {claim_age_r[START_L_LATENCY-2:0], claim};
+      claim_age_r <= (i_flush || rti_end) ? '0 : {claim_age_r[START_L_LATENCY-2:0], claim};
       if (claim) begin
         following_r <= 1'b1;
         expect_r    <= claim_kernel.start;
@@ -148,7 +151,7 @@ bind mvd_top mvd_issue_order_check u_issue_order_check (
     .i_irq_entry   (irq_ack),
     .i_epc         (trace_trap.pc),
     .i_rti         (issue && op_rti),
-    .i_rti_end     (issue && op_rti && seq_busy && !(estatus_mode && !u_couple.eseq_valid)),
+    .i_rti_ends    (issue && op_rti && !(estatus_mode && !u_couple.eseq_valid)),
     .i_rti_target  (branch_pc),
     .i_epc_written (csr_wr.valid && csr_wr.addr == mvd_pkg::CSR_EPC)
 );

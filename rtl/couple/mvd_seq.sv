@@ -112,6 +112,7 @@ module mvd_seq
   logic                       rti_pending_r;
   context_t                   backup_r;
   logic       [TRIG_AGES-1:0] trig_age_r;
+  logic       [TRIG_AGES-1:0] trig_kept_r;
 
   logic                       start_fetch;
   logic                       go_resident;
@@ -134,13 +135,16 @@ module mvd_seq
   // A trigger start is confirmed when its first packet is due. A boundary or
   // window that blocks that packet drops the start. A trap boundary at the
   // end of that cycle comes after the packet, which then counts as started.
-  assign o_trig_started = trig_age_r[TRIG_AGES-1] && state_r == SEQ_RUN && !i_block;
+  // An rti that ended the claimed kernel leaves the sequencer to the rti, and
+  // the start is cancelled without a drop.
+  assign o_trig_started = trig_kept_r[TRIG_AGES-1] && state_r == SEQ_RUN && !i_block;
   assign o_trig_cancelled = trig_age_r[TRIG_AGES-1] && !o_trig_started;
-  assign cancel_drop = o_trig_cancelled && state_r == SEQ_RUN;
+  assign cancel_drop = o_trig_cancelled && trig_kept_r[TRIG_AGES-1] && state_r == SEQ_RUN;
 
   // An rti that resumes or drops while a kernel runs ends that kernel after
-  // its packet of this cycle
-  assign rti_end = (i_resume || i_drop) && state_r == SEQ_RUN;
+  // its packet of this cycle. A trigger claim in the rti's cycle counts as
+  // running, so the rti ends it before it fetches.
+  assign rti_end = (i_resume || i_drop) && (state_r == SEQ_RUN || i_claim);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -152,8 +156,11 @@ module mvd_seq
       rti_pending_r   <= 1'b0;
       backup_r        <= '0;
       trig_age_r      <= '0;
+      trig_kept_r     <= '0;
     end else begin
       trig_age_r <= {trig_age_r[TRIG_AGES-2:0], i_claim && i_claim_trigger && !i_flush};
+      trig_kept_r <= rti_end ? '0
+          : {trig_kept_r[TRIG_AGES-2:0], i_claim && i_claim_trigger && !i_flush};
       if (i_rti_commit) rti_pending_r <= 1'b0;
       if (go_resident) need_resident_r <= 1'b0;
 
@@ -170,12 +177,6 @@ module mvd_seq
         rti_pending_r   <= 1'b0;
       end else if (i_suspend) begin
         if (state_r == SEQ_RUN) state_r <= SEQ_SUSPEND;
-      end else if (i_claim) begin
-        state_r         <= SEQ_RUN;
-        kernel_r        <= i_claim_kernel;
-        last_r          <= last_of(i_claim_kernel);
-        next_pc_r       <= i_claim_kernel.start;
-        need_resident_r <= 1'b0;
       end else if (i_resume || i_drop) begin
         backup_r        <= '{state_r, kernel_r, last_r, next_pc_r};
         rti_pending_r   <= 1'b1;
@@ -184,6 +185,12 @@ module mvd_seq
         last_r          <= last_of(i_resume_kernel);
         next_pc_r       <= i_resume_pc;
         need_resident_r <= i_resume;
+      end else if (i_claim) begin
+        state_r         <= SEQ_RUN;
+        kernel_r        <= i_claim_kernel;
+        last_r          <= last_of(i_claim_kernel);
+        next_pc_r       <= i_claim_kernel.start;
+        need_resident_r <= 1'b0;
       end else if (cancel_drop) begin
         state_r <= SEQ_IDLE;
       end else if (issue) begin
@@ -374,8 +381,12 @@ module mvd_seq
   assign v0_word = 2'(is_bpop);
   assign v1_word = 2'(is_bpop) + 2'(vq[0]);
 
+  // The packet of a kernel that an rti ends is discarded when it cannot
+  // issue beside the rti, so it raises no decode trap. Its boundary would
+  // otherwise restore the sequencer to the state before the rti, which the
+  // trap does not cancel.
   assign live = sdi_valid_r && state_r == SEQ_RUN && !i_block;
-  assign o_dec_trap_valid = live && cause != TRAP_NONE;
+  assign o_dec_trap_valid = live && cause != TRAP_NONE && !rti_end;
   assign o_dec_trap_cause = cause;
   assign pop_hold = pops_wide > i_avail;
   assign issue = live && cause == TRAP_NONE && !pop_hold;
@@ -531,7 +542,12 @@ module mvd_seq
       i_claim |-> state_r == SEQ_IDLE && !sf1_valid_r && !sf2_valid_r && !sdi_valid_r);
 
   a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_claim, i_resume, i_drop}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_resume, i_drop}));
+
+  // Only an rti meets a claim, and it ends the claimed kernel
+  a_claim_meets_rti :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_claim && (i_resume || i_drop) |->
+      i_claim_trigger && rti_end);
 
   a_kernel_packet_resident :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> sdi_hit_r);
@@ -551,6 +567,19 @@ module mvd_seq
 
   a_rti_ends_kernel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rti_end |=> !issue && !sdi_valid_r);
+
+  // A trigger start is confirmed only with the claimed kernel's first packet
+  // in SDI, and not for a kernel that an rti resumed in its place
+  a_started_with_first_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_trig_started |-> sdi_valid_r && sdi_pc_r == kernel_r.start && !need_resident_r);
+
+  // The restore at a trap boundary undoes only an rti that the trap cancels.
+  // No packet issues in the two cycles after an rti that resumes or drops,
+  // so no younger trap reaches its boundary before the rti commits.
+  a_restore_cancels_rti :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flush && rti_pending_r |-> !i_rti_commit ##1 i_kill);
 
   a_issue_or_trap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && o_dec_trap_valid));
