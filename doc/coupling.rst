@@ -571,9 +571,12 @@ cover, couple_progress_cover)    cycles (coupling harness) are reached for both 
                                  and a stretch of a wait lasts at most *B* = 778 free cycles
                                  (``a_copy_progress``)
 ``mvd_seq`` assertions           in every simulation: a resumed kernel issues its packet 2 cycles
-                                 after it becomes resident (``a_resume_after_copy``), and a
-                                 kernel that an ``rti`` ends issues nothing after the ``rti``'s
-                                 cycle (``a_rti_ends_kernel``)
+                                 after it becomes resident (``a_resume_after_copy``), a kernel
+                                 that an ``rti`` ends issues nothing after the ``rti``'s cycle
+                                 (``a_rti_ends_kernel``), a trigger start is confirmed only with
+                                 its first packet in SDI (``a_started_with_first_packet``), and
+                                 a trap boundary that restores the sequencer's state from before
+                                 an ``rti`` cancels that ``rti`` (``a_restore_cancels_rti``)
 ===============================  ==================================================================
 
 ``couple_order`` covers every program of a 16-packet IMEM whose packet kinds

@@ -372,10 +372,14 @@ known hang or data corruption.
 - Interrupts and traps: ESTATUS of a precise trap leaves out the start,
   resume, drop or end of a kernel by the faulting packet or a younger one,
   and a trigger start that the boundary makes late before its first packet
-  (Programming Model, section 6.1). Found by reasoning and not tested: when a
-  kernel packet traps precisely in the commit cycle of an older `rti` issued
-  while a kernel ran, the sequencer's restore also undoes that `rti`, which
-  the trap does not cancel. The core has no in-service
+  (Programming Model, section 6.1). A trap boundary can restore the
+  sequencer's state from before an `rti` only when it cancels that `rti`
+  (Coupling Control, section 6.3), which the assertion
+  `a_restore_cancels_rti` checks in every simulation. Before, the decode trap
+  of an ended kernel's packet beside the `rti` restored it without cancelling
+  the `rti`. A trigger start whose kernel an `rti` ends before its first
+  packet is cancelled with a late event, which the model does not yet record
+  (`trace_rti_ends_trigger`, known failure). The core has no in-service
   priority: any enabled pending line preempts a handler that has set IE, so a
   handler holds back lower lines through IRQ_ENABLE, where the plan nested by
   priority (design review, section 11, finding 12). The packet in flight at an
