@@ -62,7 +62,11 @@ module mvd_issue_order_check
       claim_age_r <= '0;
     end else begin
       claim_age_r <= (i_flush || rti_end) ? '0 : {claim_age_r[START_L_LATENCY-2:0], claim};
-      if (claim) begin
+      // An ended kernel is no longer followed, nor is the ESEQ kernel that
+      // the rti resumes in its place
+      if (rti_end) begin
+        following_r <= 1'b0;
+      end else if (claim) begin
         following_r <= 1'b1;
         expect_r    <= claim_kernel.start;
         last_r      <= claim_kernel.start + PC_W'(kernel_size(claim_kernel.count)) - PC_W'(1);
@@ -114,7 +118,7 @@ module mvd_issue_order_check
 
   a_resume_at_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_resume && following_r && !i_eseq_written |-> i_resume_pc == expect_r);
+      i_resume && following_r && !i_eseq_written && !rti_end |-> i_resume_pc == expect_r);
 
   a_start_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
