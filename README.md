@@ -387,19 +387,11 @@ known hang or data corruption.
   restore from the cycle after the `rti`, which no document states and no
   test reaches, and it does not undo a prefetch request of a resume that a
   precise trap cancels.
-- Instruction trace: a RETURN moves the kernel reference point even when it
-  resumes no kernel (Trace datasheet, section 4), so the packets that a
-  kernel started inside a handler issues before the handler's `rti` are
-  carried by no position, and the decoder cannot place them
-  (`trap_inflight_rti` with its Verilator and 4-lane runs, and
-  `trace_kernel_rti`, known failures). The datasheet, the encoder and the
-  decoder must change together, and the decoder also drops a running kernel
-  at a RETURN in loose mode with the ESEQ valid bit clear, where the
-  datasheet drops only a suspended one. The ENTRY of a VMEM_PARITY trap in a
-  kernel's last packet walks the kernel 3 packets past its end in the decoder
-  (`trap_precise_seq_kernel` with its Verilator and 4-lane runs, known
-  failures), while its commit log and ESTATUS match the model; whether the
-  encoder or the decoder is at fault is not yet settled.
+- Instruction trace: an `rti` into tight mode in the cycle of a trigger
+  claim leaves the claimed kernel running in the RTL, where the model ends it
+  (`trace_rti_ends_trigger`, known failure). The Programming Model, section
+  6.2, and the Coupling Control datasheet, sections 6.3 and 7, do not yet say
+  which is meant.
 - The testbench's `a_outputs_known` requires `o_s_rresp` to be known in every
   cycle, where the Interface, section 1, lets it be unknown on a VMEM read
   beat that covers a byte never written, so a four-state test of such a read
