@@ -68,10 +68,12 @@ A ``start_l`` in DI holds while the sequencer is running or suspended, while a
 trigger start claims the sequencer in the same cycle, or while its kernel is not
 resident. It issues in the first cycle in which none of these holds, and the
 sequencer presents the kernel's start packet to the I-Buff in that same cycle,
-so the first kernel packet issues exactly 2 cycles later. A kernel whose last
-packet issues in cycle *k* leaves the sequencer idle from *k* + 1, so a held
-``start_l`` issues in *k* + 1 at the earliest and the next kernel starts in
-*k* + 3.
+so the first kernel packet issues exactly 2 cycles later. That packet issues
+later only when it holds (section 4.1) or a boundary suspends or ends the kernel
+first, and not at all when an ``rti`` issued in the cycle after the ``start_l``
+ends the kernel (section 6.3). A kernel whose last packet issues in cycle *k*
+leaves the sequencer idle from *k* + 1, so a held ``start_l`` issues in *k* + 1
+at the earliest and the next kernel starts in *k* + 3.
 
 While it is held and its kernel is neither resident nor queued, the ``start_l``
 presents a prefetch request in every cycle (section 3.2). A ``start_l`` whose
@@ -396,12 +398,14 @@ of an interrupt entry that suspends the kernel again. A copy that is refused
 The resume packet issues 2 cycles after the first cycle in which the kernel is
 resident, which is *g* + 5 for a copy whose last packet is read in *g*. With
 ESTATUS.MODE loose and the valid bit clear, a suspended kernel is dropped. With
-ESTATUS.MODE tight, as after a nested entry from a handler, a suspended kernel
-stays suspended. A trap that cancels the ``rti`` leaves the kernel suspended.
+ESTATUS.MODE tight, as after a nested entry from a handler that runs no kernel
+of its own, a suspended kernel stays suspended.
 
-A kernel that the handler started can still be running when the ``rti`` issues.
-The sequencer's action for each ESTATUS.MODE and ESEQ valid bit is listed in the
-following table, where the sequencer holds either a running kernel or a
+A kernel can still be running when the ``rti`` issues, either one that the
+handler started or, at top level, one that a trigger started. A kernel that a
+trigger claims in the cycle of the ``rti`` counts as running, as section 4.1
+gives. The sequencer's action for each ESTATUS.MODE and ESEQ valid bit is listed
+in the following table, where the sequencer holds either a running kernel or a
 suspended one, never both.
 
 ============  =========  ================================  ==============================
@@ -416,12 +420,29 @@ tight         either     a suspended kernel stays          ended
 
 An ended kernel's packet in SDI issues in *t* if it can, the fetch stages are
 cleared at the end of *t*, and no packet of that kernel issues from *t* + 1.
-SLP0 and SLP1 keep the state that its issued packets left. The ESEQ kernel
-then resumes with the timing above. A trap that cancels the ``rti`` ends a
-running kernel as every trap does (section 6.2).
+A packet in SDI that cannot issue in *t*, because it holds on an empty pop or
+has a decode cause, is discarded with the kernel and raises no decode trap.
+SLP0 and SLP1 keep the state that the issued packets left. The ESEQ kernel
+then resumes with the timing above. A kernel claimed in *t* or *t* - 1 that the
+``rti`` ends issues no packet, and its trigger start is cancelled (section 7).
+
+The sequencer keeps its state from before the ``rti`` until the ``rti`` commits
+in *t* + 4. A trap that cancels the ``rti`` returns the sequencer to that state
+and then acts as every trap does (section 6.2), so a suspended kernel stays
+suspended and a running kernel, which the ``rti`` had ended, ends. A kernel that
+the ``rti`` resumed from ESEQ beside a running kernel is then not suspended, and
+the sequencer is idle in the trap handler. Every trap boundary up to the commit
+cancels the ``rti``. After an ``rti`` that resumes, drops or ends a kernel no
+packet of either stream issues in *t* + 1 or *t* + 2, and the discarded packet
+of *t* raises no trap, so the boundary of a younger packet comes no earlier than
+*t* + 6.
 
 A handler nests once it has saved EPC, ESTATUS and ESEQ and set IE. A nested
-entry writes the suspended kernel into ESEQ again and ESTATUS.MODE tight.
+entry writes ESEQ and ESTATUS as every interrupt entry does, so ESTATUS.MODE
+takes the mode of STATUS. The mode is tight in a handler over a suspended
+kernel, whose nested ``rti`` leaves that kernel suspended. It is loose in a
+handler that runs a kernel of its own, which the nested entry suspends into ESEQ
+and the nested ``rti`` resumes.
 
 7 Trigger Starts
 ================
@@ -439,7 +460,11 @@ The start claims the sequencer in *D*, so a ``start_l`` or ``wait`` in DI holds.
 The first packet is due in *D* + 2. ``trig_rsp.started`` pulses in *D* + 2 when
 that packet is not blocked, and otherwise ``trig_rsp.cancelled`` pulses and the
 sequencer returns to idle. A trap boundary at the end of *D* or *D* + 1 also
-cancels the start.
+cancels the start, and so does an ``rti`` that issues in *D* or *D* + 1 and ends
+the claimed kernel (section 6.3). After such an ``rti`` ``cancelled`` pulses in
+*D* + 2 and the sequencer stays as the ``rti`` left it, idle or running the ESEQ
+kernel. An ``rti`` that keeps the claimed kernel running leaves the start to
+complete.
 
 8 Ports
 =======

@@ -1008,14 +1008,14 @@ run. The findings are listed in the following table.
 ===  ==============================================  ========  ==================================================  ==================================
 #    Failing case                                    Severity  Fix or outcome                                      Coverage
 ===  ==============================================  ========  ==================================================  ==================================
-1    A loose-mode program runs kernel S (start       medium    Section 3.6 says that a kernel that the decoder     to be written (an ``rti`` that
-     0x100, 20 packets), and line 2 suspends it at             holds as suspended takes the column of a suspended  drops a suspended kernel and a
-     0x105. The handler clears the ESEQ valid bit              kernel, and that only a kernel that was running     nested ``rti`` that keeps one,
-     and issues ``rti``, which gives RETURN with               before the walk, and has not ended by its end,      both decoded)
-     *mode* loose, the valid bit clear and                     takes the column of a running kernel.
-     *k_pos* 0. The Instruction Trace datasheet,
-     section 3.6, calls a kernel running when the
-     walk to *k_pos* has not reached its last
+1    A loose-mode program runs kernel S (start       medium    Fixed as proposed in the Instruction Trace          to be written:
+     0x100, 20 packets), and line 2 suspends it at             datasheet, section 3.6. The decoder picks the       ``trace_rti_drop_suspended`` (an
+     0x105. The handler clears the ESEQ valid bit              column from the kernel that it holds. A suspended   ``rti`` that drops a suspended
+     and issues ``rti``, which gives RETURN with               kernel takes the column of a suspended kernel       kernel) and
+     *mode* loose, the valid bit clear and                     whatever the walk, and only a kernel held as        ``trace_rti_nested_suspended`` (a
+     *k_pos* 0. The Instruction Trace datasheet,               running that has not ended by the end of the walk   nested ``rti`` that keeps one),
+     section 3.6, calls a kernel running when the              takes the column of a running kernel. The encoder   both decoded
+     walk to *k_pos* has not reached its last                  sends the same fields, so the RTL is unchanged.
      packet, which holds for S at 0x105. The
      decoder therefore takes the column of a
      running kernel and keeps S running, while the
@@ -1026,17 +1026,17 @@ run. The findings are listed in the following table.
      tight mode over a suspended kernel ends that
      kernel in the decoder in the same way,
      although the core keeps it suspended.
-2    A tight-mode program with no kernel takes line  medium    Proposed: section 6.3 says that a packet of the     to be written (the ILLEGAL packet
-     3, so ESTATUS.MODE is tight and the ESEQ valid            ended kernel that cannot issue in t is discarded    in t for the tight row and the row
-     bit is clear. The handler starts K (start                 with the kernel and raises no decode trap. If the   of a set valid bit)
-     0x140, 6 packets) with ``start_l`` in s, and              trap is kept instead, ESTATUS.MODE must take the
-     packet 0x143, which is ILLEGAL, is in SDI in              mode that the ``rti`` restores. The Programming
-     s + 5, the cycle t in which the handler's                 Model, section 6.1, and the Verification document,
-     ``rti`` issues. The ``rti`` ends K. The                   section 2.13, follow the choice.
-     Coupling Control datasheet, section 6.3,
-     issues the SDI packet of an ended kernel in t
-     if it can, but does not say whether the decode
-     trap of this packet is taken. If it is, the
+2    A tight-mode program with no kernel takes line  medium    Fixed as proposed. A packet of the ended kernel     to be written:
+     3, so ESTATUS.MODE is tight and the ESEQ valid            that cannot issue in t, because it holds on an      ``trace_rti_ends_illegal`` (the
+     bit is clear. The handler starts K (start                 empty pop or has a decode cause, is discarded with  ILLEGAL packet in t, tight row)
+     0x140, 6 packets) with ``start_l`` in s, and              the kernel and raises no decode trap (Coupling      and
+     packet 0x143, which is ILLEGAL, is in SDI in              Control, section 6.3, Programming Model, sections   ``trace_rti_ends_illegal_eseq``
+     s + 5, the cycle t in which the handler's                 6.1 and 6.2, Verification document, section 2.13).  (valid bit set)
+     ``rti`` issues. The ``rti`` ends K. The                   The sequencer raised the trap before, and its
+     Coupling Control datasheet, section 6.3,                  boundary in t + 3 then restored the sequencer to
+     issues the SDI packet of an ended kernel in t             its state before the ``rti``, although the trap
+     if it can, but does not say whether the decode            did not cancel the ``rti``. The sequencer now
+     trap of this packet is taken. If it is, the               discards the packet.
      trap is taken at the end of t + 3 with EPC at
      the ``rti`` target and, by the Programming
      Model, section 6.1, ESTATUS.MODE loose, the
@@ -1050,14 +1050,14 @@ run. The findings are listed in the following table.
      Verification document, section 2.13, and
      ``trap_inflight_rti`` cover only the row in
      which the kernel keeps running.
-3    A loose-mode program with the sequencer idle    medium    Section 6.3 says that a nested entry takes          to be written
-     takes line 3, so ESEQ is 0 and ESTATUS.MODE               ESTATUS.MODE from STATUS like every entry. The
-     loose. The handler saves EPC, ESTATUS and                 mode is tight in a handler over a suspended kernel
-     ESEQ, starts K (40 packets) with ``start_l``              and loose in a handler that runs a kernel of its
-     and sets IE, and line 1 is taken after 10                 own, which the nested entry suspends and the
-     packets of K, which suspends K and writes ESEQ            nested ``rti`` resumes.
-     with K valid. The Programming Model, section
-     6.2, and the Memory Map, section 4, give
+3    A loose-mode program with the sequencer idle    medium    Fixed as proposed in the Coupling Control, section  to be written:
+     takes line 3, so ESEQ is 0 and ESTATUS.MODE               6.3, and the Programming Model, section 6.2. A      ``irq_nest_kernel_wait`` (the case
+     loose. The handler saves EPC, ESTATUS and                 nested entry takes ESTATUS.MODE from STATUS, tight  of the finding, every packet of K
+     ESEQ, starts K (40 packets) with ``start_l``              in a handler over a suspended kernel and loose in   issued before the handler's
+     and sets IE, and line 1 is taken after 10                 a handler that runs a kernel of its own, which the  ``rti``)
+     packets of K, which suspends K and writes ESEQ            nested entry suspends and the nested ``rti``
+     with K valid. The Programming Model, section              resumes. The trap control already wrote
+     6.2, and the Memory Map, section 4, give                  STATUS.MODE into ESTATUS at every interrupt entry.
      ESTATUS the STATUS before the entry, with MODE
      loose, while the Coupling Control datasheet,
      section 6.3, has every nested entry write
@@ -1072,18 +1072,18 @@ run. The findings are listed in the following table.
      although the handler issued ``wait`` as the
      new text of the Programming Model, section
      6.2, advises.
-4    At top level in loose mode with the sequencer   low       The Coupling Control, section 7, and the Trigger    to be written
-     idle and IE and HANDLER clear, a program                  and Interrupt Unit datasheet, section 4.3, count
-     writes ESTATUS 0x0 (MODE tight) and EPC, and              an ``rti`` that ends a claimed start before its
-     trigger entry 0 falls due in D = t - 1 with               first packet as a cancel, with ``cancelled`` in
-     its kernel T resident. The start claims the               D + 2 and a late event. The Instruction Trace
-     sequencer in D, and the ``rti`` that issues in            datasheet, section 3.5, says that no KDROP
-     t ends T before its first packet, which is due            follows, because the RETURN has ended the kernel.
-     in t + 1. The Coupling Control datasheet,                 The Programming Model, section 6.2, states the
-     section 7, pulses ``started`` when that packet            rule for every running kernel.
-     is not blocked, the Trigger and Interrupt Unit
-     datasheet, section 4.3, cancels a start only
-     at an interrupt or halt boundary, and neither
+4    At top level in loose mode with the sequencer   low       Fixed as proposed, with a kernel claimed in t or    ``trace_rti_ends_trigger`` (D = t,
+     idle and IE and HANDLER clear, a program                  t - 1 counted as running. The ``rti`` ends it       tight), and to be written:
+     writes ESTATUS 0x0 (MODE tight) and EPC, and              before its first packet, ``cancelled`` pulses in    ``trace_rti_ends_trigger_early``
+     trigger entry 0 falls due in D = t - 1 with               D + 2 and the entry is late (Coupling Control,      (D = t - 1) and
+     its kernel T resident. The start claims the               sections 6.3 and 7, Trigger and Interrupt Unit,     ``trace_rti_ends_trigger_eseq``
+     sequencer in D, and the ``rti`` that issues in            section 4.3, Programming Model, sections 6.2 and    (valid bit set, D = t and
+     t ends T before its first packet, which is due            7), and KSTART and the RETURN are followed by no    D = t - 1)
+     in t + 1. The Coupling Control datasheet,                 KDROP (Instruction Trace, sections 3.5 and 3.6).
+     section 7, pulses ``started`` when that packet            The coupling control gave a claim in t priority
+     is not blocked, the Trigger and Interrupt Unit            over the ``rti``, and it pulsed ``started`` for
+     datasheet, section 4.3, cancels a start only              the ESEQ kernel that an ``rti`` in D + 1 resumed.
+     at an interrupt or halt boundary, and neither             Both are mended.
      names an ``rti``. The start therefore gives
      either ``started`` with no packet and no late
      event, or a late event. In the trace the
@@ -1096,13 +1096,13 @@ run. The findings are listed in the following table.
      Programming Model, section 6.2, states the
      rule only for a kernel that the handler
      started.
-5    A handler entered with no kernel suspended      low       The Coupling Control, section 6.3, and the          to be written
-     starts K, writes ESEQ with kernel S valid and             Verification document, section 2.13, say that a
-     ESTATUS.MODE loose, and issues ``rti`` in t in            cancelled ``rti`` leaves the sequencer as it was
-     a packet that also holds a misaligned load.               before the ``rti`` issued. A kernel that it
-     The ``rti`` ends K and resumes S, and the trap            resumed from ESEQ beside a running kernel is then
-     taken at the end of t + 3 cancels it. The                 not suspended, and the trap ends the running
-     Programming Model, section 6.1, cancels every             kernel.
+5    A handler entered with no kernel suspended      low       Fixed as proposed in the Coupling Control, section  ``trace_rti_cancelled_resume`` (no
+     starts K, writes ESEQ with kernel S valid and             6.3, the Programming Model, section 6.2, and the    read of STATUS in the handler),
+     ESTATUS.MODE loose, and issues ``rti`` in t in            Verification document, section 2.13. A cancelled    and to be written:
+     a packet that also holds a misaligned load.               ``rti`` returns the sequencer to its state before   ``trap_precise_rti_swap`` (STATUS
+     The ``rti`` ends K and resumes S, and the trap            the ``rti``, the trap ends the running kernel, and  read in the trap handler)
+     taken at the end of t + 3 cancels it. The                 the ESEQ kernel is not suspended. The sequencer
+     Programming Model, section 6.1, cancels every             already restored that state.
      change of the packet, so K is running again
      and the trap ends it, which leaves the
      sequencer idle. The Verification document,
@@ -1114,10 +1114,10 @@ run. The findings are listed in the following table.
      HANDLER_COUPLING decode trap. The SYNC after
      that ENTRY differs in the same way from the
      decoder, which undoes the RETURN.
-6    The encoder is in the overflow state, the FIFO  low       Section 8 says that outside the overflow state,     ``unit_trace_s1`` to ``_s3`` (drop
-     has 100 bytes free and the pack and write                 and after the SYNC of an enable, a cycle always     and recovery)
-     stages are empty. A cycle with one SU atom                fits when 58 bytes are free.
-     counts 8 bytes. The Instruction Trace
+6    The encoder is in the overflow state, the FIFO  low       Fixed as proposed. Section 8 says that outside the  ``unit_trace_s1`` to ``_s3`` (drop
+     has 100 bytes free and the pack and write                 overflow state, and after the SYNC that follows an  and recovery)
+     stages are empty. A cycle with one SU atom                enable, a cycle is always written when 58 bytes
+     counts 8 bytes. The Instruction Trace                     are free. Sections 6 and 7.2 are unchanged.
      datasheet, section 8, now says that every
      cycle is written while 58 bytes are free, but
      section 7.2 drops every cycle in the overflow
@@ -1125,13 +1125,13 @@ run. The findings are listed in the following table.
      writes no packet before the SYNC of an enable.
      A reference written from section 8 writes this
      cycle.
-7    The Verification document, section 15.4, gives  low       The bench levels and the required reach move to 58  ``unit_trace_largest_s1``,
-     the largest cycle as 57 bytes with a drop                 and 57. The figures of section 15.4 and of the      ``unit_trace_s1`` to ``_s3``
-     below 57 free. Section 16.2 runs the worst                README are measured again once the encoder sends    (worst part)
-     cycle at levels that include 57 and 56 and                the 8-byte RETURN, and until then they are marked
-     fails the run unless both are reached, and the            as figures of the earlier encoder.
-     Test Plan gives the same levels. With RETURN
-     at 8 bytes the boundary moves to 58 and 57, so
+7    The Verification document, section 15.4, gives  low       The Verification document, sections 15.4 and 16.2,  ``unit_trace_largest_s1``,
+     the largest cycle as 57 bytes with a drop                 already gave 58 and 57 and the largest cycle        ``unit_trace_s1`` to ``_s3``
+     below 57 free. Section 16.2 runs the worst                measured on the 8-byte RETURN. The Test Plan now    (worst part)
+     cycle at levels that include 57 and 56 and                gives 58 and 57, and the README the figures of
+     fails the run unless both are reached, and the            section 15.4, which
+     Test Plan gives the same levels. With RETURN              ``make sim TEST=unit_trace_largest_s1`` gave again
+     at 8 bytes the boundary moves to 58 and 57, so            on this encoder.
      the level at which the largest cycle is just
      written is no longer required, and the figure
      of ``make sim TEST=unit_trace_largest_s1``
@@ -1177,4 +1177,5 @@ running holds the interrupted program's ``start_l`` until it ends, makes a due
 trigger late, and turns an ``ibpf`` over its packets into a KERNEL_OVERWRITE
 decode trap. These follow from the rules as written and are not listed as
 findings, but the Programming Model, section 6.2, could name them beside its
-advice to issue ``wait`` before the ``rti``.
+advice to issue ``wait`` before the ``rti``. The Programming Model, section 6.2, now names
+them beside that advice.

@@ -248,8 +248,11 @@ the I-Buff.
 
 ``start_l`` takes a kernel descriptor. It queues a prefetch unless the kernel is
 resident, holds at issue until the sequencer is idle and the kernel is resident,
-and its first kernel packet issues exactly 2 cycles after ``start_l`` issues. A
-``start_l`` issues 1 cycle or more after the last packet of the previous kernel.
+and its first kernel packet issues exactly 2 cycles after ``start_l`` issues. The
+packet issues later when it holds on an empty pop or an interrupt, trap or debug
+halt stops issue first, and it never issues when an ``rti`` in the cycle after
+the ``start_l`` ends the kernel (section 6.2). A ``start_l`` issues 1 cycle or
+more after the last packet of the previous kernel.
 
 The SU is held only by ``wait``, by ``start_l``, by a broadcast push with the
 queue full and by a debug halt. The sequencer is held only by a ``bpop`` or a
@@ -335,8 +338,9 @@ them. A trigger start shows only when its first packet issued by the boundary,
 because it is otherwise late (section 7).
 
 A decode trap cancels nothing but its own packet, so a packet that the other stream
-issued in the same cycle completes. When that packet is the SU's beside a kernel
-decode trap, it commits in *t* + 4, after the boundary, and is ordered before it as
+issued in the same cycle completes. A kernel packet that an ``rti`` of the same
+cycle discards (section 6.2) raises no decode trap. When that packet is the SU's
+beside a kernel decode trap, it commits in *t* + 4, after the boundary, and is ordered before it as
 section 6.2 gives for a packet in flight at an interrupt entry, whether or not
 CTRL.TRAP_HALT is set. Its write of TVEC selects the handler, and its write of ESEQ
 takes effect, because a trap writes no ESEQ. A precise trap cancels the packets of
@@ -405,17 +409,36 @@ Its resume packet then issues 3 cycles after ``rti``, together with the SU's
 target, or 2 cycles after it becomes resident again. SLP0 and SLP1 keep their
 state while the kernel is suspended. With ESTATUS.MODE loose and the valid bit
 clear, a suspended kernel is dropped, and with ESTATUS.MODE tight it stays
-suspended, which is the case of an ``rti`` from a nested handler.
+suspended.
 
-A kernel that the handler started and that still runs when the ``rti`` issues
-keeps running only when ESTATUS.MODE is loose and the valid bit of ESEQ is
-clear, and the interrupted program then continues in loose mode beside it. With
-ESTATUS.MODE tight, or with the valid bit set, the ``rti`` ends that kernel. Its
-packets issued up to and including the cycle of the ``rti`` complete, no later
-packet of it issues, and SLP0 and SLP1 keep the state that those packets left.
-The sequencer then resumes the kernel of ESEQ as above, or is idle in tight
-mode. A handler whose kernel must run to its end issues ``wait`` before the
-``rti``.
+An interrupt entry takes ESTATUS from STATUS, a nested one included. A nested
+entry from a handler over a suspended kernel therefore writes ESTATUS.MODE
+tight, and its ``rti`` leaves that kernel suspended. A nested entry from a
+handler that runs a kernel of its own writes ESTATUS.MODE loose and suspends
+that kernel into ESEQ, and its ``rti`` resumes it.
+
+A kernel that still runs when the ``rti`` issues keeps running only when
+ESTATUS.MODE is loose and the valid bit of ESEQ is clear, and the interrupted
+program then continues in loose mode beside it. With ESTATUS.MODE tight, or with
+the valid bit set, the ``rti`` ends that kernel. Its packets issued up to and
+including the cycle of the ``rti`` complete, and no later packet of it issues. A
+packet of it that cannot issue in that cycle, because it holds on an empty pop
+or has a decode cause, is discarded and raises no trap. SLP0 and SLP1 keep the
+state that the issued packets left. The sequencer then resumes the kernel of
+ESEQ as above, or is idle in tight mode. The rule holds for a kernel that the
+handler started and for one that a trigger started at top level, including a
+kernel that a trigger claims in the cycle of the ``rti`` or the cycle before,
+which the ``rti`` ends before its first packet (section 7).
+
+A handler whose kernel must run to its end issues ``wait`` before the ``rti``. A
+kernel that the handler leaves running holds the interrupted program's
+``start_l`` until it ends, makes a trigger that falls due meanwhile late, and
+turns an ``ibpf`` over its packets into a KERNEL_OVERWRITE decode trap.
+
+A precise trap that cancels the ``rti`` returns the sequencer to its state before
+the ``rti`` and then ends a running kernel as every trap does. A kernel that the
+``rti`` resumed from ESEQ beside a running kernel is then not suspended, and the
+sequencer is idle in the trap handler.
 
 7 Triggers
 ==========
@@ -429,8 +452,9 @@ starts only if the core is in loose mode, the sequencer is idle with nothing in
 flight, no handler is active and the kernel is resident. The decision claims the
 sequencer at once, and the kernel's first packet issues exactly 4 cycles after
 the cycle in which ``i_sys_time`` reached the armed value. In every other case,
-including an interrupt or halt boundary before that first packet, the entry
-records a late event with its index and time, raises line 31, and is disarmed.
+including an interrupt or halt boundary before that first packet and an ``rti``
+that ends the kernel before it (section 6.2), the entry records a late event
+with its index and time, raises line 31, and is disarmed.
 Of several entries due in one cycle, the lowest index starts and the others are
 late. The literal form of ``trig.arm`` takes the time from its packet's S0 and S1
 slot words (Meilen-VDSP Instruction Set, section 4). The cycle rules of arming,

@@ -259,7 +259,7 @@ Debug counters unit       every counter against a reference with random events, 
                           (``unit_counters_s1``, ``unit_counters_vl``)
 Trace encoder unit        every packet type, order within a cycle, atom packing and runs,     built
                           positions, SYNC contents and requests, TS on and off, the worst
-                          cycle at 57 and 56 bytes free, overflow and recovery, flush in
+                          cycle at 58 and 57 bytes free, overflow and recovery, flush in
                           mid-stream, in the overflow state and in the disable cycle,
                           disable and enable, stream enables, SYNC.PERIOD 1 and 0xFFFF,
                           the ATB handshake with the sink stalled at random and in long

@@ -159,7 +159,10 @@ acceptance the entry is disarmed and the start is claimed. The kernel's first
 packet issues in cycle *D* + 2, which is 4 cycles after the cycle in which
 ``i_sys_time`` reached the armed value, and ``started`` pulses in that cycle.
 An interrupt or halt boundary before the first packet makes the coupling
-control pulse ``cancelled`` instead, in *D* + 1 or *D* + 2.
+control pulse ``cancelled`` instead, in *D* + 1 or *D* + 2. An ``rti`` that
+ends the claimed kernel before its first packet, issued in *D* or *D* + 1, also
+cancels the start, with ``cancelled`` in *D* + 2 (Meilen-VDSP Coupling Control
+datasheet, section 7).
 
 Every other due entry of cycle *D*, a refused request, an entry late at once
 and a cancelled start each record a late event. For each such entry its bit in

@@ -345,6 +345,9 @@ Only a claim gives KSTART. A due trigger entry that is refused in its decision
 cycle (for example because an interrupt, halt or debug window is already open)
 is late without a claim and gives neither KSTART nor KDROP. An entry that is
 claimed and then stopped before its first packet gives KSTART and then KDROP.
+An ``rti`` that ends the claimed kernel before its first packet, in the claim
+cycle or the cycle after it, is the exception. Its RETURN ends the kernel
+(section 3.6), and no KDROP follows.
 
 3.6 RETURN
 ----------
@@ -366,10 +369,16 @@ Bits     Field   Meaning
 RETURN places every kernel packet that issued before the ``rti`` and beside
 it. The decoder walks the kernel stream to *k_pos*, and the kernel reference
 point then moves to the RETURN, so that a kernel packet issued after the
-``rti`` is counted from 0. A kernel is running at the RETURN when it has not
-ended by the end of that walk, that is when the walk has not reached its last
-packet with no loop branching back. The kernel stream then continues as listed
-in the following table (Meilen-VDSP Coupling Control datasheet, section 6.3).
+``rti`` is counted from 0. The decoder picks the column of the following table
+from the kernel that it holds. A kernel that it holds as running before the
+walk takes the column of a running kernel when the walk has not reached its
+last packet with no loop branching back. A kernel that ends on the walk, or no
+kernel, takes the column of none, and a kernel that it holds as suspended takes
+the column of a suspended kernel whatever the walk. A kernel whose KSTART came
+earlier in the cycle of the RETURN is held as running, so with *k_pos* 0 the
+RETURN ends it before its first packet in the rows that end a running kernel.
+The kernel stream then continues as listed in the following table (Meilen-VDSP
+Coupling Control datasheet, section 6.3).
 
 ======  =========  ==============================  ==============================
 *mode*  ESEQ       Suspended kernel or none        Running kernel
@@ -701,8 +710,9 @@ closed before group 2 and another before group 5), VALUE 5, KSTART 4, RETURN 8,
 KDROP 1, ENTRY 12, HALT 7, RESUME 4, TS 5 and FLUSH 4. A SYNC cycle writes at
 most 44 bytes: atoms 8, OVERFLOW 1, SYNC 29, ADDR 2 and FLUSH 4. An END cycle
 writes at most 13. The FIFO write port is 64 bytes wide, above all three. The
-fit check of section 7.2 therefore asks for at most 58 free bytes, and every
-cycle is written while that many are free.
+fit check of section 7.2 therefore asks for at most 58 free bytes. Outside the
+overflow state, and after the SYNC that follows an enable (section 6), a cycle
+is always written when 58 bytes are free.
 
 The port carries 4 bytes a cycle, 1.7 GB/s at 425 MHz. A loop body that gives
 one atom per iteration costs one RUN of 2 bytes per 255 iterations, and a

@@ -402,9 +402,11 @@ events in its commit cycle with the values that it wrote.
 
 A precise trap cancels an ``rti`` of its own packet or a later one, whose
 restore the model's visible STATUS holds from *r* + 1. The trap therefore takes
-ESTATUS from the committed STATUS, and a kernel that the ``rti`` resumed or
-dropped is suspended again, as it was before the ``rti`` issued (Programming
-Model, section 6.1). A ``csrw`` of STATUS in a cancelled packet still counts for
+ESTATUS from the committed STATUS and returns the sequencer to its state before
+the ``rti`` issued. A kernel that was suspended then is suspended again. A
+kernel that was running, which the ``rti`` ended, runs again and the trap ends
+it, so a kernel that the ``rti`` resumed from ESEQ beside it is not suspended
+(Programming Model, section 6.2). A ``csrw`` of STATUS in a cancelled packet still counts for
 acceptance until the trap is taken. When the faulting packet, issued in *c*,
 sets IE with a line pending, both streams stop from *c* + 1 and the trap takes
 the boundary, leaving the line pending. When it clears IE, the packets of
@@ -412,7 +414,11 @@ the boundary, leaving the line pending. When it clears IE, the packets of
 
 An ``rti`` with ESTATUS.MODE loose and the ESEQ valid bit clear drops only a
 suspended kernel, so a kernel that the handler started runs on, and its packet
-beside the ``rti`` still issues or traps. An ``rti`` issued with IE set as
+beside the ``rti`` still issues or traps. An ``rti`` that ends a running kernel
+discards that kernel's packet in SDI when it cannot issue beside the ``rti``,
+and no decode trap is taken for it. A kernel that a trigger claims in *r* or
+*r* - 1 counts as running, and the ``rti`` that ends it makes the trigger entry
+late with no kernel packet. An ``rti`` issued with IE set as
 acceptance sees it is a program error.
 
 The programs of the following table place a line, a kernel decode trap or a

@@ -229,7 +229,7 @@ revision.
 | Measure | Result | Target |
 | --- | --- | --- |
 | ATB port while the encoder offers more than it carries (a SYNC due after every byte) | 4-byte transfers in 879 consecutive cycles, 4 bytes a cycle, 1.70 GB/s at 425 MHz (datasheet: 4 bytes a cycle) | `make trace-rate` |
-| Largest cycle of the trace datasheet written by the encoder, and its FIFO with the port held | 57 bytes in the datasheet's 13 packets and order (datasheet: 57), 246 bytes written before the first dropped cycle (a drop needs fewer than 57 free of 256) | `make sim TEST=unit_trace_largest_s1` |
+| Largest cycle of the trace datasheet written by the encoder, and its FIFO with the port held | 58 bytes in the datasheet's 13 packets and order (datasheet: 58), 249 bytes written before the first dropped cycle (a drop needs fewer than 58 free of 256) | `make sim TEST=unit_trace_largest_s1` |
 
 The receive-chain kernels take the cycles of the following table before and
 after the fused operations, each measured with the kernel's first and last
