@@ -412,7 +412,13 @@ void Model::sequencer_issue() {
   issue_ = cycle_;
   issue_pc_ = pc;
 
+  // A packet that an rti of this cycle ends with its kernel is discarded
+  // there and raises no decode trap
   uint32_t cause = kernel_cause(slots);
+  if (cause && rti_ending_) {
+    stream_ = 0;
+    return;
+  }
   if (cause) {
     raise_trap(true, cause, pc, 0);
     seq_decode_trap_ = true;
@@ -570,6 +576,10 @@ void Model::resume_from_eseq() {
 void Model::rti_end_kernel() {
   if (!rti_ending_) return;
   rti_ending_ = false;
+
+  // A trigger kernel claimed in this cycle or the one before has no packet
+  // yet, so its start is cancelled in the cycle its first packet was due
+  if (trigger_claim_ >= 0 && cycle_ < trigger_first_) trigger_rti_cancel_ = true;
   seq_.busy = false;
   if (rti_resume_) resume_from_eseq();
 }

@@ -362,6 +362,16 @@ void Model::trigger_late(int index) {
 // A claimed start that an interrupt, halt or trap overtakes is late
 void Model::trigger_cancel() {
   if (trigger_claim_ < 0) return;
+
+  // The rti that ended the claimed kernel left the sequencer idle or running
+  // the ESEQ kernel, and the start must not change it
+  if (trigger_rti_cancel_) {
+    if (cycle_ < trigger_first_) return;
+    trigger_rti_cancel_ = false;
+    trigger_late(trigger_claim_);
+    trigger_claim_ = -1;
+    return;
+  }
   if (cycle_ > trigger_first_) {
     trigger_claim_ = -1;
     return;
@@ -417,6 +427,7 @@ void Model::trigger_step() {
       trigger_[index].armed = false;
       trigger_claim_ = index;
       trigger_first_ = cycle_ + 2;
+      trigger_rti_cancel_ = false;
     } else {
       trigger_late(index);
     }

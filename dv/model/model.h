@@ -580,6 +580,7 @@ class Model {
   uint32_t trigger_late_ = 0;
   int trigger_claim_ = -1;
   int64_t trigger_first_ = 0;
+  bool trigger_rti_cancel_ = false;
   uint32_t irq_level_previous_ = 0;
   uint32_t irq_out_enable_ = 0;
   std::vector<std::function<void()>> tiu_writes_;
