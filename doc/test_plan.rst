@@ -149,7 +149,11 @@ Trap entry order          a ``csrw`` of STATUS.IE, TVEC, EPC, ESTATUS or ESEQ in
                           clears IE in a packet that a misaligned scalar access traps, with
                           a line pending at the ``csrw`` (``trap_precise_rti``), and a
                           loose-mode ``rti`` there that would resume or drop the suspended
-                          kernel (``trap_precise_rti_kernel``)
+                          kernel (``trap_precise_rti_kernel``), an ``rti`` that ends a
+                          kernel beside its ILLEGAL packet, which is discarded, in tight
+                          mode and with an ESEQ resume (``trap_rti_illegal_*``), and an
+                          ``rti`` that would end one kernel and resume another, cancelled
+                          by a trap in its packet (``trap_rti_cancelled_swap``)
 Coupling unit             the issue-order proof ``couple_order`` and ``unit_couple``, which    built
                           runs kernels, queue pops and prefetches through the coupling
                           control alone
@@ -345,7 +349,8 @@ Instruction trace         every program traced and its capture decoded against t
                           restored by a handler, SYNCs inside nested loops and over a
                           suspended kernel, debug halt, step and RUN from a new START_PC,
                           reset in mid-trace, TS_EN changed during the run, ``apbr`` of the
-                          trace registers, random programs with sink stalls (``trace_*``,
+                          trace registers, each row of the ``rti`` rule for a running,
+                          suspended, nested and trigger-claimed kernel, random programs with sink stalls (``trace_*``,
                           ``rand_*_stall_*``, ``bus_trace_reset``, Verification document,
                           section 15)
 Trace largest cycle       the largest cycle of the trace datasheet packet by packet, and a    built

@@ -496,11 +496,22 @@ Program                       Cases
                               loose mode, and one and two packets after it, and the kernel
                               ended one packet before it, with ESTATUS read in the trap
                               handler
+``trap_rti_illegal_tight``    from tight mode with no kernel, a line-3 handler whose ``rti``
+                              to tight mode ends its kernel with an ILLEGAL packet in SDI,
+                              which is discarded with no decode trap
+``trap_rti_illegal_eseq``     the same with ESTATUS.MODE loose and the ESEQ valid bit set,
+                              so the ``rti`` resumes a kernel that the handler's own kernel
+                              overwrote in the I-Buff
+``trap_rti_cancelled_swap``   a line-3 handler's ``rti`` that would end its kernel and resume
+                              the ESEQ kernel, cancelled by a misaligned load in its packet,
+                              with STATUS read in the trap handler (SEQ_BUSY and SUSPENDED
+                              clear)
 ============================  ==============================================================
 
 ``dv/tests/lists/couple.txt`` and ``couple_verilator.txt`` list every one of
 them, and ``lanes4.txt`` lists the first four, ``irq_rti_csrr_status``,
-``trap_inflight_rti`` and the ``trap_precise_seq_*`` programs as ``<name>_l4``. Those that fail on the present RTL are
+``trap_inflight_rti``, the ``trap_precise_seq_*`` programs, ``trap_rti_illegal_tight``
+and ``trap_rti_cancelled_swap`` as ``<name>_l4``. Those that fail on the present RTL are
 listed, each with its reason, in ``dv/tests/known_failures.txt``.
 
 3 Test Programs
@@ -2622,6 +2633,16 @@ Program                             Case
 ``trace_rti_cancelled_own``         the same with the trap in the packet of the ``rti``
 ``trace_rti_cancelled_resume``      the same with an ``rti`` to loose mode and the valid bit set,
                                     whose resumed kernel issues once before the boundary
+``trace_rti_drops_suspended``       a kernel suspended by line 2 in loose mode and dropped by the
+                                    handler's ``rti`` with the valid bit clear, SYNC packets
+                                    between the RETURN and the next KSTART
+``trace_rti_nested_suspended``      a nested ``rti`` to tight mode over a suspended kernel, which
+                                    stays suspended until the outer ``rti`` resumes it
+``trace_rti_nested_loose``          a nested entry over the handler's own running kernel, whose
+                                    ESTATUS.MODE is loose, so the nested ``rti`` resumes it and
+                                    the handler's ``wait`` holds until it ends
+``trace_rti_ends_trigger_before``   ``trace_rti_ends_trigger`` with the claim one cycle before the
+                                    ``rti``, so no KDROP follows and the entry is late
 ``trace_su_only``                   K_EN clear
 ``trace_k_only``                    SU_EN clear
 ``trace_stream_toggle``             K_EN cleared, then SU_EN cleared and K_EN set, then both set,

@@ -198,8 +198,9 @@ TRIG_LATENCY_SEEDS := 1 2 3 4 5
 LATENCY_WORK        = $(abspath $(BUILD_DIR))/tests
 
 # Every start_l of these programs must issue its kernel's first packet exactly
-# 2 cycles later. They have no interrupt, and no first packet pops an empty
-# queue, which would hold it.
+# 2 cycles later. They have no interrupt and no rti, which may end a kernel
+# before its first packet, and no first packet pops an empty queue, which
+# would hold it.
 STARTL_TESTS := couple_startl_resident couple_startl_absent couple_startl_partial \
   couple_prefetch_overlap couple_wait_loose couple_slp_loops couple_bcq_kernel \
   couple_pipeline
