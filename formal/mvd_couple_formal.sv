@@ -496,8 +496,10 @@ module mvd_couple_formal
   assign su_rti = issue && su_kind == KIND_RTI;
 
   // Programming model, section 6.2: a running kernel survives only an rti
-  // into loose mode with the ESEQ valid bit clear
-  assign rti_ends_kernel = su_rti && kernel_state_r == K_RUN && (!estatus_loose_r || eseq_valid_r);
+  // into loose mode with the ESEQ valid bit clear. A kernel that a trigger
+  // claims in the rti's cycle counts as running.
+  assign rti_ends_kernel = su_rti && (kernel_state_r == K_RUN || trig_claim)
+      && (!estatus_loose_r || eseq_valid_r);
 
   // The claim of a due trigger is the design's decision, because residency
   // depends on the copy timing. Its first packet is due 2 cycles later, and
@@ -526,7 +528,7 @@ module mvd_couple_formal
       claim_age_r     <= '0;
       entry_age_r     <= '0;
     end else begin
-      trig_age_r <= {trig_age_r[START_L_LATENCY-2:0], trig_claim};
+      trig_age_r <= rti_ends_kernel ? '0 : {trig_age_r[START_L_LATENCY-2:0], trig_claim};
       claim_age_r <= rti_ends_kernel ? '0 : {claim_age_r[START_L_LATENCY-2:0], trig_claim || su_start_l};
       entry_age_r <= {entry_age_r[1:0], irq_ack};
 
