@@ -387,11 +387,14 @@ known hang or data corruption.
   restore from the cycle after the `rti`, which no document states and no
   test reaches, and it does not undo a prefetch request of a resume that a
   precise trap cancels.
-- Instruction trace: an `rti` into tight mode in the cycle of a trigger
-  claim leaves the claimed kernel running in the RTL, where the model ends it
-  (`trace_rti_ends_trigger`, known failure). The Programming Model, section
-  6.2, and the Coupling Control datasheet, sections 6.3 and 7, do not yet say
-  which is meant.
+- Coupling control: an `rti` that ends its handler's kernel beside that
+  kernel's ILLEGAL packet, with ESTATUS.MODE loose and the ESEQ valid bit set,
+  trips the issue-order check of the coupling control at the `rti` and at
+  the resumed kernel's packets, although the commit log and the trace match
+  the model (`trap_rti_illegal_eseq`, known failure). The resumed kernel in
+  that program must be copied again, because the ended kernel overwrote it in
+  the I-Buff. The issue-order proof takes no trapping packet, so an ILLEGAL
+  packet that an `rti` discards lies outside it.
 - The testbench's `a_outputs_known` requires `o_s_rresp` to be known in every
   cycle, where the Interface, section 1, lets it be unknown on a VMEM read
   beat that covers a byte never written, so a four-state test of such a read
