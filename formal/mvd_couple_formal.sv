@@ -659,9 +659,12 @@ module mvd_couple_formal
   assign rti_returns = !su_rti || branch_pc == epc_r;
   assign trigger_when_idle = !trig_claim || (loose_r && kernel_state_r == K_IDLE);
 
-  // A first packet that pops an empty queue is held, so it is not timed
+  // A first packet that pops an empty queue is held, so it is not timed. An
+  // rti that ends the kernel in the due cycle discards a packet that has a
+  // decode cause, which no trap then excludes from the proof.
   assign start_latency = !claim_age_r[START_L_LATENCY-1] || block || trace_seq.valid
-      || kernel_kind == KIND_BPOP;
+      || kernel_kind == KIND_BPOP
+      || (rti_ends_kernel && !(kernel_kind inside {KIND_NOP, KIND_VECTOR, KIND_LOOP}));
   // The handler's first packet reaches DI unblocked 3 cycles after the entry,
   // and issues then unless it is a start_l or wait that holds
   assign handler_latency = !entry_age_r[2] || (di_valid && di_pc == PC_W'(HANDLER_PC) && !block

@@ -393,8 +393,10 @@ known hang or data corruption.
   the resumed kernel's packets, although the commit log and the trace match
   the model (`trap_rti_illegal_eseq`, known failure). The resumed kernel in
   that program must be copied again, because the ended kernel overwrote it in
-  the I-Buff. The issue-order proof takes no trapping packet, so an ILLEGAL
-  packet that an `rti` discards lies outside it.
+  the I-Buff. The issue-order proof excuses the start latency of a first
+  packet that an `rti` discards, and it was run (`couple_order`, depth 11)
+  only against the coupling RTL that takes the settled rule, not against the
+  RTL of this revision.
 - The testbench's `a_outputs_known` requires `o_s_rresp` to be known in every
   cycle, where the Interface, section 1, lets it be unknown on a VMEM read
   beat that covers a byte never written, so a four-state test of such a read
