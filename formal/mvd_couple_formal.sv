@@ -604,14 +604,9 @@ module mvd_couple_formal
   // ===========================================================================
 
   // Packets that trap are outside the property, because the trap cancels
-  // packets that have issued and the core then halts. A kernel packet with a
-  // decode cause stays outside it also where an rti discards it untrapped.
-  logic seq_dec_cause;
-
-  assign seq_dec_cause = u_couple.u_seq.live && u_couple.u_seq.cause != TRAP_NONE;
-
+  // packets that have issued and the core then halts
   always_comb begin
-    if (i_rst_n) assume (!dec_trap_valid && !seq_dec_trap_valid && !seq_dec_cause);
+    if (i_rst_n) assume (!dec_trap_valid && !seq_dec_trap_valid);
   end
 
   // Programming model, section 4.5: a loop must not rewrite an active loop
