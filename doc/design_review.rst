@@ -1005,16 +1005,24 @@ document. The cases below were worked through them cycle by cycle. The RTL,
 the reference model, the decoder and the tests were not read, and no test was
 run. The findings are listed in the following table.
 
+An earlier draft, in which RETURN moved the kernel reference point only when
+it resumed a kernel, had a review of its own. It found that the decoder could
+not tell whether a kernel that a handler started had ended before an ``rti``
+that resumes another kernel, and that no document said what an ``rti`` does
+to a kernel that runs when it issues. The text reviewed here answers both
+with the kernel position of RETURN and the rule of the Programming Model,
+section 6.2.
+
 ===  ==============================================  ========  ==================================================  ==================================
 #    Failing case                                    Severity  Fix or outcome                                      Coverage
 ===  ==============================================  ========  ==================================================  ==================================
-1    A loose-mode program runs kernel S (start       medium    Fixed as proposed in the Instruction Trace          to be written:
-     0x100, 20 packets), and line 2 suspends it at             datasheet, section 3.6. The decoder picks the       ``trace_rti_drop_suspended`` (an
-     0x105. The handler clears the ESEQ valid bit              column from the kernel that it holds. A suspended   ``rti`` that drops a suspended
-     and issues ``rti``, which gives RETURN with               kernel takes the column of a suspended kernel       kernel) and
-     *mode* loose, the valid bit clear and                     whatever the walk, and only a kernel held as        ``trace_rti_nested_suspended`` (a
-     *k_pos* 0. The Instruction Trace datasheet,               running that has not ended by the end of the walk   nested ``rti`` that keeps one),
-     section 3.6, calls a kernel running when the              takes the column of a running kernel. The encoder   both decoded
+1    A loose-mode program runs kernel S (start       medium    Fixed as proposed in the Instruction Trace          ``trace_rti_drops_suspended`` (an
+     0x100, 20 packets), and line 2 suspends it at             datasheet, section 3.6. The decoder picks the       ``rti`` that drops a suspended
+     0x105. The handler clears the ESEQ valid bit              column from the kernel that it holds. A suspended   kernel, also in Verilator) and
+     and issues ``rti``, which gives RETURN with               kernel takes the column of a suspended kernel       ``trace_rti_nested_suspended`` (a
+     *mode* loose, the valid bit clear and                     whatever the walk, and only a kernel held as        nested ``rti`` that keeps one)
+     *k_pos* 0. The Instruction Trace datasheet,               running that has not ended by the end of the walk
+     section 3.6, calls a kernel running when the              takes the column of a running kernel. The encoder
      walk to *k_pos* has not reached its last                  sends the same fields, so the RTL is unchanged.
      packet, which holds for S at 0x105. The
      decoder therefore takes the column of a
@@ -1026,12 +1034,12 @@ run. The findings are listed in the following table.
      tight mode over a suspended kernel ends that
      kernel in the decoder in the same way,
      although the core keeps it suspended.
-2    A tight-mode program with no kernel takes line  medium    Fixed as proposed. A packet of the ended kernel     to be written:
-     3, so ESTATUS.MODE is tight and the ESEQ valid            that cannot issue in t, because it holds on an      ``trace_rti_ends_illegal`` (the
-     bit is clear. The handler starts K (start                 empty pop or has a decode cause, is discarded with  ILLEGAL packet in t, tight row)
-     0x140, 6 packets) with ``start_l`` in s, and              the kernel and raises no decode trap (Coupling      and
-     packet 0x143, which is ILLEGAL, is in SDI in              Control, section 6.3, Programming Model, sections   ``trace_rti_ends_illegal_eseq``
-     s + 5, the cycle t in which the handler's                 6.1 and 6.2, Verification document, section 2.13).  (valid bit set)
+2    A tight-mode program with no kernel takes line  medium    Fixed as proposed. A packet of the ended kernel     ``trap_rti_illegal_tight`` (tight
+     3, so ESTATUS.MODE is tight and the ESEQ valid            that cannot issue in t, because it holds on an      row, also at 4 lanes) and
+     bit is clear. The handler starts K (start                 empty pop or has a decode cause, is discarded with  ``trap_rti_illegal_eseq`` (valid
+     0x140, 6 packets) with ``start_l`` in s, and              the kernel and raises no decode trap (Coupling      bit set)
+     packet 0x143, which is ILLEGAL, is in SDI in              Control, section 6.3, Programming Model, sections
+     s + 5, the cycle t in which the handler's                 6.1 and 6.2, Verification document, section 2.13).
      ``rti`` issues. The ``rti`` ends K. The                   The sequencer raised the trap before, and its
      Coupling Control datasheet, section 6.3,                  boundary in t + 3 then restored the sequencer to
      issues the SDI packet of an ended kernel in t             its state before the ``rti``, although the trap
@@ -1050,11 +1058,11 @@ run. The findings are listed in the following table.
      Verification document, section 2.13, and
      ``trap_inflight_rti`` cover only the row in
      which the kernel keeps running.
-3    A loose-mode program with the sequencer idle    medium    Fixed as proposed in the Coupling Control, section  to be written:
-     takes line 3, so ESEQ is 0 and ESTATUS.MODE               6.3, and the Programming Model, section 6.2. A      ``irq_nest_kernel_wait`` (the case
-     loose. The handler saves EPC, ESTATUS and                 nested entry takes ESTATUS.MODE from STATUS, tight  of the finding, every packet of K
-     ESEQ, starts K (40 packets) with ``start_l``              in a handler over a suspended kernel and loose in   issued before the handler's
-     and sets IE, and line 1 is taken after 10                 a handler that runs a kernel of its own, which the  ``rti``)
+3    A loose-mode program with the sequencer idle    medium    Fixed as proposed in the Coupling Control, section  ``trace_rti_nested_loose`` (a
+     takes line 3, so ESEQ is 0 and ESTATUS.MODE               6.3, and the Programming Model, section 6.2. A      nested entry over the handler's
+     loose. The handler saves EPC, ESTATUS and                 nested entry takes ESTATUS.MODE from STATUS, tight  own kernel, resumed by the nested
+     ESEQ, starts K (40 packets) with ``start_l``              in a handler over a suspended kernel and loose in   ``rti``)
+     and sets IE, and line 1 is taken after 10                 a handler that runs a kernel of its own, which the
      packets of K, which suspends K and writes ESEQ            nested entry suspends and the nested ``rti``
      with K valid. The Programming Model, section              resumes. The trap control already wrote
      6.2, and the Memory Map, section 4, give                  STATUS.MODE into ESTATUS at every interrupt entry.
@@ -1073,12 +1081,12 @@ run. The findings are listed in the following table.
      new text of the Programming Model, section
      6.2, advises.
 4    At top level in loose mode with the sequencer   low       Fixed as proposed, with a kernel claimed in t or    ``trace_rti_ends_trigger`` (D = t,
-     idle and IE and HANDLER clear, a program                  t - 1 counted as running. The ``rti`` ends it       tight), and to be written:
-     writes ESTATUS 0x0 (MODE tight) and EPC, and              before its first packet, ``cancelled`` pulses in    ``trace_rti_ends_trigger_early``
-     trigger entry 0 falls due in D = t - 1 with               D + 2 and the entry is late (Coupling Control,      (D = t - 1) and
-     its kernel T resident. The start claims the               sections 6.3 and 7, Trigger and Interrupt Unit,     ``trace_rti_ends_trigger_eseq``
-     sequencer in D, and the ``rti`` that issues in            section 4.3, Programming Model, sections 6.2 and    (valid bit set, D = t and
-     t ends T before its first packet, which is due            7), and KSTART and the RETURN are followed by no    D = t - 1)
+     idle and IE and HANDLER clear, a program                  t - 1 counted as running. The ``rti`` ends it       tight) and
+     writes ESTATUS 0x0 (MODE tight) and EPC, and              before its first packet, ``cancelled`` pulses in    ``trace_rti_ends_trigger_before``
+     trigger entry 0 falls due in D = t - 1 with               D + 2 and the entry is late (Coupling Control,      (D = t - 1). No program has the
+     its kernel T resident. The start claims the               sections 6.3 and 7, Trigger and Interrupt Unit,     valid bit set.
+     sequencer in D, and the ``rti`` that issues in            section 4.3, Programming Model, sections 6.2 and
+     t ends T before its first packet, which is due            7), and KSTART and the RETURN are followed by no
      in t + 1. The Coupling Control datasheet,                 KDROP (Instruction Trace, sections 3.5 and 3.6).
      section 7, pulses ``started`` when that packet            The coupling control gave a claim in t priority
      is not blocked, the Trigger and Interrupt Unit            over the ``rti``, and it pulsed ``started`` for
@@ -1096,11 +1104,11 @@ run. The findings are listed in the following table.
      Programming Model, section 6.2, states the
      rule only for a kernel that the handler
      started.
-5    A handler entered with no kernel suspended      low       Fixed as proposed in the Coupling Control, section  ``trace_rti_cancelled_resume`` (no
-     starts K, writes ESEQ with kernel S valid and             6.3, the Programming Model, section 6.2, and the    read of STATUS in the handler),
-     ESTATUS.MODE loose, and issues ``rti`` in t in            Verification document, section 2.13. A cancelled    and to be written:
-     a packet that also holds a misaligned load.               ``rti`` returns the sequencer to its state before   ``trap_precise_rti_swap`` (STATUS
-     The ``rti`` ends K and resumes S, and the trap            the ``rti``, the trap ends the running kernel, and  read in the trap handler)
+5    A handler entered with no kernel suspended      low       Fixed as proposed in the Coupling Control, section  ``trace_rti_cancelled_resume`` and
+     starts K, writes ESEQ with kernel S valid and             6.3, the Programming Model, section 6.2, and the    ``trap_rti_cancelled_swap``
+     ESTATUS.MODE loose, and issues ``rti`` in t in            Verification document, section 2.13. A cancelled    (STATUS read in the trap handler,
+     a packet that also holds a misaligned load.               ``rti`` returns the sequencer to its state before   also in Verilator and at 4 lanes)
+     The ``rti`` ends K and resumes S, and the trap            the ``rti``, the trap ends the running kernel, and
      taken at the end of t + 3 cancels it. The                 the ESEQ kernel is not suspended. The sequencer
      Programming Model, section 6.1, cancels every             already restored that state.
      change of the packet, so K is running again
@@ -1177,5 +1185,5 @@ running holds the interrupted program's ``start_l`` until it ends, makes a due
 trigger late, and turns an ``ibpf`` over its packets into a KERNEL_OVERWRITE
 decode trap. These follow from the rules as written and are not listed as
 findings, but the Programming Model, section 6.2, could name them beside its
-advice to issue ``wait`` before the ``rti``. The Programming Model, section 6.2, now names
-them beside that advice.
+advice to issue ``wait`` before the ``rti``. The Programming Model,
+section 6.2, now names them beside that advice.
