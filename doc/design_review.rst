@@ -1005,14 +1005,6 @@ document. The cases below were worked through them cycle by cycle. The RTL,
 the reference model, the decoder and the tests were not read, and no test was
 run. The findings are listed in the following table.
 
-An earlier draft, in which RETURN moved the kernel reference point only when
-it resumed a kernel, had a review of its own. It found that the decoder could
-not tell whether a kernel that a handler started had ended before an ``rti``
-that resumes another kernel, and that no document said what an ``rti`` does
-to a kernel that runs when it issues. The text reviewed here answers both
-with the kernel position of RETURN and the rule of the Programming Model,
-section 6.2.
-
 ===  ==============================================  ========  ==================================================  ==================================
 #    Failing case                                    Severity  Fix or outcome                                      Coverage
 ===  ==============================================  ========  ==================================================  ==================================
@@ -1145,6 +1137,14 @@ section 6.2.
      of ``make sim TEST=unit_trace_largest_s1``
      belongs to the encoder before the change.
 ===  ==============================================  ========  ==================================================  ==================================
+
+An earlier draft, in which RETURN moved the kernel reference point only when
+it resumed a kernel, had a review of its own. It found that the decoder could
+not tell whether a kernel that a handler started had ended before an ``rti``
+that resumes another kernel, and that no document said what an ``rti`` does
+to a kernel that runs when it issues. The text reviewed here answers both
+with the kernel position of RETURN and the rule of the Programming Model,
+section 6.2.
 
 The following cases were worked through with no finding. The RETURN payload
 of 50 bits fits 7 bytes after its header, and *k_pos* of 8 bits holds a run of
