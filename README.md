@@ -265,21 +265,18 @@ section 6). All seventeen units were laid out to the end, with every net
 routed, no router DRC violation and no negative setup or hold slack at either
 corner, and every routed netlist was proved equal to its RTL. The shuffle
 unit was also laid out at 16 lanes, outside `make pnr`, with
-`make pnr-unit UNIT=mvd_shuf PNR_PARAMS=LANES=16` on 6 cores, and met every
+`make pnr-unit UNIT=mvd_shuf PNR_PARAMS=LANES=16` on 4 cores, and met every
 check with the settings of the other units. The table below
 holds the latest `make pnr-unit` run of each unit (areas in square
 micrometres with the macros, slack in ps). The rows of fetch, dispatch and
 `mvd_ctrl` come from runs on the RTL with both the fused operations and the
-trace taps, that of the coupling control from a run on the RTL of this
-revision, in which its hold causes take the decode trap of the SU
-(`i_su_dec_trap`), that of trap control from a run on the RTL of this
-revision, in which it takes the CSR write of dispatch at age 1
-(`i_csr_wr_spec`) and the issue of an rti (`i_rti_issue`), those of the lane
-array and
-`mvd_trace` from runs on the final RTL of this revision (the lane array gave
-the same figures as its run before two changes of assertions and case
-layout), those of the shuffle unit from its runs on the carry-select add, and those of `mvd_scalar` and `mvd_dma` from their
-runs after the DMEM RAM and DMA scheduler change. The other rows were printed by `make pnr-table` on RTL that
+trace taps, those of trap control, the coupling control and `mvd_trace` from
+runs on the RTL of this revision, in which trap control keeps the sequencer
+state ahead of a cancelled kernel change for ESTATUS, the sequencer ends a
+running kernel at an `rti` and RETURN carries the kernel position, that of the
+lane array from a run on lane array RTL that is unchanged since, those of the
+shuffle unit from its runs on the carry-select add, and those of `mvd_scalar`
+and `mvd_dma` from their runs after the DMEM RAM and DMA scheduler change. The other rows were printed by `make pnr-table` on RTL that
 is unchanged since. After these runs the functions of `mvd_decode`,
 `mvd_loop_ctl` and the AXI subordinate package and the word map of `mvd_tiu`
 were rewritten with one exit each, so that the coverage tool counts them, and
@@ -288,7 +285,7 @@ were rewritten with one exit each, so that the coverage tool counts them, and
 
 | Run | Cells | Macros | Cell area | Die area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mvd_csr | 2,219 | 0 | 253.1 | 708.4 | 190.2 | 16.0 | 618.7 | 25.9 | 0 | 0 | proved |
+| mvd_csr | 2,241 | 0 | 256.6 | 723.1 | 170.3 | 17.0 | 609.0 | 23.8 | 0 | 0 | proved |
 | mvd_fetch | 27,593 | 8 | 25,187.2 | 63,186.9 | 86.1 | 29.4 | 479.1 | 3.8 | 0 | 0 | proved |
 | mvd_vmem, 4 lanes, 512 lines | 45,810 | 24 | 11,894.1 | 28,628.6 | 71.9 | 35.3 | 455.3 | 21.2 | 0 | 0 | proved |
 | mvd_scalar | 83,321 | 64 | 27,439.9 | 64,040.9 | 40.2 | 26.8 | 397.0 | 22.3 | 0 | 0 | proved |
@@ -299,19 +296,19 @@ were rewritten with one exit each, so that the coverage tool counts them, and
 | mvd_counters | 2,616 | 0 | 306.0 | 932.1 | 450.4 | 39.0 | 674.8 | 40.3 | 0 | 0 | proved |
 | mvd_tiu | 10,316 | 0 | 1,323.9 | 3,409.7 | 259.6 | 27.5 | 577.1 | 15.9 | 0 | 0 | proved |
 | mvd_axi_sub | 12,815 | 0 | 1,476.3 | 3,469.6 | 643.6 | 18.5 | 781.7 | 24.4 | 0 | 0 | proved |
-| mvd_couple | 18,856 | 4 | 3,383.7 | 8,304.3 | 90.4 | 14.5 | 475.0 | 13.7 | 0 | 0 | proved |
+| mvd_couple | 18,760 | 4 | 3,392.5 | 8,320.9 | 132.5 | 14.4 | 496.1 | 13.6 | 0 | 0 | proved |
 | mvd_vissue | 1,449 | 0 | 159.5 | 388.2 | 1,329.5 | 11.2 | 1,476.0 | 30.0 | 0 | 0 | proved |
 | mvd_dma | 63,061 | 16 | 11,855.9 | 28,233.7 | 114.7 | 31.9 | 481.2 | 9.8 | 0 | 0 | proved |
 | mvd_shuf, 4 lanes | 29,568 | 24 | 8,792.0 | 21,293.8 | 368.8 | 22.3 | 612.8 | 16.6 | 0 | 0 | proved |
 | mvd_shuf, 16 lanes | 115,526 | 24 | 18,748.9 | 40,930.1 | 272.6 | 26.6 | 541.1 | 20.1 | 0 | 0 | proved |
 | mvd_mmrf, 4 lanes | 10,711 | 0 | 1,333.4 | 3,374.7 | 598.0 | 31.8 | 751.1 | 18.3 | 0 | 0 | proved |
-| mvd_trace | 31,818 | 0 | 4,140.7 | 10,268.6 | 310.6 | 46.0 | 676.2 | 16.6 | 0 | 0 | proved |
+| mvd_trace | 34,176 | 0 | 4,196.6 | 10,386.1 | 322.1 | 40.2 | 667.7 | 12.9 | 0 | 0 | proved |
 
 The port budgets are timed against a virtual clock that follows the unit's
 own clock tree, so that ports and registers see one balanced tree as inside
 the core, and the register-file macros are read with their M4 obstruction
 over the whole macro (`syn/README.rst`, sections 6.2 and 6.3). Each run was
-made with `make pnr-unit` on 1 to 4 cores, the 16-lane shuffle unit on 6, as
+made with `make pnr-unit` on 1 to 4 cores, as
 `syn/README.rst`, section 6.5, gives for each. Five units without
 register-file macros (`mvd_dbg`, `mvd_counters`, `mvd_tiu`, `mvd_vissue` and
 the MMRF) were laid out before that obstruction was added, which does not
@@ -351,8 +348,12 @@ known hang or data corruption.
   overflow, and the largest-cycle bench checks one cycle and one full FIFO.
   An `apbr` of TRC_STATUS is compared with the model on its reserved bits
   only, and TRC_ATID cannot be read back after a write between two traces,
-  because STATUS.EMPTY decides that write. An AXI write to the IMEM while the core runs changes the image
-  and is not traced.
+  because STATUS.EMPTY decides that write. An AXI write to the IMEM while the
+  core runs changes the image and is not traced. The decoder takes an ENTRY
+  whose drop count exceeds the packets it walked for a stretch that began
+  inside the cancel window and restarts at the next SYNC, so a kernel position
+  that is too small just before a precise trap can pass unnoticed; only
+  `trace_rti_cancelled` counts its precise entries to guard against this.
 - Fused operations: `make pnr` lays out the shuffle unit at 4 lanes. Its
   16-lane crossbar with the adder behind it is laid out only by
   `make pnr-unit UNIT=mvd_shuf PNR_PARAMS=LANES=16` (clean at both corners,
@@ -369,38 +370,29 @@ known hang or data corruption.
   (bound by the VMEM slots) are not shortened by the new operations, and no
   kernel of the chain sums across lanes, so the four-`vshadd` reduction runs
   as a test program only.
-- Interrupts and traps: ESTATUS of a precise trap leaves out the start,
-  resume, drop or end of a kernel by the faulting packet or a younger one,
-  and a trigger start that the boundary makes late before its first packet
-  (Programming Model, section 6.1). A trap boundary can restore the
-  sequencer's state from before an `rti` only when it cancels that `rti`
-  (Coupling Control, section 6.3), which the assertion
-  `a_restore_cancels_rti` checks in every simulation. Before, the decode trap
-  of an ended kernel's packet beside the `rti` restored it without cancelling
-  the `rti`. A trigger start whose kernel an `rti` ends before its first
-  packet is cancelled with a late event, which the model does not yet record
-  (`trace_rti_ends_trigger`, known failure). The core has no in-service
+- Interrupts and traps: the core has no in-service
   priority: any enabled pending line preempts a handler that has set IE, so a
   handler holds back lower lines through IRQ_ENABLE, where the plan nested by
   priority (design review, section 11, finding 12). The packet in flight at an
   entry keeps its C record of a write of STATUS, EPC, ESTATUS or ESEQ in the
   commit log, in its commit cycle, although the entry redirects or drops that
-  write. The issue-order check stops following a kernel at any write of ESEQ
-  until the next claim, also where a handler saves and restores ESEQ
-  unchanged. The model takes HANDLER for a trigger start with the `rti`'s
+  write. The model takes HANDLER for a trigger start with the `rti`'s
   restore from the cycle after the `rti`, which no document states and no
   test reaches, and it does not undo a prefetch request of a resume that a
   precise trap cancels.
-- Coupling control: an `rti` that ends its handler's kernel beside that
-  kernel's ILLEGAL packet, with ESTATUS.MODE loose and the ESEQ valid bit set,
-  trips the issue-order check of the coupling control at the `rti` and at
-  the resumed kernel's packets, although the commit log and the trace match
-  the model (`trap_rti_illegal_eseq`, known failure). The resumed kernel in
-  that program must be copied again, because the ended kernel overwrote it in
-  the I-Buff. The issue-order proof excuses the start latency of a first
-  packet that an `rti` discards, and it was run (`couple_order`, depth 11)
-  only against the coupling RTL that takes the settled rule, not against the
-  RTL of this revision.
+- Coupling control: an `rti` in *D* + 2 of a trigger start whose first packet
+  holds on an empty pop ends the kernel after `started` has pulsed, so the
+  start counts as started although its first packet is discarded (Coupling
+  Control, section 7, judges only whether that packet is blocked); no test
+  reaches this case. The Trigger and Interrupt Unit datasheet, section 4.3,
+  gives the cancel of a start at an interrupt or halt boundary in *D* + 1 or
+  *D* + 2, where the coupling control always gives it in *D* + 2. The
+  issue-order check stops following a kernel at any write of ESEQ until the
+  next claim, also where a handler saves and restores ESEQ unchanged, and at
+  an `rti` that ends the kernel, so the order of the ESEQ kernel that such an
+  `rti` resumes is checked by the commit log alone. The issue-order proof
+  (`couple_order`) excuses the start latency of a first kernel packet that an
+  `rti` discards.
 - The testbench's `a_outputs_known` requires `o_s_rresp` to be known in every
   cycle, where the Interface, section 1, lets it be unknown on a VMEM read
   beat that covers a byte never written, so a four-state test of such a read
