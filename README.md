@@ -178,13 +178,13 @@ otherwise. Each names the make target that measured it.
 
 | Measure | Result | Target |
 | --- | --- | --- |
-| Unit and top-level tests, simulator and Verilator, and the model's own checks | on the revision before the carry-select add of the shuffle unit: 684 passed, 9 failed, all nine known failures; on this revision the three four-state shuffle programs (`fused_unknown`, `fused_unknown_word`, `fused_unknown_word_l4`) pass and are no longer listed, and the whole suite was not run again (see Known Issues) | `make test` |
-| Top-level programs compared with the model cycle by cycle (commit log, memory image and every debug counter), beside background DMA at full rate unless the program drives the DMA itself | 424 programs, of which 94 are random on fixed seeds (8 of them with ATB sink stalls) and 29 poll or wait for their own DMA with the model timing every transfer; 16 more break a rule on purpose and run on the model alone (counted from the run logs of `make test`, a count that gave 399 and 16 on the revision before) | `make test` |
-| Programs at 4 lanes | 50 programs compared cycle by cycle, 34 of them random, 10 of them the fused-operation programs and 6 of them the programs of the entry order (one a known failure of the trace) | `make test` |
+| Unit and top-level tests, simulator and Verilator, and the model's own checks | 754 passed, 0 failed, with no known failure listed | `make test` |
+| Top-level programs compared with the model cycle by cycle (commit log, memory image and every debug counter), beside background DMA at full rate unless the program drives the DMA itself | 458 programs, of which 94 are random on fixed seeds (8 of them with ATB sink stalls) and 29 poll or wait for their own DMA with the model timing every transfer; 16 more break a rule on purpose and run on the model alone (counted from the run logs of `make test`) | `make test` |
+| Programs at 4 lanes | 62 programs compared cycle by cycle, 34 of them random, 10 of them the fused-operation programs, 6 of them the programs of the entry order and 12 of them precise traps beside a kernel start, resume, drop or end and an `rti` that ends a kernel | `make test` |
 | Fused operations at the top level: every operation, form and grain, shifts 0, 1 and the largest on the saturation ends, predicated lanes, both slots, templates rewritten by `vtm.wr` and over the AXI subordinate between two shuffle-adds, BCQ pops in tight and loose mode, interrupts and traps as they issue | 21 programs compared cycle by cycle beside background DMA, and 2 more that stop on their program error in the model; 60 cover bins of saturated results at both ends of every saturating operation and grain | `make test` (`dv/tests/lists/fused.txt`) |
 | Cross-lane sum of 16 words by four `vshadd` | equal to NumPy and to the model at 16 and 4 lanes | `make sim TEST=fusedsum_s1`, `make sim TEST=fusedsum_s1_l4` |
-| Every program traced, with the capture decoded into both streams and compared with the model's commit log | every program compared with the model, at 16 and at 4 lanes, with no decode skipped and no program run with the trace off; 27 of them trace programs with sink stalls, overflows, flushes, disables, sync periods, timestamps on, off and changed during the run, the trace registers read back with `apbr`, traps, interrupts, triggers, halt and step, and 8 random programs with random and long sink stalls; the MODE and HANDLER bits of every SYNC and the trigger bit of every KSTART compared with the model; the unit bench of the encoder against a reference of the datasheet (`unit_trace_s1` to `_s3`, about 192,000 checks each) | `make test` |
-| Line and branch coverage of the RTL over every Verilator run, and the test plan's cover points | 99.9% of lines (5,231 of 5,234) and 99.8% of branches (1,567 of 1,570) (targets 90% and 90%), 589 of 589 cover bins; per unit 99.7% to 100% of lines, the coupling control, the shuffle unit and the lanes 100% of both, the front end 100% of lines and 99.6% of branches, `mvd_trace` 99.8% of lines and 99.0% of branches | `make coverage` |
+| Every program traced, with the capture decoded into both streams and compared with the model's commit log | every program compared with the model, at 16 and at 4 lanes, with no decode skipped and no program run with the trace off; 47 of them trace programs with sink stalls, overflows, flushes, disables, sync periods, timestamps on, off and changed during the run, the trace registers read back with `apbr`, traps, interrupts, triggers, halt and step, an `rti` beside a running, ended, suspended, nested or trigger-claimed kernel, and 8 random programs with random and long sink stalls; the MODE and HANDLER bits of every SYNC, the trigger bit of every KSTART and the kernel position of every RETURN compared with the model; the unit bench of the encoder against a reference of the datasheet (`unit_trace_s1` to `_s3`, about 192,000 checks each) | `make test` |
+| Line and branch coverage of the RTL over every Verilator run, and the test plan's cover points | 99.9% of lines (5,272 of 5,275) and 99.8% of branches (1,583 of 1,586) (targets 90% and 90%), 589 of 589 cover bins; per unit 99.7% to 100% of lines, the coupling control, the shuffle unit and the lanes 100% of both, the front end 100% of lines and 99.6% of branches, `mvd_trace` 99.8% of lines and 99.0% of branches | `make coverage` |
 | `start_l` to first kernel packet, kernels resident, partly resident and absent | 2 cycles in all 18 `start_l` of 8 programs | `make latency` |
 | Interrupt line rise to first handler packet, 1,000 randomized trials in tight mode, with a kernel running and during `wait`, `start_l` and empty-pop holds | 6 cycles in every trial | `make latency` |
 | `i_sys_time` reaching an armed time to first kernel packet, 1,000 randomized trials with the time stepping by 1, by 2 to 5, and in mixed steps and holds | 4 cycles in every trial | `make latency` |
@@ -211,8 +211,8 @@ otherwise. Each names the make target that measured it.
 | Bytes that `kb_fft` writes outside its data and scratch buffers, from the commit log of every program that calls it | none in `fft4096`, `fft4096_h1`, seeds 1 to 30, the four chain programs that run the FFT, `rx_req_lines`, `rx_symbol` (4 calls) and `rx_steady` (16 calls); the kernel before its stage 4 fix wrote 255 bytes past its scratch in every call | `make sim TEST=fft4096`, `make fft-seeds`, `make rx-chain`, `make rx-steady` |
 | The model's own checks: element arithmetic, MMRF geometry of every order and shuffles at every grain at 16 and 4 lanes against NumPy, and the loop program rules | 68,113 of 68,113 arithmetic cases, 10 of 10 geometry cases, 14 of 14 rule cases | `make sim TEST=model_check` (part of `make test`) |
 | AXI subordinate at the top level: illegal FIXED and WRAP lengths, unaligned WRAP starts, beats above 8 bytes and the reserved type beside their legal neighbours, DECERR ahead of them, INCR bursts across 4 KiB, with the 4 KiB rule and the answer of every burst checked | 80 cases in each of 5 windows with the core halted, and each once beside a program and four DMA channels, every answer, read beat and untouched byte as the Interface gives | `make sim TEST=bus_axi_illegal`, `make sim TEST=bus_axi_illegal_busy` |
-| Mutants (78 one-line faults) | 78 killed, none waived, by `make mutants-ci` on the revision before the carry-select add (76 rows) and by `mutants/run.py` for the three rows drawn on that add (85, 87 and 88, caught by the 4-lane shuffle unit bench), where one row whose line went with the old add was retired; 16 rows drawn on the lines of the fused operations and the trace encoder (4 each in `rtl/shuf`, `rtl/lane`, `rtl/fe` and `rtl/trace`), and 6 on the changed lines of the trap control (4) and the hold causes of the coupling control (2), of which 4 are caught by top-level programs (`trap_kill_ie`, `irq_inflight_ie_set`, `cnt_hold_wait`) | `make mutants-ci` |
-| Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +109 ps with the carry-select add of the shuffle unit (was -5 ps on the crossbar and add stage), 1,011,823 cells, 122,672 registers, 404 macros, 265,040 um2; worst path in the lane array's add-shift | `make synth` |
+| Mutants (90 one-line faults) | 90 killed, none waived: 88 by `make mutants-ci` and rows 79 and 80, whose lines the ESTATUS change moved, by `mutants/run.py` after their line numbers were mended; 12 rows drawn on the changed lines of the ESTATUS mend (3 in `rtl/fe`) and the `rti` kernel rule with the RETURN kernel position (7 in `rtl/couple`, 2 in `rtl/trace`), two more retired because a later edit rewrote their lines | `make mutants-ci` |
+| Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +43 ps, 1,010,121 cells, 122,695 registers, 404 macros, 264,889 um2; worst path in the lane array's add-shift (the same lane array RTL gave +109 and +52 ps in runs on the two revisions before) | `make synth` |
 | VMEM (16 lanes, 2,048 lines per half) | 288 `fakeregfile_128x64` macros and 92,118 um2, was 128 `fakeram7_2048x39` and 440,760 um2; slack +42 ps | `make synth-unit UNIT=mvd_vmem` |
 | Lint (Verilator `-Wall`, slang, format) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
 | `bash .ci/run` on a clean clone, 8 cores (8 jobs), beside the synthesis of the core and the netlist checks, on the revision before the carry-select add of the shuffle unit | 690 passed, 9 failed (684 tests and 6 steps; the failures are the nine known failures, so the run exits 0) in 38.5 minutes (aim 30), of which the test step took 34.9 and the proofs 25.3 beside it | `.ci/run` |
