@@ -215,8 +215,8 @@ otherwise. Each names the make target that measured it.
 | Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +43 ps, 1,010,121 cells, 122,695 registers, 404 macros, 264,889 um2; worst path in the lane array's add-shift (the same lane array RTL gave +109 and +52 ps in runs on the two revisions before) | `make synth` |
 | VMEM (16 lanes, 2,048 lines per half) | 288 `fakeregfile_128x64` macros and 92,118 um2, was 128 `fakeram7_2048x39` and 440,760 um2; slack +42 ps | `make synth-unit UNIT=mvd_vmem` |
 | Lint (Verilator `-Wall`, slang, format) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
-| `bash .ci/run` on a clean clone, 8 cores (8 jobs), beside the synthesis of the core and the netlist checks, on the revision before the carry-select add of the shuffle unit | 690 passed, 9 failed (684 tests and 6 steps; the failures are the nine known failures, so the run exits 0) in 38.5 minutes (aim 30), of which the test step took 34.9 and the proofs 25.3 beside it | `.ci/run` |
-| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`, 2 jobs), not run again on this revision, which adds 45 tests | stopped after 80 minutes on the revision before, when 343 of the 639 tests of the test step had passed and none had failed, and the proofs had passed beside it in 69 minutes, so the limit of 90 minutes is missed on that machine | `.ci/run` |
+| `bash .ci/run` on a clean clone of 43df150 (the RTL, tests and scripts of this revision), 6 cores (`taskset -c 2-7`, 6 jobs), beside the 2-core run below | 760 passed, 0 failed (754 tests and 6 steps, exit 0) in 19.1 minutes (limit 30 on 8 cores), of which the test step took 16.6 and the proofs 10.4 beside it; coverage, latency and 90 of 90 mutant rows killed as above | `.ci/run` |
+| `bash .ci/run` on a clean clone of 354e1c9, 2 cores (`taskset -c 0,1`, 2 jobs), beside the 6-core run above; that revision has the RTL and tests of this one, but two mutant rows still named the old lines of trap control | 759 passed, 1 failed in 53.9 minutes (limit 90): the test step took 49.7 minutes with the proofs beside it, and the mutant step failed only on rows 79 and 80, whose line numbers were mended afterwards and which were then killed by `mutants/run.py` and by the 6-core run | `.ci/run` |
 
 Each proof's property also runs as an assertion in every top-level simulation.
 
@@ -329,7 +329,6 @@ Each line below is a missed target, a check not run, a documented limit, or a
 weakness that a test, a probe, a review or reasoning found. None of them is a
 known hang or data corruption.
 
-- `bash .ci/run` misses its time limits. On this revision it took 38.5 minutes on 8 cores (aim 30), with the test step at 34.9 minutes (aim about 10), beside the synthesis of the core. The 2-core run, last made on the revision before, which had 45 fewer tests, was stopped after 80 minutes with 343 of 639 tests done, so it misses 90. The tests needed about twice the processor time on the machine of these runs as on the machine that measured 12.5 minutes on 8 cores for an earlier revision, and 58 minutes on 2 for release 1.0. No test was removed to shorten the run.
 - Instruction trace: a SYNC cannot be found from an arbitrary byte of the
   stream, because its header byte can also be a payload byte, so a decoder
   must start at the first byte after an enable or a reset (Trace datasheet,
@@ -464,13 +463,8 @@ known hang or data corruption.
   RAMs of 72 register-file macros each, not as 16 separate RAMs, because an
   access reaches only lines L and L + 1. Every bit of the VMEM write data
   drives 16 macro pins, so with ideal clocks and wire loads by fan-out the core
-  misses by 2,968 ps before buffering (`make synth` on the RTL of this
-  revision).
-- The full `.ci/run` was not run on this revision, the last merge of the
-  carry-select add of the shuffle unit. That change was checked by `make rtl-equiv UNIT=mvd_shuf`
-  (equal to the RTL before it), the fused and shuffle programs, the shuffle
-  proofs, `make lint`, `make elab`, its mutant rows and its layouts at 4 and
-  16 lanes (`syn/README.rst`, section 6.5).
+  misses by 3,220 ps before buffering (`make synth` on the RTL of this
+  revision, whose log gives that figure but not the path behind it).
 - Layout: the port clock carries one early and one late latency for both
   corners, so hold at the inputs is pessimistic at the slow corner. The layout
   reads copies of the register-file macro abstracts with the M4 obstruction
