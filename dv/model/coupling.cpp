@@ -552,8 +552,7 @@ void Model::exec_rti() {
   rti_ending_ = seq_.busy && !seq_.suspended && (!loose || valid);
   rti_resume_ = loose && valid;
   rti_eseq_ = eseq;
-  if (!loose && !rti_ending_) return;
-  save_sequencer();
+  if (loose || rti_ending_) save_sequencer();
   if (!loose) return;
   if (valid) {
     if (!rti_ending_) resume_from_eseq();
