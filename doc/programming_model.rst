@@ -453,8 +453,10 @@ flight, no handler is active and the kernel is resident. The decision claims the
 sequencer at once, and the kernel's first packet issues exactly 4 cycles after
 the cycle in which ``i_sys_time`` reached the armed value. In every other case,
 including an interrupt or halt boundary before that first packet and an ``rti``
-that ends the kernel before it (section 6.2), the entry records a late event
-with its index and time, raises line 31, and is disarmed.
+in the cycle of the claim or the cycle after it that ends the kernel (section
+6.2), the entry records a late event with its index and time, raises line 31,
+and is disarmed. An ``rti`` that ends the kernel later records no late event,
+also when the first packet holds on an empty pop and is discarded.
 Of several entries due in one cycle, the lowest index starts and the others are
 late. The literal form of ``trig.arm`` takes the time from its packet's S0 and S1
 slot words (Meilen-VDSP Instruction Set, section 4). The cycle rules of arming,

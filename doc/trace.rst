@@ -345,9 +345,11 @@ Only a claim gives KSTART. A due trigger entry that is refused in its decision
 cycle (for example because an interrupt, halt or debug window is already open)
 is late without a claim and gives neither KSTART nor KDROP. An entry that is
 claimed and then stopped before its first packet gives KSTART and then KDROP.
-An ``rti`` that ends the claimed kernel before its first packet, in the claim
-cycle or the cycle after it, is the exception. Its RETURN ends the kernel
-(section 3.6), and no KDROP follows.
+A precise trap whose boundary stops it, at the end of the cycle after the
+claim, gives no KDROP, because its ENTRY ends the kernel (section 3.7). An
+``rti`` that ends the claimed kernel before its first packet, in the claim cycle
+or the cycle after it, gives none either, because its RETURN ends the kernel
+(section 3.6).
 
 3.6 RETURN
 ----------

@@ -379,11 +379,7 @@ known hang or data corruption.
   restore from the cycle after the `rti`, which no document states and no
   test reaches, and it does not undo a prefetch request of a resume that a
   precise trap cancels.
-- Coupling control: an `rti` in *D* + 2 of a trigger start whose first packet
-  holds on an empty pop ends the kernel after `started` has pulsed, so the
-  start counts as started although its first packet is discarded (Coupling
-  Control, section 7, judges only whether that packet is blocked); no test
-  reaches this case. The Trigger and Interrupt Unit datasheet, section 4.3,
+- Coupling control: the Trigger and Interrupt Unit datasheet, section 4.3,
   gives the cancel of a start at an interrupt or halt boundary in *D* + 1 or
   *D* + 2, where the coupling control always gives it in *D* + 2. The
   issue-order check stops following a kernel at any write of ESEQ until the
