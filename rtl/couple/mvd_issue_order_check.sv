@@ -27,6 +27,7 @@ module mvd_issue_order_check
     input logic         i_running,
     input logic         i_block,
     input logic         i_seq_held,
+    input logic         i_seq_cause,
     input logic         i_su_issue,
     input pc_t          i_su_pc,
     input logic         i_irq_entry,
@@ -120,9 +121,12 @@ module mvd_issue_order_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_resume && following_r && !i_eseq_written && !rti_end |-> i_resume_pc == expect_r);
 
+  // A first packet with a decode cause is discarded without a trap when an
+  // rti ends its kernel in the due cycle
   a_start_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      claim_age_r[START_L_LATENCY-1] && !i_block && !i_flush && !i_seq_held |-> i_seq.valid);
+      claim_age_r[START_L_LATENCY-1] && !i_block && !i_flush && !i_seq_held
+      && !(rti_end && i_seq_cause) |-> i_seq.valid);
 
   a_rti_returns_to_epc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -150,6 +154,7 @@ bind mvd_top mvd_issue_order_check u_issue_order_check (
     .i_running     (seq_busy),
     .i_block       (block),
     .i_seq_held    (u_couple.seq_pop_hold || seq_dec_trap_valid),
+    .i_seq_cause   (u_couple.u_seq.sdi_valid_r && u_couple.u_seq.cause != mvd_pkg::TRAP_NONE),
     .i_su_issue    (issue),
     .i_su_pc       (di_pc),
     .i_irq_entry   (irq_ack),
