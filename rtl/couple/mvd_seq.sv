@@ -559,11 +559,13 @@ module mvd_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r != SEQ_RUN |-> !sf1_valid_r && !sf2_valid_r && !sdi_valid_r);
 
-  // A resumed kernel that becomes resident issues its packet 2 cycles later
+  // A resumed kernel that becomes resident issues its packet 2 cycles later.
+  // An rti that ends the kernel in that cycle discards a packet with a decode
+  // cause, which then raises no trap.
   a_resume_after_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       go_resident && !clear ##1 !clear |=> sdi_valid_r
-      && (issue || o_pop_hold || o_dec_trap_valid || i_block));
+      && (issue || o_pop_hold || o_dec_trap_valid || i_block || (rti_end && cause != TRAP_NONE)));
 
   a_rti_ends_kernel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rti_end |=> !issue && !sdi_valid_r);
