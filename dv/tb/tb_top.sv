@@ -1189,6 +1189,11 @@ module tb_top;
     return cycle - run_cycle;
   endfunction
 
+  // Maps the time of an assertion message to a cycle of this log
+  always @(posedge clk)
+    if (run_known && cycle == run_cycle)
+      $display("commit log: cycle 0 ends at the clock edge of time %0t", $time);
+
   // 20 digits for each lane that the build has, lane LANES - 1 first
   function automatic string accumulator_text(input logic [LANES_MAX*2*ACC_PART_W-1:0] data);
     string text;
