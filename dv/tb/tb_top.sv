@@ -1189,6 +1189,11 @@ module tb_top;
     return cycle - run_cycle;
   endfunction
 
+  // Assertion messages give a time only, so the edge that ends cycle E is
+  // printed to place them on the cycles of the commit log
+  always @(posedge clk)
+    if (run_known && cycle == run_cycle) $display("run cycle E ends at %0t", $time);
+
   // 20 digits for each lane that the build has, lane LANES - 1 first
   function automatic string accumulator_text(input logic [LANES_MAX*2*ACC_PART_W-1:0] data);
     string text;
