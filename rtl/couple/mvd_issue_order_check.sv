@@ -128,9 +128,10 @@ module mvd_issue_order_check
       claim_age_r[START_L_LATENCY-1] && !i_block && !i_flush && !i_seq_held
       && !(rti_end && i_seq_cause) |-> i_seq.valid);
 
+  // A write of EPC that commits in the rti's own cycle gives the target
   a_rti_returns_to_epc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rti && saved_r |-> i_rti_target == saved_epc_r);
+      i_rti && saved_r && !i_epc_written |-> i_rti_target == saved_epc_r);
 
   a_first_after_rti :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
