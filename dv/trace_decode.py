@@ -420,6 +420,9 @@ NAMES = {H_RUN_SU: "RUN SU", H_RUN_K: "RUN K", H_VALUE: "VALUE", H_KSTART: "KSTA
          H_RESUME: "RESUME", H_SYNC: "SYNC", H_TS: "TS", H_OVERFLOW: "OVERFLOW", H_END: "END",
          H_FLUSH: "FLUSH"}
 
+# DMEM_ALIGN, DMEM_RANGE and VMEM_PARITY
+PRECISE_CAUSES = (10, 11, 12)
+
 SU_POS_MAX = (1 << 12) - 1
 K_POS_MAX = (1 << 8) - 1
 # A VALUE position has 12 bits as well
@@ -579,6 +582,7 @@ class Decoder:
         self.addr_reference = 0
         self.values = []
         self.stamps = []
+        self.kstart_cycle = None
         self.ts_due = None
         self.ts_cycle = None
         self.counts = {}
@@ -1003,6 +1007,7 @@ class Decoder:
                           % (start, count, trigger, claim))
             self.counts["claims_checked"] = self.counts.get("claims_checked", 0) + 1
             cycle = claim.cycle
+        self.kstart_cycle = cycle
         if self.stamp_due(cycle, "KSTART"):
             self.ts_due = ("KSTART", 1, self.segment, len(self.segment.records[1]),
                            (bool(trigger), start, count))
@@ -1050,6 +1055,13 @@ class Decoder:
             self.fail("KDROP of a kernel that issued or did not start (%s)" % self.kernel)
         if not getattr(self, "kstart_trigger", False):
             self.fail("KDROP of a kernel that start_l took")
+        # The ENTRY of a precise trap taken at the end of the cycle after the
+        # claim ends the kernel itself, so that stop has no KDROP
+        if self.traps is not None and self.kstart_cycle is not None and any(
+                cycle == self.kstart_cycle + 1 and cause in PRECISE_CAUSES
+                for cycle, cause, _, _ in self.traps):
+            self.fail("KDROP of the trigger start claimed in cycle %d, which a precise trap "
+                      "stops at the end of the next cycle" % self.kstart_cycle)
         self.kernel.valid = False
         self.kernel.next = None
 
