@@ -420,6 +420,9 @@ NAMES = {H_RUN_SU: "RUN SU", H_RUN_K: "RUN K", H_VALUE: "VALUE", H_KSTART: "KSTA
          H_RESUME: "RESUME", H_SYNC: "SYNC", H_TS: "TS", H_OVERFLOW: "OVERFLOW", H_END: "END",
          H_FLUSH: "FLUSH"}
 
+# DMEM_ALIGN, DMEM_RANGE and VMEM_PARITY
+PRECISE_CAUSES = (10, 11, 12)
+
 SU_POS_MAX = (1 << 12) - 1
 K_POS_MAX = (1 << 8) - 1
 # A VALUE position has 12 bits as well
@@ -579,6 +582,7 @@ class Decoder:
         self.addr_reference = 0
         self.values = []
         self.stamps = []
+        self.kstart_cycle = None
         self.ts_due = None
         self.ts_cycle = None
         self.counts = {}
@@ -1003,6 +1007,7 @@ class Decoder:
                           % (start, count, trigger, claim))
             self.counts["claims_checked"] = self.counts.get("claims_checked", 0) + 1
             cycle = claim.cycle
+        self.kstart_cycle = cycle
         if self.stamp_due(cycle, "KSTART"):
             self.ts_due = ("KSTART", 1, self.segment, len(self.segment.records[1]),
                            (bool(trigger), start, count))
@@ -1050,6 +1055,13 @@ class Decoder:
             self.fail("KDROP of a kernel that issued or did not start (%s)" % self.kernel)
         if not getattr(self, "kstart_trigger", False):
             self.fail("KDROP of a kernel that start_l took")
+        # The ENTRY of a precise trap taken at the end of the cycle after the
+        # claim ends the kernel itself, so that stop has no KDROP
+        if self.traps is not None and self.kstart_cycle is not None and any(
+                cycle == self.kstart_cycle + 1 and cause in PRECISE_CAUSES
+                for cycle, cause, _, _ in self.traps):
+            self.fail("KDROP of the trigger start claimed in cycle %d, which a precise trap "
+                      "stops at the end of the next cycle" % self.kstart_cycle)
         self.kernel.valid = False
         self.kernel.next = None
 
@@ -1528,7 +1540,8 @@ def main():
                         "TS_EN change need")
     parser.add_argument("--dump", action="store_true", help="print every packet")
     parser.add_argument("--expect", action="append", default=[],
-                        help="NAME=N: the decode must count at least N of NAME")
+                        help="NAME=N: the decode must count at least N of NAME, "
+                        "NAME==N: exactly N")
     args = parser.parse_args()
 
     problems = []
@@ -1594,10 +1607,14 @@ def main():
     decoder.counts["flushes"] = len(capture.flushes)
     decoder.counts["stretches"] = len(decoder.segments)
     for expectation in args.expect:
-        name, _, least = expectation.partition("=")
+        name, _, count = expectation.partition("=")
+        exact = count.startswith("=")
+        count = int(count.lstrip("=") or 1)
         seen = decoder.overflows if name == "overflows" else decoder.counts.get(name, 0)
-        if seen < int(least or 1):
-            problems.append("expected at least %s %s, decoded %d" % (least or 1, name, seen))
+        if exact and seen != count:
+            problems.append("expected exactly %d %s, decoded %d" % (count, name, seen))
+        elif not exact and seen < count:
+            problems.append("expected at least %d %s, decoded %d" % (count, name, seen))
 
     decoded = [sum(len(segment.records[stream]) for segment in decoder.segments)
                for stream in range(2)]
