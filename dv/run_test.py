@@ -108,7 +108,7 @@ def test_options(source):
     'kb_fft data D scratch S' gives the buffers of one kb_fft call, in call order,
     'trace off <reason>' runs it without the trace, 'decode off <reason>'
     traces it without decoding the capture, and 'trace expect NAME=N' fails
-    the decode unless it counts at least N of NAME."""
+    the decode unless it counts at least N of NAME ('NAME==N' exactly N)."""
     background = BACKGROUND_DEFAULT
     plusargs = []
     reference = None

@@ -1528,7 +1528,8 @@ def main():
                         "TS_EN change need")
     parser.add_argument("--dump", action="store_true", help="print every packet")
     parser.add_argument("--expect", action="append", default=[],
-                        help="NAME=N: the decode must count at least N of NAME")
+                        help="NAME=N: the decode must count at least N of NAME, "
+                        "NAME==N: exactly N")
     args = parser.parse_args()
 
     problems = []
@@ -1594,10 +1595,14 @@ def main():
     decoder.counts["flushes"] = len(capture.flushes)
     decoder.counts["stretches"] = len(decoder.segments)
     for expectation in args.expect:
-        name, _, least = expectation.partition("=")
+        name, _, count = expectation.partition("=")
+        exact = count.startswith("=")
+        count = int(count.lstrip("=") or 1)
         seen = decoder.overflows if name == "overflows" else decoder.counts.get(name, 0)
-        if seen < int(least or 1):
-            problems.append("expected at least %s %s, decoded %d" % (least or 1, name, seen))
+        if exact and seen != count:
+            problems.append("expected exactly %d %s, decoded %d" % (count, name, seen))
+        elif not exact and seen < count:
+            problems.append("expected at least %d %s, decoded %d" % (count, name, seen))
 
     decoded = [sum(len(segment.records[stream]) for segment in decoder.segments)
                for stream in range(2)]
