@@ -416,8 +416,11 @@ void Model::trigger_step() {
   for (int64_t cycle : vector_issues_) in_flight |= cycle_ < cycle + 6;
   Kernel kernel = kernel_of(trigger_[first].descriptor);
   bool trap_now = trap_.active && (trap_.decode || trap_.cycle + 3 == cycle_);
+
+  // HANDLER comes from the committed STATUS, because an rti restores it only at
+  // its commit point and the visible copy holds the restore from r + 1
   bool start_ok = loose_ && !seq_.busy && !seq_.suspended && !in_flight &&
-                  !(vis_.status & 4u) && resident(kernel) && !entry_.active &&
+                  !(com_.status & 4u) && resident(kernel) && !entry_.active &&
                   !halt_issued_ && !stop_issue_ && !debug_blocks() && !trap_now;
   for (int index = 0; index < TRIGGERS; ++index) {
     if (!((due >> index) & 1u)) continue;
