@@ -273,6 +273,11 @@ void Model::tiu_write(uint32_t number, uint32_t value, int64_t commit) {
 void Model::tiu_end_cycle() {
   for (auto &change : tiu_writes_) change();
   tiu_writes_.clear();
+  for (const auto &late : late_events_) {
+    trigger_[late.first].late_time = late.second;
+    trigger_late_ |= 1u << late.first;
+  }
+  late_events_.clear();
   irq_pending_ |= irq_rising_ | dma_event_lines();
   irq_level_previous_ = irq_level_;
   irq_out_update(cycle_ + 1);
@@ -350,11 +355,12 @@ void Model::trigger_prefetch_step() {
   }
 }
 
+// TRIG_LATE and the late time change at the end of the cycle, so a csrr in the
+// cycle of the event still reads the old values
 void Model::trigger_late(int index) {
   TriggerEntry &entry = trigger_[index];
   entry.armed = false;
-  entry.late_time = entry.time;
-  trigger_late_ |= 1u << index;
+  late_events_.push_back({index, entry.time});
   irq_rising_ |= 1u << 31;
   ++counters_.now[CNT_LATE_TRIG];
 }

@@ -578,6 +578,8 @@ class Model {
   int64_t time_start_ = 0;
   uint64_t time_history_[4] = {};
   uint32_t trigger_late_ = 0;
+  // Late events of this cycle, as entry and armed time, set at its end
+  std::vector<std::pair<int, uint64_t>> late_events_;
   int trigger_claim_ = -1;
   int64_t trigger_first_ = 0;
   bool trigger_rti_cancel_ = false;
