@@ -1,0 +1,109 @@
+; -----------------------------------------------------------------------------
+; trig_edge_irq_d3.s : interrupt boundary two cycles after a trigger claim
+; -----------------------------------------------------------------------------
+
+; The interrupt boundary falls at the end of D + 3, so the window opens in
+; D + 1 and blocks the first packet in D + 2, with a free and with a held first
+; packet. Both starts are claimed and cancelled (KSTART, KDROP, ENTRY) and
+; late. The model records the late event at the end of D + 1, the RTL at the
+; end of D + 2, in the cycle of cancelled. The Trigger and Interrupt Unit
+; datasheet allows either cycle, so this program is a known failure until the
+; documents settle it.
+;
+; IRQ_OUT_EN puts IRQ_PENDING bit 31 on o_irq, and the timed DMA mode logs its
+; changes as O events, so the cycle of every late event is compared: o_irq
+; rises in the cycle after the event.
+;! background off
+;! dma timing
+;! trace expect trigger_starts==2
+;! trace expect KDROP==2
+;! trace expect interrupt_entries==2
+.apb 0x810 0x80000000
+.stim 38 irq 1 1
+.stim 39 irq 1 0
+.stim 130 irq 1 1
+.stim 131 irq 1 0
+
+    movi r4, irq_base || movi r5, 2
+    ibpf kb_trig
+    ibpf kb_held
+    csrw IVEC, r4 || movi r2, 0x800
+    csrw IRQ_ENABLE, r5 || movi r3, 7
+    csrw VA_ADDR0, r2 || movi r6, 1
+    csrw STATUS, r6 || movi r20, 0x100
+    vmov.w v1, r3
+    vrel
+
+; boundary at the end of D + 3
+    trig.arm q0, 36, kb_trig
+    loop lp0, 60, spin0, spin0
+    nop
+    nop
+spin0:
+    nop
+    wait
+    csrr r10, BCQ_COUNT
+    addi r2, r2, 256
+    stw r10, [r20+24]
+    csrw VA_ADDR0, r2 || addi r20, r20, 32
+    vrel
+
+; boundary at the end of D + 3, held
+    trig.arm q0, 128, kb_held
+    loop lp0, 60, spin1, spin1
+    nop
+    nop
+spin1:
+    nop
+    bpush r3
+    nop
+    nop
+    nop
+    wait
+    csrr r10, BCQ_COUNT
+    addi r2, r2, 256
+    stw r10, [r20+24]
+    csrw VA_ADDR0, r2 || addi r20, r20, 32
+    cmpi.eq p1, r10, 0
+    (p1) br next1
+    csrr r11, BCQ_DATA
+next1:
+    vrel
+    halt
+
+.org 0x100
+.kernel kb_trig
+    valu.add.w v2, v1, v1 || vst.w [va0+0], v1
+    vst.w [va0+64], v1
+.endkernel
+
+.org 0x110
+.kernel kb_held
+    valu.add.w v2, v1, bcq || vst.w [va0+0], v1
+    vst.w [va0+64], v1
+.endkernel
+
+.org 0x400
+irq_base:
+    nop
+
+.org 0x404
+line1:
+    csrr r30, ESTATUS
+    csrr r31, CAUSE
+    csrr r32, EPC
+    csrr r33, ESEQ
+    csrr r34, TRIG_LATE
+    csrr r35, IRQ_PENDING
+    stw r30, [r20+0]
+    stw r31, [r20+4]
+    stw r32, [r20+8]
+    stw r33, [r20+12]
+    stw r34, [r20+16]
+    stw r35, [r20+20]
+    csrw TRIG_LATE, r34
+    csrw IRQ_PENDING, r35
+    rti
+
+.check 0x10100 64
+.check 0x40800 512

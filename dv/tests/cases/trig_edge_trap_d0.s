@@ -1,0 +1,99 @@
+; -----------------------------------------------------------------------------
+; trig_edge_trap_d0.s : precise trap boundary at the end of a decision
+; -----------------------------------------------------------------------------
+
+; Entry 0 falls due in cycle D (34 in the model) while the top-level program
+; runs in loose mode with the sequencer idle. A misaligned ldw issued in D - 3
+; takes its trap boundary at the end of D, so the decision refuses the start.
+; The entry is late at the end of D, no KSTART or KDROP is traced, and the
+; handler reads ESTATUS 0x2 (loose, SEQ_BUSY clear), TRIG_LATE 1 and
+; IRQ_PENDING bit 31. The kernel's store never reaches the VMEM.
+;
+; IRQ_OUT_EN puts IRQ_PENDING bit 31 on o_irq, and the timed DMA mode logs its
+; changes as O events, so the cycle of every late event is compared: o_irq
+; rises in the cycle after the event.
+;! background off
+;! dma timing
+;! trace expect trigger_starts==0
+;! trace expect KDROP==0
+;! trace expect precise_entries==1
+.apb 0x004 0
+.apb 0x810 0x80000000
+
+    movi r4, trap_handler || movi r2, 0x800
+    ibpf kb_trig
+    csrw TVEC, r4 || movi r3, 7
+    csrw VA_ADDR0, r2 || movi r20, 0x100
+    vmov.w v1, r3 || movi r42, 0x3000
+    nop
+    vrel
+
+; boundary at the end of D
+    trig.arm q0, 32, kb_trig
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    ldw r50, [r42+2]
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    wait
+    csrr r10, BCQ_COUNT
+    addi r2, r2, 256
+    stw r10, [r20+24]
+    csrw VA_ADDR0, r2 || addi r20, r20, 32
+    vrel
+    halt
+
+.org 0x100
+.kernel kb_trig
+    valu.add.w v2, v1, v1 || vst.w [va0+0], v1
+    vst.w [va0+64], v1
+.endkernel
+
+.org 0x400
+trap_handler:
+    csrr r30, ESTATUS
+    csrr r31, CAUSE
+    csrr r32, EPC
+    csrr r33, BCQ_COUNT
+    csrr r34, TRIG_LATE
+    csrr r35, IRQ_PENDING
+    stw r30, [r20+0]
+    stw r31, [r20+4]
+    stw r32, [r20+8]
+    stw r33, [r20+12]
+    stw r34, [r20+16]
+    stw r35, [r20+20]
+    csrw TRIG_LATE, r34 || addi r32, r32, 1
+    csrw IRQ_PENDING, r35
+    csrw EPC, r32
+    nop
+    nop
+    nop
+    rti
+
+.check 0x10100 32
+.check 0x40800 256
