@@ -273,6 +273,11 @@ void Model::tiu_write(uint32_t number, uint32_t value, int64_t commit) {
 void Model::tiu_end_cycle() {
   for (auto &change : tiu_writes_) change();
   tiu_writes_.clear();
+  for (const auto &late : late_events_) {
+    trigger_[late.first].late_time = late.second;
+    trigger_late_ |= 1u << late.first;
+  }
+  late_events_.clear();
   irq_pending_ |= irq_rising_ | dma_event_lines();
   irq_level_previous_ = irq_level_;
   irq_out_update(cycle_ + 1);
@@ -350,11 +355,12 @@ void Model::trigger_prefetch_step() {
   }
 }
 
+// TRIG_LATE and the late time change at the end of the cycle, so a csrr in the
+// cycle of the event still reads the old values
 void Model::trigger_late(int index) {
   TriggerEntry &entry = trigger_[index];
   entry.armed = false;
-  entry.late_time = entry.time;
-  trigger_late_ |= 1u << index;
+  late_events_.push_back({index, entry.time});
   irq_rising_ |= 1u << 31;
   ++counters_.now[CNT_LATE_TRIG];
 }
@@ -416,8 +422,11 @@ void Model::trigger_step() {
   for (int64_t cycle : vector_issues_) in_flight |= cycle_ < cycle + 6;
   Kernel kernel = kernel_of(trigger_[first].descriptor);
   bool trap_now = trap_.active && (trap_.decode || trap_.cycle + 3 == cycle_);
+
+  // HANDLER comes from the committed STATUS, because an rti restores it only at
+  // its commit point and the visible copy holds the restore from r + 1
   bool start_ok = loose_ && !seq_.busy && !seq_.suspended && !in_flight &&
-                  !(vis_.status & 4u) && resident(kernel) && !entry_.active &&
+                  !(com_.status & 4u) && resident(kernel) && !entry_.active &&
                   !halt_issued_ && !stop_issue_ && !debug_blocks() && !trap_now;
   for (int index = 0; index < TRIGGERS; ++index) {
     if (!((due >> index) & 1u)) continue;
