@@ -162,7 +162,12 @@ Triggers                  start 4 cycles after the time is reached, literal and 
                           busy, in a handler, with the kernel not resident, overtaken by an
                           interrupt, several due at once, time stepping by 2, holding and
                           jumping, a full push held by an armed entry, 4-cycle latency over
-                          1,000 trials (``rand_triglat``)
+                          1,000 trials (``rand_triglat``), a start met in each cycle from
+                          its claim to its first packet by an ``rti``, a precise or decode
+                          trap, an interrupt, a debug halt and a breakpoint, with a free,
+                          held and trapping first packet, and an ``rti`` in the due cycle
+                          of a first or resumed kernel packet (Verification document,
+                          section 2.14)
 DMA unit                  every pair of endpoints in 3-D with odd and negative strides,       built
                           rows across 4 KiB, ACNT, BCNT and CCNT at their limits, eight
                           channels at once, invalid descriptors, SLVERR, DECERR, VMEM
@@ -350,9 +355,9 @@ Instruction trace         every program traced and its capture decoded against t
                           suspended kernel, debug halt, step and RUN from a new START_PC,
                           reset in mid-trace, TS_EN changed during the run, ``apbr`` of the
                           trace registers, each row of the ``rti`` rule for a running,
-                          suspended, nested and trigger-claimed kernel, random programs with sink stalls (``trace_*``,
-                          ``rand_*_stall_*``, ``bus_trace_reset``, Verification document,
-                          section 15)
+                          suspended, nested and trigger-claimed kernel, random programs
+                          with sink stalls (``trace_*``, ``rand_*_stall_*``,
+                          ``bus_trace_reset``, Verification document, section 15)
 Trace largest cycle       the largest cycle of the trace datasheet packet by packet, and a    built
                           full FIFO with the port held (``unit_trace_largest_s1``,
                           ``unit_trace_largest_vl``)

@@ -193,6 +193,7 @@ Option                          Meaning
 ``;! decode off <reason>``      trace the program but do not decode the capture
 ``;! trace expect NAME=N``      fail the decode unless it counts at least N of NAME
                                 (section 15.2)
+``;! trace expect NAME==N``     fail the decode unless it counts exactly N of NAME
 ``;! kb_fft data D scratch S``  D and S of one ``kb_fft`` call, one line for each call
                                 in call order (section 8.4)
 ==============================  ==========================================================
@@ -513,6 +514,66 @@ them, and ``lanes4.txt`` lists the first four, ``irq_rti_csrr_status``,
 ``trap_inflight_rti``, the ``trap_precise_seq_*`` programs, ``trap_rti_illegal_tight``
 and ``trap_rti_cancelled_swap`` as ``<name>_l4``. Those that fail on the present RTL are
 listed, each with its reason, in ``dv/tests/known_failures.txt``.
+
+2.14 Kernel packets at an ``rti`` or a boundary
+-----------------------------------------------
+
+The programs of the following table place an ``rti``, a trap, an interrupt, a
+debug halt or a breakpoint in the cycles around the due cycle of a kernel's
+first packet or of a resumed kernel's next packet. The first or resumed packet
+is one that can issue, one that holds on an empty pop, or one with a reserved V0
+opcode (0x25). In the table, *D* is the claim cycle of a trigger start, *s* the
+issue cycle of a ``start_l`` and *r* that of an ``rti``. Each program's comment
+gives the cycles as the model's commit log places them. The ``trig_edge``
+programs set IRQ_OUT_EN bit 31 and run with ``;! dma timing``, so the model and
+the testbench log every change of ``o_irq`` and the cycle of each late event is
+compared.
+
+=================================  ==========================================================
+Program                            Cases
+=================================  ==========================================================
+``couple_rti_due_startl``          a handler's ``start_l`` in *s* and its ``rti`` to tight
+                                   mode in *s* + 2, beside a first packet with a decode cause
+``couple_rti_due_eseq``            the same with ESTATUS.MODE loose and an ESEQ that names
+                                   another resident kernel at its packet 3
+``couple_rti_due_trigger``         a top-level ``rti`` to tight mode in *D* + 2 of a trigger
+                                   start, beside a first packet with a decode cause
+``couple_rti_due_trigger_issue``   the same with a first packet that issues beside the
+                                   ``rti``
+``couple_rti_due_refetch``         a top-level ``rti`` in the due cycle of a resume packet
+                                   with a decode cause, after the kernel's copy
+``couple_rti_resume_*``            an ``rti`` that ends a resumed kernel in the due cycle of
+                                   its resume packet, the cycle before and the cycle after,
+                                   with the kernel resident (``issue``, ``hold``, ``decode``,
+                                   ``again_*``) or waiting for its copy (``copy_*``), and a
+                                   handler's ``csrw`` of EPC that commits in the cycle of its
+                                   ``rti`` (``epc``)
+``trig_rti_held_d*``               an ``rti`` to tight mode in *D* to *D* + 3 of a trigger start
+                                   whose first packet holds on an empty pop, with TRIG_LATE,
+                                   IRQ_PENDING and BCQ_COUNT read after it
+``trig_rti_held_nopop_d*``         the same with a first packet that can issue
+``trap_precise_trig_d*``           a misaligned ``ldw`` whose boundary falls at the end of
+                                   *D* + 1 to *D* + 4, with ESTATUS, STATUS, CAUSE, TRIG_LATE
+                                   and EPC read in the trap handler
+``trig_edge_trap_*``               a precise trap boundary at the end of *D* and *D* + 1, and
+                                   at the end of *D* + 2 to *D* + 4 with the first packet held
+``trig_edge_dec``                  an SU decode trap in *D* - 1 to *D* + 2, and in *D* + 2
+                                   with the first packet held
+``trig_edge_irq*``                 an interrupt boundary at the end of *D* to *D* + 6, with a
+                                   free and a held first packet
+``trig_edge_halt*``                the same for a debug halt requested over the APB, with RUN
+                                   after each halt
+``trig_edge_bp``                   a breakpoint on the first packet, free and held
+``trig_edge_rti*``                 an entry due in *r* - 1 to *r* + 6 of a handler's ``rti``
+=================================  ==========================================================
+
+Each program is listed in ``couple.txt`` or ``trig.txt`` (``trap_precise_trig``
+in ``trace.txt``), some of them also in the Verilator lists and in
+``lanes4.txt``. The decoder's exact counts (``KDROP==0``) check that no KDROP
+follows a start that a precise trap or an ``rti`` ends. The testbench prints the
+simulation time of the clock edge that ends cycle *E*, so that an assertion
+message, which gives only a time, can be placed on a cycle of the commit log at
+2 ns a cycle.
 
 3 Test Programs
 ===============
@@ -1981,8 +2042,11 @@ Checker                        Bound into                  Property
 ``mvd_issue_order_check``      ``mvd_top``                 kernel packets in order from the claim,
                                                            resume at the next packet unless ESEQ
                                                            was written, ``start_l`` to first
-                                                           packet 2 cycles, SU return to EPC
-                                                           unless EPC was written
+                                                           packet 2 cycles unless an ``rti`` of
+                                                           that cycle ends the kernel and
+                                                           discards a packet with a decode cause,
+                                                           SU return to EPC unless EPC was
+                                                           written, also in the ``rti``'s cycle
 ``tb_template_check``          ``mvd_shuf``                every ``vshuf`` returns the pattern of
                                                            its template as last written, every
                                                            shuffle-add that pattern plus or minus
@@ -2000,7 +2064,9 @@ Checker                        Bound into                  Property
                                                            copied within 778 free IMEM cycles of
                                                            one unbroken stretch
 ``a_resume_after_copy``        ``mvd_seq``                 a resumed kernel issues 2 cycles after
-                                                           it becomes resident
+                                                           it becomes resident, unless an ``rti``
+                                                           of that cycle ends it and discards a
+                                                           packet with a decode cause
 =============================  ==========================  ========================================
 
 In ``irq_eseq_skip`` and ``irq_eseq_other`` the handler writes ESEQ before its
@@ -2559,6 +2625,9 @@ decoder also checks the following:
   issued up to and including the cycle of its ``rti``, which the decoded SU
   stream places. A RETURN of a stretch that starts after a gap and has no
   kernel packet of its own is not checked,
+* that no KDROP follows a trigger start when the model's commit log has a
+  precise trap boundary in the cycle after its claim, because the trap's ENTRY
+  ends the kernel,
 * the counts that ``;! trace expect`` names, such as ``overflows``, ``KDROP``,
   ``flushes`` or ``trigger_starts``. The decoder also counts the RETURNs
   that ended, kept, resumed or dropped a kernel (``kernels_ended``,
