@@ -577,8 +577,10 @@ void Model::rti_end_kernel() {
   rti_ending_ = false;
 
   // A trigger kernel claimed in this cycle or the one before has no packet
-  // yet, so its start is cancelled in the cycle its first packet was due
-  if (trigger_claim_ >= 0 && cycle_ < trigger_first_) trigger_rti_cancel_ = true;
+  // yet, so its start is cancelled in the cycle its first packet was due. The
+  // rti has left the sequencer idle or running the ESEQ kernel, and the
+  // cancel must not change it.
+  if (trigger_claim_ >= 0 && cycle_ < trigger_first_) trigger_cancelled_ = true;
   seq_.busy = false;
   if (rti_resume_) resume_from_eseq();
 }

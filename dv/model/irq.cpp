@@ -276,6 +276,7 @@ void Model::tiu_end_cycle() {
   for (const auto &late : late_events_) {
     trigger_[late.first].late_time = late.second;
     trigger_late_ |= 1u << late.first;
+    irq_pending_ |= 1u << 31;
   }
   late_events_.clear();
   irq_pending_ |= irq_rising_ | dma_event_lines();
@@ -355,40 +356,36 @@ void Model::trigger_prefetch_step() {
   }
 }
 
-// TRIG_LATE and the late time change at the end of the cycle, so a csrr in the
-// cycle of the event still reads the old values
+// TRIG_LATE, the late time and pending line 31 change at the end of the
+// cycle, so a csrr in the cycle of the event still reads the old values
 void Model::trigger_late(int index) {
   TriggerEntry &entry = trigger_[index];
   entry.armed = false;
   late_events_.push_back({index, entry.time});
-  irq_rising_ |= 1u << 31;
   ++counters_.now[CNT_LATE_TRIG];
 }
 
-// A claimed start that an interrupt, halt or trap overtakes is late
+// A claimed start that an interrupt, halt, trap or rti overtakes is cancelled
+// in D + 2 and is late at the end of that cycle. The sequencer stops as soon
+// as the cause is seen, and only the late event waits for D + 2.
 void Model::trigger_cancel() {
   if (trigger_claim_ < 0) return;
-
-  // The rti that ended the claimed kernel left the sequencer idle or running
-  // the ESEQ kernel, and the start must not change it
-  if (trigger_rti_cancel_) {
-    if (cycle_ < trigger_first_) return;
-    trigger_rti_cancel_ = false;
-    trigger_late(trigger_claim_);
-    trigger_claim_ = -1;
-    return;
+  if (!trigger_cancelled_) {
+    if (cycle_ > trigger_first_) {
+      trigger_claim_ = -1;
+      return;
+    }
+    bool cancel = entry_.active || halt_issued_ || stop_issue_ || debug_blocks();
+    if (trap_.active) {
+      cancel |= trap_.cycle + 3 <= trigger_first_ - 1;
+      cancel |= trap_.decode && cycle_ == trigger_first_;
+    }
+    if (!cancel) return;
+    seq_.busy = false;
+    trigger_cancelled_ = true;
   }
-  if (cycle_ > trigger_first_) {
-    trigger_claim_ = -1;
-    return;
-  }
-  bool cancel = entry_.active || halt_issued_ || stop_issue_ || debug_blocks();
-  if (trap_.active) {
-    cancel |= trap_.cycle + 3 <= trigger_first_ - 1;
-    cancel |= trap_.decode && cycle_ == trigger_first_;
-  }
-  if (!cancel) return;
-  seq_.busy = false;
+  if (cycle_ < trigger_first_) return;
+  trigger_cancelled_ = false;
   trigger_late(trigger_claim_);
   trigger_claim_ = -1;
 }
@@ -436,7 +433,7 @@ void Model::trigger_step() {
       trigger_[index].armed = false;
       trigger_claim_ = index;
       trigger_first_ = cycle_ + 2;
-      trigger_rti_cancel_ = false;
+      trigger_cancelled_ = false;
     } else {
       trigger_late(index);
     }

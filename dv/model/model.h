@@ -582,7 +582,8 @@ class Model {
   std::vector<std::pair<int, uint64_t>> late_events_;
   int trigger_claim_ = -1;
   int64_t trigger_first_ = 0;
-  bool trigger_rti_cancel_ = false;
+  // Claimed start already cancelled, whose late event waits for D + 2
+  bool trigger_cancelled_ = false;
   uint32_t irq_level_previous_ = 0;
   uint32_t irq_out_enable_ = 0;
   std::vector<std::function<void()>> tiu_writes_;

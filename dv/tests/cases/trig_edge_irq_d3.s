@@ -4,11 +4,8 @@
 
 ; The interrupt boundary falls at the end of D + 3, so the window opens in
 ; D + 1 and blocks the first packet in D + 2, with a free and with a held first
-; packet. Both starts are claimed and cancelled (KSTART, KDROP, ENTRY) and
-; late. The model records the late event at the end of D + 1, the RTL at the
-; end of D + 2, in the cycle of cancelled. The Trigger and Interrupt Unit
-; datasheet allows either cycle, so this program is a known failure until the
-; documents settle it.
+; packet. Both starts are claimed, cancelled in D + 2 (KSTART, KDROP, ENTRY)
+; and late at the end of D + 2, so o_irq rises in D + 3.
 ;
 ; IRQ_OUT_EN puts IRQ_PENDING bit 31 on o_irq, and the timed DMA mode logs its
 ; changes as O events, so the cycle of every late event is compared: o_irq

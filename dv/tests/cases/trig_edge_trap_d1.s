@@ -5,10 +5,9 @@
 ; Entry 0 is claimed in cycle D (33 in the model), and a misaligned ldw issued
 ; in D - 2 takes its trap boundary at the end of D + 1. The first packet does
 ; not issue in the kill cycle D + 2: the ENTRY has k_pos 0 and k_drop 0, there
-; is no KDROP, ESTATUS reads 0x2 and the entry is late. The model records the
-; late event at the end of D + 1 (o_irq rises in D + 2), while the RTL records
-; it at the end of D + 2, in the cycle of cancelled. The documents do not fix
-; that cycle, so this program is a known failure until they do.
+; is no KDROP, ESTATUS reads 0x2 and the entry is late. The start is
+; cancelled in D + 2 and the late event takes effect at the end of D + 2, so
+; o_irq rises in D + 3.
 ;
 ; IRQ_OUT_EN puts IRQ_PENDING bit 31 on o_irq, and the timed DMA mode logs its
 ; changes as O events, so the cycle of every late event is compared: o_irq
