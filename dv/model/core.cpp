@@ -482,6 +482,7 @@ int Model::run(int64_t max_cycles) {
       return EXIT_WATCHDOG;
     }
 
+    status_at_start_ = com_.status;
     bool kill = trap_.active && cycle_ == trap_.cycle + 4;
     if (kill) kill_younger();
     process_writes();

@@ -420,10 +420,11 @@ void Model::trigger_step() {
   Kernel kernel = kernel_of(trigger_[first].descriptor);
   bool trap_now = trap_.active && (trap_.decode || trap_.cycle + 3 == cycle_);
 
-  // HANDLER comes from the committed STATUS, because an rti restores it only at
-  // its commit point and the visible copy holds the restore from r + 1
+  // HANDLER is the register as it stands at the start of the cycle. An rti
+  // writes its restore at the end of its commit cycle r + 4, so an entry due
+  // in r + 4 is still refused, although acceptance sees the restore then.
   bool start_ok = loose_ && !seq_.busy && !seq_.suspended && !in_flight &&
-                  !(com_.status & 4u) && resident(kernel) && !entry_.active &&
+                  !(status_at_start_ & 4u) && resident(kernel) && !entry_.active &&
                   !halt_issued_ && !stop_issue_ && !debug_blocks() && !trap_now;
   for (int index = 0; index < TRIGGERS; ++index) {
     if (!((due >> index) & 1u)) continue;

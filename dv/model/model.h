@@ -582,6 +582,8 @@ class Model {
   std::vector<std::pair<int, uint64_t>> late_events_;
   int trigger_claim_ = -1;
   int64_t trigger_first_ = 0;
+  // Committed STATUS before the commits of this cycle
+  uint32_t status_at_start_ = 0;
   // Claimed start already cancelled, whose late event waits for D + 2
   bool trigger_cancelled_ = false;
   uint32_t irq_level_previous_ = 0;

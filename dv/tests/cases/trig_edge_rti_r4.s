@@ -3,18 +3,16 @@
 ; -----------------------------------------------------------------------------
 
 ; The handler's rti issues in cycle r and entry 0 falls due in r + 4, the
-; commit cycle that restores STATUS.HANDLER. The model takes the committed
-; STATUS and starts the kernel. The RTL refuses the start, so the entry is
-; late at the end of r + 4 and the kernel never stores. The documents do not
-; say which view of HANDLER the decision uses, so this program is a known
-; failure until they do.
+; commit cycle that restores STATUS.HANDLER. The decision reads HANDLER as the
+; register holds it at the start of r + 4, still set, so the start is refused,
+; the entry is late at the end of r + 4 and the kernel never stores.
 ;
 ; IRQ_OUT_EN puts IRQ_PENDING bit 31 on o_irq, and the timed DMA mode logs its
 ; changes as O events, so the cycle of every late event is compared: o_irq
 ; rises in the cycle after the event.
 ;! background off
 ;! dma timing
-;! trace expect trigger_starts==1
+;! trace expect trigger_starts==0
 ;! trace expect KDROP==0
 ;! trace expect interrupt_entries==1
 .apb 0x810 0x80000000

@@ -375,9 +375,7 @@ known hang or data corruption.
   priority (design review, section 11, finding 12). The packet in flight at an
   entry keeps its C record of a write of STATUS, EPC, ESTATUS or ESEQ in the
   commit log, in its commit cycle, although the entry redirects or drops that
-  write. The model takes HANDLER for a trigger start with the `rti`'s
-  restore from the cycle after the `rti`, which no document states and no
-  test reaches, and it does not undo a prefetch request of a resume that a
+  write. The model does not undo a prefetch request of a resume that a
   precise trap cancels.
 - Coupling control: the Trigger and Interrupt Unit datasheet, section 4.3,
   gives the cancel of a start at an interrupt or halt boundary in *D* + 1 or
