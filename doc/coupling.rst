@@ -50,7 +50,7 @@ are listed in the following table, where *t* is the issue cycle.
 =======================  ==================  =============================================
 Event                    New mode            Notes
 =======================  ==================  =============================================
-``start_l`` issues       loose from *t* + 1  kernel's first packet issues in *t* + 2
+``start_l`` issues       loose from *t* + 1  kernel's first packet due in *t* + 2
 ``vrel`` issues          loose from *t* + 1  sequencer stays idle
 ``wait`` issues          tight from *t* + 1  issues only with the SIMD side idle
 ``rti`` issues           ESTATUS.MODE        resumes, drops or ends a kernel, section 6.3
@@ -66,14 +66,16 @@ no mode change needs undoing.
 
 A ``start_l`` in DI holds while the sequencer is running or suspended, while a
 trigger start claims the sequencer in the same cycle, or while its kernel is not
-resident. It issues in the first cycle in which none of these holds, and the
-sequencer presents the kernel's start packet to the I-Buff in that same cycle,
-so the first kernel packet issues exactly 2 cycles later. That packet issues
-later only when it holds (section 4.1) or a boundary suspends or ends the kernel
-first, and not at all when an ``rti`` issued in the cycle after the ``start_l``
-ends the kernel (section 6.3). A kernel whose last packet issues in cycle *k*
-leaves the sequencer idle from *k* + 1, so a held ``start_l`` issues in *k* + 1
-at the earliest and the next kernel starts in *k* + 3.
+resident. It issues in the first cycle *s* in which none of these holds, and
+the sequencer presents the kernel's start packet to the I-Buff in that same
+cycle, so the first kernel packet is due in *s* + 2. That packet issues when
+due unless it holds (section 4.1) or has a decode cause. A boundary or an
+``rti`` can suspend or end the kernel before it issues, as for every running
+kernel, and an ``rti`` in *s* + 2 that ends the kernel discards the packet when
+it cannot issue beside the ``rti`` (section 6.3). A kernel whose last packet
+issues in cycle *k* leaves the sequencer idle from *k* + 1, so a held
+``start_l`` issues in *k* + 1 at the earliest and the next kernel starts in
+*k* + 3.
 
 While it is held and its kernel is neither resident nor queued, the ``start_l``
 presents a prefetch request in every cycle (section 3.2). A ``start_l`` whose
@@ -225,7 +227,9 @@ Kernel             Waits for its copy
 held ``start_l``   the ``start_l`` holds in DI and its kernel is not resident,
                    while the sequencer is idle and no trigger start claims it
 resumed kernel     from *t* + 1 of the ``rti`` (section 6.3) to the cycle before
-                   the first cycle in which the kernel is resident
+                   the first cycle in which the kernel is resident, or up to
+                   the cycle of a boundary or an ``rti`` that suspends or ends
+                   it first
 =================  ==============================================================
 
 With *Q* = 4 places in the queue and *M* = 128 packets in the largest request,
@@ -237,9 +241,9 @@ begins again at zero in the next cycle of the wait. The bound allows for the *Q*
 requests queued when the stretch begins, one ``start_l`` request, a first copy
 of the kernel that is refused and a second one, *Q* dropped heads, and 3 cycles
 without a read for each copy of the kernel. A held ``start_l`` issues in the
-first cycle in which its kernel is resident, and its first packet issues 2
-cycles later. A resumed kernel issues its next packet 2 cycles after that cycle,
-unless the packet holds on an empty pop.
+first cycle in which its kernel is resident. Its first packet is due 2 cycles
+after that cycle, and so is the next packet of a resumed kernel (sections 2.2
+and 6.3).
 
 4 Sequencer
 ===========
@@ -387,26 +391,27 @@ pending.
 
 ``rti`` restores MODE from ESTATUS in its issue cycle *t*. With ESTATUS.MODE
 loose and the ESEQ valid bit set, the sequencer resumes the ESEQ kernel at the
-ESEQ packet, keeping SLP0 and SLP1 as the suspension left them. A kernel that is
-resident in *t* + 1 issues its resume packet in *t* + 3, together with the SU's
-first packet after ``rti``. Otherwise the sequencer presents a request for the
-kernel in *t* + 1 and in every later cycle in which the kernel is neither
-resident nor queued, as a held ``start_l`` does. Unlike the ``start_l``, it does
-so also in cycles in which trap control blocks issue, up to the end of *T* + 3
-of an interrupt entry that suspends the kernel again. A copy that is refused
-(section 3.4) is therefore requested again in cycle *g* + 3 of its last packet.
-The resume packet issues 2 cycles after the first cycle in which the kernel is
-resident, which is *g* + 5 for a copy whose last packet is read in *g*. With
-ESTATUS.MODE loose and the valid bit clear, a suspended kernel is dropped. With
-ESTATUS.MODE tight, as after a nested entry from a handler that runs no kernel
-of its own, a suspended kernel stays suspended.
+ESEQ packet, keeping SLP0 and SLP1 as the suspension left them. For a kernel
+that is resident in *t* + 1 the resume packet is due in *t* + 3, together with
+the SU's first packet after ``rti``. Otherwise the sequencer presents a request
+for the kernel in *t* + 1 and in every later cycle in which the kernel is
+neither resident nor queued, as a held ``start_l`` does. Unlike the ``start_l``,
+it does so also in cycles in which trap control blocks issue, up to the end of
+*T* + 3 of an interrupt entry that suspends the kernel again. A copy that is
+refused (section 3.4) is therefore requested again in cycle *g* + 3 of its last
+packet. The resume packet is then due 2 cycles after the first cycle in which
+the kernel is resident, which is *g* + 5 for a copy whose last packet is read in
+*g*. A due resume packet issues unless it holds (section 4.1) or has a decode
+cause. With ESTATUS.MODE loose and the valid bit clear, a suspended kernel is
+dropped. With ESTATUS.MODE tight, as after a nested entry from a handler that
+runs no kernel of its own, a suspended kernel stays suspended.
 
-A kernel can still be running when the ``rti`` issues, either one that the
-handler started or, at top level, one that a trigger started. A kernel that a
-trigger claims in the cycle of the ``rti`` counts as running, as section 4.1
-gives. The sequencer's action for each ESTATUS.MODE and ESEQ valid bit is listed
-in the following table, where the sequencer holds either a running kernel or a
-suspended one, never both.
+A kernel can still be running when the ``rti`` issues, one that the handler
+started, one that an earlier ``rti`` resumed or, at top level, one that a
+trigger started. A kernel that a trigger claims in the cycle of the ``rti``
+counts as running. The sequencer's action for each ESTATUS.MODE and ESEQ valid
+bit is listed in the following table, where the sequencer holds either a
+running kernel or a suspended one, never both.
 
 ============  =========  ================================  ==============================
 MODE          Valid bit  Suspended kernel or none          Running kernel
@@ -423,8 +428,17 @@ cleared at the end of *t*, and no packet of that kernel issues from *t* + 1.
 A packet in SDI that cannot issue in *t*, because it holds on an empty pop or
 has a decode cause, is discarded with the kernel and raises no decode trap.
 SLP0 and SLP1 keep the state that the issued packets left. The ESEQ kernel
-then resumes with the timing above. A kernel claimed in *t* or *t* - 1 that the
-``rti`` ends issues no packet, and its trigger start is cancelled (section 7).
+then resumes with the timing above. This holds also in the cycle in which a
+first packet or a resume packet is due (sections 2.2 and 7). A trigger start
+whose kernel the ``rti`` ends before its first packet is due is cancelled
+(section 7).
+
+An ``rti`` that ends a resumed kernel while that kernel waits for its copy
+stops its requests after *t*. A request that was accepted stays in the queue
+and is copied, and the kernel becomes resident unless the copy is refused
+(section 3.4). The wait of section 3.5 ends with *t*, and CNT_HOLD_REFILL,
+which counts the cycles of that wait, counts *t* as its last (Meilen-VDSP
+Interface, section 2.6).
 
 The sequencer keeps its state from before the ``rti`` until the ``rti`` commits
 in *t* + 4. A trap that cancels the ``rti`` returns the sequencer to that state
@@ -452,19 +466,79 @@ is combinational in *D* and true when all of the following hold:
 
 * the core is in loose mode with the sequencer idle,
 * no packet with a vector slot issued in the 5 previous cycles,
-* STATUS.HANDLER is clear,
+* STATUS.HANDLER is clear in the register,
 * the kernel is resident,
 * trap control blocks no issue in *D* and takes no trap boundary at its end.
 
-The start claims the sequencer in *D*, so a ``start_l`` or ``wait`` in DI holds.
-The first packet is due in *D* + 2. ``trig_rsp.started`` pulses in *D* + 2 when
-that packet is not blocked, and otherwise ``trig_rsp.cancelled`` pulses and the
-sequencer returns to idle. A trap boundary at the end of *D* or *D* + 1 also
-cancels the start, and so does an ``rti`` that issues in *D* or *D* + 1 and ends
-the claimed kernel (section 6.3). After such an ``rti`` ``cancelled`` pulses in
-*D* + 2 and the sequencer stays as the ``rti`` left it, idle or running the ESEQ
-kernel. An ``rti`` that keeps the claimed kernel running leaves the start to
-complete.
+HANDLER is read from the register, not as a ``csrr`` sees it. An ``rti``
+issued in *r* restores HANDLER at the end of its commit cycle *r* + 4, so after
+a handler's ``rti`` a due entry is refused up to *r* + 4 and can start from
+*r* + 5. Trap control blocks issue in the three cycles that end with the
+boundary of an interrupt, a ``halt``, a debug halt (breakpoints and watchpoints
+included) or a decode trap, and while the core is halted or starting
+(Meilen-VDSP Front End datasheet, sections 4.1 and 4.3). A precise trap opens
+no window, so only its boundary acts on a start.
+
+An accepted start claims the sequencer in *D*, so a ``start_l`` or ``wait`` in
+DI holds, and KSTART is traced. The first packet is due in *D* + 2, when the
+coupling control closes the start with ``trig_rsp.started`` (confirmed) or
+``trig_rsp.cancelled``, never both and in no other cycle. The outcome of a due
+entry for each cause, the cycle of that outcome, the late event and the trace
+packets are listed in the following table. A refused or cancelled entry is late,
+and the trigger unit records the late event at the end of the cycle that the
+table gives (Meilen-VDSP Trigger and Interrupt Unit datasheet, section 4.3).
+
+===============================  =========  ==========  ==========  ===============================
+Cause                            Cycle      Outcome     Late event  Trace
+===============================  =========  ==========  ==========  ===============================
+a ``start_ok`` condition fails,  *D*        refused     end of *D*  none
+among them a window whose
+boundary is at the end of *D*
+to *D* + 2 and a precise trap
+boundary at the end of *D*
+a window whose boundary is at    *D* + 2    cancelled   end of      KSTART, KDROP in *D* + 2, then
+the end of *D* + 3 or *D* + 4                           *D* + 2     ENTRY or HALT (*k_run* 0)
+a precise trap boundary at the   *D* + 2    cancelled   end of      KSTART, then ENTRY (*k_pos* 0,
+end of *D* + 1                                          *D* + 2     *k_drop* 0)
+an ``rti`` in *D* or *D* + 1     *D* + 2    cancelled   end of      KSTART, then RETURN that ends
+that ends the claimed kernel                            *D* + 2     the kernel
+none of these                    *D* + 2    confirmed   none        KSTART
+===============================  =========  ==========  ==========  ===============================
+
+An SU decode trap in cycle *t* has its boundary at the end of *t* + 3, so one
+in *D* - 1 refuses the start and one in *D* or *D* + 1 cancels it. A breakpoint
+on the first packet matches in *D* + 2 and cancels the start, also when the
+packet would hold. The core then halts with the sequencer idle, so RUN resumes
+the SU alone and the kernel never runs. When a precise trap closes such a
+window at the end of *D* + 2, its ENTRY ends the kernel and no KDROP is sent.
+
+A cancel by a window returns the sequencer to idle at the end of *D* + 2. After
+a cancel by a precise trap or an ``rti`` the sequencer is as the trap or the
+``rti`` left it, idle or running the ESEQ kernel. The first packet does not
+issue in the kill cycle *D* + 2 of a precise trap at the end of *D* + 1. An
+``rti`` that keeps the claimed kernel running leaves the start to complete.
+
+A confirmed start is never late, whatever later happens to its kernel. Its
+first packet issues in *D* + 2 unless it holds on an empty pop or has a decode
+cause, and the kernel is then treated as every running kernel, also while that
+packet holds:
+
+* An ``rti`` in *D* + 2 or later that ends the kernel discards a first packet
+  that holds or has a decode cause, and no trap is raised (section 6.3).
+* A precise trap whose boundary is at the end of *D* + 2 or later, or a decode
+  trap whose boundary is at the end of *D* + 5 or later, ends the kernel
+  (section 6.2). A first packet that still holds never issues. An SU decode
+  trap in *D* + 2 lets the first packet issue beside it.
+* An interrupt, ``halt`` or debug halt whose boundary is at the end of *D* + 5
+  or later suspends or halts the kernel, at its start packet while that packet
+  holds. ESEQ then holds the start packet with the valid bit set, or HALT has
+  *k_run* set and *k_next* at the start packet, and ``rti`` or RUN resumes the
+  kernel there.
+
+At a precise trap ESTATUS.SEQ_BUSY shows a trigger start as the sequencer holds
+it at the boundary, also while the first packet holds, because a claim is not a
+change of a packet. A start claimed in the cycle before the boundary is the
+exception, because the trap cancels it, and SEQ_BUSY is clear for it.
 
 8 Ports
 =======
@@ -549,9 +623,10 @@ couple_resume)                   packet and every kernel packet issues once and 
 ``mvd_issue_order_check``        the proof's property as concurrent assertions, bound into
                                  ``mvd_top`` in every top-level simulation: kernel packets in
                                  order from the claim up to a kernel's first sequencer loop or a
-                                 write of ESEQ, the resume packet after ``rti``, ``start_l`` to
-                                 first packet 2 cycles, and the SU's return to EPC unless EPC was
-                                 written
+                                 write of ESEQ, the resume packet after ``rti``, a claim to its
+                                 first packet 2 cycles unless that packet holds, is blocked or
+                                 traps, or a trap boundary or an ``rti`` ends the kernel by then,
+                                 and the SU's return to EPC unless EPC was written
 ``unit_couple``                  the coupling control alone against a reference of sections 3 to 6
                                  (prefetch addresses and residency every cycle, kernel order,
                                  queue words, suspend and resume), three seeds
