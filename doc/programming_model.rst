@@ -248,11 +248,12 @@ the I-Buff.
 
 ``start_l`` takes a kernel descriptor. It queues a prefetch unless the kernel is
 resident, holds at issue until the sequencer is idle and the kernel is resident,
-and its first kernel packet issues exactly 2 cycles after ``start_l`` issues. The
-packet issues later when it holds on an empty pop or an interrupt, trap or debug
-halt stops issue first, and it never issues when an ``rti`` in the cycle after
-the ``start_l`` ends the kernel (section 6.2). A ``start_l`` issues 1 cycle or
-more after the last packet of the previous kernel.
+and its first kernel packet is due 2 cycles after ``start_l`` issues. The packet
+issues when due unless it holds on an empty pop, has a decode cause or issue is
+stopped, and an interrupt, a trap, a halt or an ``rti`` (section 6.2) acts on
+the kernel as on every running kernel, also before that packet has issued. The
+cycles are given in the Meilen-VDSP Coupling Control datasheet, section 2.2. A
+``start_l`` issues 1 cycle or more after the last packet of the previous kernel.
 
 The SU is held only by ``wait``, by ``start_l``, by a broadcast push with the
 queue full and by a debug halt. The sequencer is held only by a ``bpop`` or a
@@ -334,8 +335,9 @@ which the faulting packet issued. For a precise trap, SEQ_BUSY and SUSPENDED of
 ESTATUS hold the sequencer as the packets before the faulting packet left it, so
 the kernel start of a ``start_l``, the resume or drop of an ``rti`` and the end of
 a kernel at its last packet, in the faulting packet or a later one, do not show in
-them. A trigger start shows only when its first packet issued by the boundary,
-because it is otherwise late (section 7).
+them. A trigger start shows in them as the sequencer holds it at the boundary,
+also while its first packet holds, unless the trap cancels the start
+(Meilen-VDSP Coupling Control datasheet, section 7).
 
 A decode trap cancels nothing but its own packet, so a packet that the other stream
 issued in the same cycle completes. A kernel packet that an ``rti`` of the same
@@ -405,8 +407,10 @@ the packets after the ``rti``. Interrupt acceptance sees the restore from *r* + 
 and a ``csrw`` of STATUS issued after the ``rti`` overrides it.
 
 The kernel resumes when ESTATUS.MODE is loose and the valid bit of ESEQ is set.
-Its resume packet then issues 3 cycles after ``rti``, together with the SU's
-target, or 2 cycles after it becomes resident again. SLP0 and SLP1 keep their
+Its resume packet is then due 3 cycles after ``rti``, together with the SU's
+target, or 2 cycles after it becomes resident again, and it issues when due
+unless it holds on an empty pop, has a decode cause or issue is stopped
+(Meilen-VDSP Coupling Control datasheet, section 6.3). SLP0 and SLP1 keep their
 state while the kernel is suspended. With ESTATUS.MODE loose and the valid bit
 clear, a suspended kernel is dropped, and with ESTATUS.MODE tight it stays
 suspended.
@@ -425,10 +429,12 @@ including the cycle of the ``rti`` complete, and no later packet of it issues. A
 packet of it that cannot issue in that cycle, because it holds on an empty pop
 or has a decode cause, is discarded and raises no trap. SLP0 and SLP1 keep the
 state that the issued packets left. The sequencer then resumes the kernel of
-ESEQ as above, or is idle in tight mode. The rule holds for a kernel that the
-handler started and for one that a trigger started at top level, including a
-kernel that a trigger claims in the cycle of the ``rti`` or the cycle before,
-which the ``rti`` ends before its first packet (section 7).
+ESEQ as above, or is idle in tight mode. The rule holds for every running
+kernel, whether the handler, a trigger at top level or an earlier ``rti``
+started it, also in the cycle in which its first or resume packet is due and
+while it waits for its copy. A kernel that a trigger claims in the cycle of the
+``rti`` or the cycle before is ended before its first packet, and the start is
+cancelled (section 7).
 
 A handler whose kernel must run to its end issues ``wait`` before the ``rti``. A
 kernel that the handler leaves running holds the interrupted program's
@@ -447,21 +453,32 @@ sequencer is idle in the trap handler.
 descriptor. An entry is due in the first cycle in which the registered
 ``i_sys_time`` crosses its time, meaning the previous value is below it and the
 current value is at or above it. An entry whose first comparison after arming
-already finds the previous value at or above its time is late at once. A due entry
-starts only if the core is in loose mode, the sequencer is idle with nothing in
-flight, no handler is active and the kernel is resident. The decision claims the
-sequencer at once, and the kernel's first packet issues exactly 4 cycles after
-the cycle in which ``i_sys_time`` reached the armed value. In every other case,
-including an interrupt or halt boundary before that first packet and an ``rti``
-in the cycle of the claim or the cycle after it that ends the kernel (section
-6.2), the entry records a late event with its index and time, raises line 31,
-and is disarmed. An ``rti`` that ends the kernel later records no late event,
-also when the first packet holds on an empty pop and is discarded.
-Of several entries due in one cycle, the lowest index starts and the others are
-late. The literal form of ``trig.arm`` takes the time from its packet's S0 and S1
+already finds the previous value at or above its time is late at once.
+
+A due entry starts only if the core is in loose mode, the sequencer is idle with
+nothing in flight, no handler is active, the kernel is resident and no
+interrupt, trap, halt or debug halt is being taken in that cycle. The decision
+claims the sequencer at once, and the kernel's first packet is due 4 cycles
+after the cycle in which ``i_sys_time`` reached the armed value. The start is
+cancelled when an interrupt, a halt, a debug halt (a breakpoint on that first
+packet included) or a decode trap stops issue in the cycle in which the packet
+is due, when a precise trap is taken before that cycle, and when an ``rti`` in
+the cycle of the claim or the cycle after it ends the kernel (section 6.2). An
+entry that does not start, or whose start is cancelled, records a late event
+with its index and time, raises line 31, and is disarmed. Of several entries due
+in one cycle, the lowest index starts and the others are late.
+
+A start that is not cancelled is never late. Its first packet issues when due
+unless it holds on an empty pop or has a decode cause, and a later ``rti``,
+trap, interrupt or halt acts on the kernel as on every running kernel (sections
+6.1, 6.2 and 8), also before that packet has issued. The cycles of each case,
+and the cycle from which an entry can start after a handler's ``rti``, are given
+in the Meilen-VDSP Coupling Control datasheet, section 7.
+
+The literal form of ``trig.arm`` takes the time from its packet's S0 and S1
 slot words (Meilen-VDSP Instruction Set, section 4). The cycle rules of arming,
-the compare and the late event are given in the Meilen-VDSP Trigger and Interrupt
-Unit datasheet, section 4.
+the compare and the late event are given in the Meilen-VDSP Trigger and
+Interrupt Unit datasheet, section 4.
 
 8 Reset, Run and Halt
 =====================
