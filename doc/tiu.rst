@@ -48,7 +48,7 @@ Port                    Dir    Type                Description
 ``i_trig_cmd``          in     ``trig_cmd_t``      ``trig.arm`` or ``trig.dis`` in its commit cycle
 ``o_trig_req``          out    ``trig_req_t``      start request of the decision cycle
 ``i_trig_rsp``          in     ``trig_rsp_t``      answer of the coupling control
-``o_trig_armed``        out    1 bit               an entry is armed or a claimed start is open
+``o_trig_armed``        out    1 bit               an entry is armed or a claim is open
 ``o_trig_prefetch``     out    ``trig_req_t``      prefetch request of a newly armed entry
 ``i_csr_rd_addr``       in     ``csr_addr_t``      CSR read number
 ``o_csr_rd_data``       out    32 bits             CSR read data, 0 outside the window
@@ -156,23 +156,25 @@ backwards only delays the crossing.
 In a cycle *D* with a due entry, ``o_trig_req`` carries the lowest due entry and
 its kernel, and the coupling control answers ``start_ok`` in the same cycle. On
 acceptance the entry is disarmed and the start is claimed. The kernel's first
-packet issues in cycle *D* + 2, which is 4 cycles after the cycle in which
-``i_sys_time`` reached the armed value, and ``started`` pulses in that cycle.
-An interrupt or halt boundary before the first packet makes the coupling
-control pulse ``cancelled`` instead, in *D* + 1 or *D* + 2. An ``rti`` that
-ends the claimed kernel before its first packet, issued in *D* or *D* + 1, also
-cancels the start, with ``cancelled`` in *D* + 2 (Meilen-VDSP Coupling Control
-datasheet, section 7).
+packet is due in *D* + 2, which is 4 cycles after the cycle in which
+``i_sys_time`` reached the armed value. In that cycle the coupling control
+closes the claim with ``started`` or ``cancelled``. The cause of a refusal or a
+cancel is given in the Meilen-VDSP Coupling Control datasheet, section 7.
 
 Every other due entry of cycle *D*, a refused request, an entry late at once
 and a cancelled start each record a late event. For each such entry its bit in
 TRIG_LATE is set, TRIG_LATE_LO and TRIG_LATE_HI take its armed time, the entry
-is disarmed, and pending line 31 is set, all at the end of the cycle. A late
-entry never starts.
+is disarmed, and pending line 31 is set. This happens at the end of the
+decision cycle, or for a cancelled start at the end of the cycle of
+``cancelled``, so a read in that cycle still returns the earlier values. A late
+entry never starts, and a start closed with ``started`` is never late.
 
-``o_trig_armed`` is asserted from the cycle after the first arm while any entry
-is armed or a claimed start waits for its first packet. The coupling control
-uses it to hold a full broadcast push in loose mode instead of trapping.
+``o_trig_armed`` is asserted while any entry is armed, from the cycle after the
+arm, and while a claim is open, which is in *D* + 1 and *D* + 2 up to the
+``started`` or ``cancelled`` pulse. A first packet that holds after *D* + 2
+does not extend it, because the sequencer then runs the kernel. The coupling
+control uses the signal to hold a full broadcast push in loose mode instead of
+trapping.
 
 5 Register Window
 =================
