@@ -182,8 +182,8 @@ Event                                   Packet
 END of an active SLP1 or SLP0 reached   atom, E when the loop branches back
 kernel claimed by ``start_l`` or by a   KSTART with the full descriptor
 trigger entry
-trigger start dropped before its first  KDROP
-packet
+trigger start cancelled while its       KDROP
+first packet is blocked
 ``rti`` taken                           RETURN of the SU stream, with the
                                         kernel position
 kernel ended or suspended at an entry   ENTRY
@@ -338,18 +338,16 @@ Bits     Field    Meaning
 [18:8]   start    kernel start packet
 =======  =======  ================================================
 
-KDROP is sent when a trigger start is dropped in the cycle its first packet is
-due (Coupling Control datasheet, section 7). No packet of that kernel issued.
-
-Only a claim gives KSTART. A due trigger entry that is refused in its decision
-cycle (for example because an interrupt, halt or debug window is already open)
-is late without a claim and gives neither KSTART nor KDROP. An entry that is
-claimed and then stopped before its first packet gives KSTART and then KDROP.
-A precise trap whose boundary stops it, at the end of the cycle after the
-claim, gives no KDROP, because its ENTRY ends the kernel (section 3.7). An
-``rti`` that ends the claimed kernel before its first packet, in the claim cycle
-or the cycle after it, gives none either, because its RETURN ends the kernel
-(section 3.6).
+KDROP ends a claimed trigger start that the coupling control cancels because
+trap control blocks issue in the cycle in which its first packet is due, unless
+a precise trap is taken at the end of that cycle. No packet of that kernel
+issued. Only a claim gives KSTART, so a due entry that is refused in its
+decision cycle gives neither packet. A start that a precise trap or an ``rti``
+cancels gives no KDROP, because the trap's ENTRY (section 3.7) or the ``rti``'s
+RETURN (section 3.6) ends the kernel. A confirmed start gives no KDROP either,
+also when its first packet never issues, because the kernel runs until an ENTRY
+or a RETURN ends or suspends it. The packets of each case are listed in the
+Meilen-VDSP Coupling Control datasheet, section 7.
 
 3.6 RETURN
 ----------
