@@ -399,8 +399,9 @@ later trap cancels, and CNT_LATE_TRIG adds every late event of the cycle.
 A hold of ``wait``, ``start_l``, a full push or an empty pop is counted only in a
 cycle in which trap control does not block issue and neither stream reports a
 decode trap, so the cycle that raises COUPLING is a hold of neither stream. CNT_HOLD_REFILL
-counts the cycles from the one after ``rti`` in which the resumed kernel is not
-yet resident, so a resident kernel counts none. After a RUN or STEP written in
+counts the cycles in which a resumed kernel waits for its copy (Meilen-VDSP
+Coupling Control datasheet, section 3.5), so a kernel that is resident in the
+cycle after its ``rti`` counts none. After a RUN or STEP written in
 cycle *E*, ``o_halted`` is high up to *E* + 1 and low from *E* + 2.
 
 The counters meet 425 MHz with 360 ps of slack in
@@ -526,9 +527,11 @@ IMEM packet address ADDR. An SU packet is next to issue in every cycle in which
 the dispatch holds it by ``wait``, ``start_l`` or a full queue, or would issue
 it but for a block. A kernel packet is next to issue in every cycle in which the
 sequencer holds it on an empty pop, or would issue it but for a block. The first
-packet of a kernel is therefore next to issue 2 cycles after its ``start_l``
-issues, and the resume packet after ``rti`` in the cycle in which it would
-issue. After RUN or STEP the kernel packet at which the sequencer
+packet of a kernel and the resume packet after ``rti`` are therefore next to
+issue from the cycle in which they are due, which for a first packet is 2
+cycles after the ``start_l`` issues or the trigger claims the kernel
+(Meilen-VDSP Coupling Control datasheet, sections 2.2, 6.3 and 7). After RUN
+or STEP the kernel packet at which the sequencer
 stopped is next to issue from *E* + 2, in which it is blocked, and the SU's
 first packet from *E* + 3. A breakpoint matches in every cycle in which the core runs and no window
 opened in an earlier cycle is open. It takes precedence over an interrupt
@@ -542,8 +545,10 @@ interrupt entry is taken. For the SU a write of START_PC ends this as well, and
 for the sequencer the end or suspension of its kernel. RUN therefore resumes
 past the breakpoint that halted the core, and a breakpoint of the other stream
 that was not reported halts it again. A breakpoint on the first packet of a
-triggered kernel keeps that packet from issuing on time, so the trigger is
-late (Meilen-VDSP Trigger and Interrupt Unit).
+triggered kernel matches in the packet's due cycle and blocks issue there, so
+the start is cancelled and the entry is late, also when the packet would have
+held on an empty pop. The core halts with the sequencer idle, and RUN resumes
+the SU alone (Meilen-VDSP Coupling Control datasheet, section 7).
 
 **Watchpoints.** A watchpoint with READ or WRITE set compares the core's own
 accesses: with VMEM clear, the DMEM loads and stores of the SU, whose address
