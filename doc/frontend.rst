@@ -267,9 +267,11 @@ packet, which the coupling control flags on ``i_seq_change``. ``mvd_csr`` keeps
 the flag and the SEQ_BUSY and SUSPENDED inputs of the issue cycle for ages 1 and
 2, cleared by a kill, and registers the values of the oldest change of ages 1 to
 3 one cycle ahead of the boundary. ESTATUS then takes SEQ_BUSY and SUSPENDED from
-them. A trigger start claimed in the cycle before the boundary is late, so
-ESTATUS takes SEQ_BUSY clear for it, while an earlier trigger start shows as
-the sequencer holds it at the boundary.
+them. A trigger claim is not such a change, so a trigger start shows as the
+sequencer holds it at the boundary. ``mvd_csr`` registers ``i_trig_claim`` for
+one cycle and takes SEQ_BUSY clear when it is set at the boundary and no change
+of ages 1 to 3 gives the value, because the trap cancels that start
+(Meilen-VDSP Coupling Control datasheet, section 7).
 
 The core CSRs held in ``mvd_csr`` are listed in the following table. MODE,
 SEQ_BUSY and SUSPENDED of STATUS come from the coupling control.
