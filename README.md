@@ -331,10 +331,10 @@ known hang or data corruption.
 
 - Instruction trace: a SYNC cannot be found from an arbitrary byte of the
   stream, because its header byte can also be a payload byte, so a decoder
-  must start at the first byte after an enable or a reset (Trace datasheet,
-  section 11). TS carries the low 32 bits of the time. The fit check counts
-  8 bytes of atoms in every cycle, so a cycle can be dropped that would just
-  have fitted, and a program that writes a loop register in every cycle holds
+  must start at the first byte after an enable or a reset (Instruction
+  Trace, section 11). TS carries the low 32 bits of the time. The fit check
+  counts 8 bytes of atoms in every cycle, so a cycle can be dropped that would
+  just have fitted, and a program that writes a loop register in every cycle holds
   off the periodic SYNC. The encoder meets 425 MHz with 36 ps in
   `make synth-unit UNIT=mvd_trace`, and its slack moved between 3 and 66 ps
   over revisions of similar RTL. The FIFO proof is bounded at depth 16 on an
@@ -377,15 +377,12 @@ known hang or data corruption.
   commit log, in its commit cycle, although the entry redirects or drops that
   write. The model does not undo a prefetch request of a resume that a
   precise trap cancels.
-- Coupling control: the Trigger and Interrupt Unit datasheet, section 4.3,
-  gives the cancel of a start at an interrupt or halt boundary in *D* + 1 or
-  *D* + 2, where the coupling control always gives it in *D* + 2. The
-  issue-order check stops following a kernel at any write of ESEQ until the
-  next claim, also where a handler saves and restores ESEQ unchanged, and at
-  an `rti` that ends the kernel, so the order of the ESEQ kernel that such an
-  `rti` resumes is checked by the commit log alone. The issue-order proof
-  (`couple_order`) excuses the start latency of a first kernel packet that an
-  `rti` discards.
+- Coupling control: the issue-order check stops following a kernel at any
+  write of ESEQ until the next claim, also where a handler saves and restores
+  ESEQ unchanged, and at an `rti` that ends the kernel, so the order of the
+  ESEQ kernel that such an `rti` resumes is checked by the commit log alone.
+  The issue-order proof (`couple_order`) excuses the start latency of a first
+  kernel packet that an `rti` discards.
 - The testbench's `a_outputs_known` requires `o_s_rresp` to be known in every
   cycle, where the Interface, section 1, lets it be unknown on a VMEM read
   beat that covers a byte never written, so a four-state test of such a read
