@@ -37,15 +37,15 @@ from an instruction buffer while the scalar unit runs on. The target is
 
 Release 1.0 built every unit of the requirements, wired into `mvd_top` and
 tested there against the reference model. This revision adds two items of the
-requirements' later work to it: the fused shuffle-add and add-shift
-operations (`doc/isa.rst`, section 5.7) and the instruction-trace encoder
-(`doc/trace.rst`). Each is specified, modeled, tested at the top level against
+requirements' later work to it: the fused shuffle-add and add-shift operations
+(Instruction Set, section 5.7) and the instruction-trace encoder (Instruction
+Trace, section 1). Each is specified, modeled, tested at the top level against
 the model, proved at 4 lanes, covered by mutants, synthesized and laid out.
 Interrupt acceptance sees a `csrw` of STATUS.IE from the cycle after its
 issue, an interrupt or trap entry is ordered after the packet still in flight
-(`doc/programming_model.rst`, sections 6.1 and 6.2), and no hold is counted
-in a cycle in which either stream reports a decode trap (`doc/interface.rst`,
-section 2.6). The receive chain runs symbol after symbol across both VMEM halves, every unit
+(Programming Model, sections 6.1 and 6.2), and no hold is counted in a cycle
+in which either stream reports a decode trap (Interface, section 2.6). The
+receive chain runs symbol after symbol across both VMEM halves, every unit
 passes `make pnr` at both corners with its routed netlist proved equal to its
 RTL, and programs run on the synthesized netlist of the core. The known issues
 below are missed figures, checks not run and documented limits, and none of
@@ -74,24 +74,24 @@ reference model.
   vector-to-scalar moves, and the add-shift operations `vaddsh` and `vsubsh`,
   which add or subtract a register, a scalar or a BCQ pop, round by a shift of
   0 to the element width less 1 and saturate at every shift
-  (`doc/lane_array.rst`).
+  (Vector Issue and Lanes, section 4).
 - Matrix register file: 16 x 16 words configured as one 16x16, four 8x8 or
   sixteen 4x4 matrices, row and column access, written by V slots and straight
   by vector loads, read by V slots and straight by vector stores
-  (`doc/mmrf.rst`).
+  (Matrix Register File, section 1).
 - Shuffle unit: 64 templates of binary source indices, expanded into one-hot
   byte selects that drive a 64 x 64 byte crossbar at byte, halfword and word
   grain, written by `vtm.wr` and by the AXI subordinate, and the shuffle-add
   operations `vshadd`, `vshadds` and `vshsubs`, which add vb to the shuffled
   elements, or subtract it, with wrap or saturation after the crossbar and
-  keep the V-slot latency of 4 (`doc/shuffle.rst`).
+  keep the V-slot latency of 4 (Shuffle Unit, sections 3 and 4).
 - Vector memory: 256 KiB in two halves of 16 banks of 8 KiB, unaligned 64-byte
   access at any byte offset with wrap inside a half, access sizes and
   predicates, the VAGU with linear, stride, circular and bit-reversed
   post-modify, byte parity with a precise trap, and delayed-store buffers. The
   even and odd lines of the 16 banks of a half are held in two RAMs of
   register-file macros with a bit write mask, because an access reaches only
-  lines L and L + 1 (`doc/vector_memory.rst`, section 1).
+  lines L and L + 1 (Vector Memory, section 1).
 - Coupling control: tight and loose mode with `start_l`, `wait` and `vrel`, a
   128-packet I-Buff filled by a prefetch engine in the IMEM cycles that fetch
   leaves free, a table of four resident kernels, a micro-control sequencer with
@@ -99,11 +99,11 @@ reference model.
   interrupt entry that suspends a kernel and `rti` that resumes it. A trigger
   prefetch that would wait on a kernel which itself waits for its copy is
   dropped, and a held `start_l` or a resumed kernel is copied within a stated
-  number of free IMEM cycles (`doc/coupling.rst`, sections 3.3 to 3.5).
+  number of free IMEM cycles (Coupling Control, sections 3.3 to 3.5).
 - Trigger and interrupt unit: 32 edge-triggered lines with enables and fixed
-  priority, `o_irq` to the SoC, and 8 trigger entries that start a kernel 4
-  cycles after `i_sys_time` reaches their time or record a late event
-  (`doc/tiu.rst`).
+  priority, `o_irq` to the SoC, and 8 trigger entries that start a kernel when
+  `i_sys_time` reaches their time or record a late event (Trigger and
+  Interrupt Unit, section 4).
 - DMA: 8 channels with 3-D descriptors, a 256-bit AXI4 manager with INCR
   bursts of up to 16 beats, no 4 KiB crossing and at most 16 bursts in flight,
   round-robin service in two source classes with a credit hold, so that a
@@ -111,16 +111,15 @@ reference model.
   ports to the VMEM and DMEM in the bank cycles the core leaves idle, and done
   and error status with events to the interrupt lines. The cycle of every step, of DONE, STATUS, the events and `o_irq` is
   architected from the manager-port handshakes and the free memory cycles
-  (`doc/dma.rst`, section 7).
+  (DMA Engine, section 7).
 - Debug: CTRL.HALT, RUN and STEP stop and resume both streams at one packet
   boundary, four breakpoints on an SU PC or a kernel packet's IMEM address,
   two watchpoints on a DMEM or VMEM byte range, and DBG_CAUSE
-  (`doc/interface.rst`, section 2.8).
+  (Interface, section 2.8).
 - 64-bit AXI4 subordinate for loading and reading IMEM, DMEM, VMEM and the
   templates, with INCR, FIXED and WRAP bursts, narrow and unaligned beats,
   which shares the free cycles of the DMEM and VMEM with the DMA and is
-  granted by the second free cycle of its half (`doc/interface.rst`, section
-  4.1), and
+  granted by the second free cycle of its half (Interface, section 4.1), and
   an APB4 port for run, halt, step, trap status, parity injection, breakpoints
   and watchpoints, the DMA and TIU register windows and debug counters.
   `include/mvd_regs.h` gives every APB register and CSR number.
@@ -129,10 +128,10 @@ reference model.
   the program image turns back into the IMEM address of every issued packet.
   It reads registered copies of the issue events and never holds either
   stream, and it drains a 256-byte FIFO onto a 32-bit ATB port with flush,
-  overflow marking and periodic syncs (`doc/trace.rst`).
+  overflow marking and periodic syncs (Instruction Trace, sections 6 and 7).
 - Every output port is known from the first clock edge in reset, but for two
   payloads that carry memory bytes never written and the AXI read response of
-  a VMEM beat that covers such a byte (`doc/interface.rst`, section 1).
+  a VMEM beat that covers such a byte (Interface, section 1).
 - Receive-chain kernels in the core's assembly, as test programs: `kb_fft`
   (the 4096-point radix-4 FFT with block floating point, 92 packets run by the
   sequencer), `kb_chest` (least-squares channel estimation at the pilots,
@@ -141,8 +140,8 @@ reference model.
   and a scalar QPSK and 16-QAM hard demap. Each kernel takes its data and
   scratch in either VMEM half, and `rx_steady` runs symbol after symbol in
   alternating halves with the DMA moving the next symbol in and the results
-  out, demapping every data subcarrier of each symbol (`doc/verification.rst`,
-  sections 8 and 11).
+  out, demapping every data subcarrier of each symbol (Verification, sections 8
+  and 11).
 
 ## Running
 
