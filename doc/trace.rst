@@ -249,7 +249,7 @@ Header        Packet        Bytes   Contents
 0x02          RUN K         2       run of E atoms of the kernel stream
 0x03          VALUE         5       ``csrw`` to a loop register
 0x04          KSTART        4       kernel start with descriptor
-0x05          KDROP         1       trigger start dropped
+0x05          KDROP         1       trigger start cancelled
 0x06          RETURN        8       ``rti`` target, resume state, kernel position
 0x07          ENTRY         12      trap or interrupt entry
 0x08          HALT          7       both stop points of a halt
@@ -508,10 +508,10 @@ TS holds ``i_sys_time`` [31:0] of its cycle. With CTRL.TS_EN set it follows the
 KSTART and the interrupt ENTRY of a cycle, once per cycle. The cycle of a KSTART
 is the one in which the sequencer takes the kernel: the issue cycle of the
 ``start_l``, or the decision cycle of a trigger entry. Both are two cycles
-before the kernel's first packet issues unless a hold, a halt or an entry
-delays that packet. The cycle of an ENTRY is the one after the boundary, two
-cycles before the handler's first packet issues unless a debug halt delays
-it. The decoder forms the
+before the kernel's first packet is due (Meilen-VDSP Coupling Control
+datasheet, sections 2.2 and 7). The cycle of an ENTRY is the one after the
+boundary, two cycles before the handler's first packet issues unless a debug
+halt delays it. The decoder forms the
 change of the time from the last SYNC or TS, which is exact while the time
 advances by less than 2\ :sup:`32` between them.
 
