@@ -240,7 +240,9 @@ that ``rti`` reads and to TVEC for a precise trap taken at the end of that cycle
 ``rti`` is at age 3, and a ``csrr`` of STATUS in that cycle already reads the
 restored bits, also over a ``csrw`` of STATUS that commits in that cycle, because
 the ``rti`` is younger. ``mvd_csr`` keeps the ``rti`` of ages 1 to 3 from
-``i_rti_issue``, cleared by a kill.
+``i_rti_issue``, cleared by a kill. ``o_handler`` gives the HANDLER register,
+so the trigger start decision sees the restore only from the cycle after the
+commit (Meilen-VDSP Coupling Control datasheet, section 7).
 
 Interrupt acceptance takes IE from the youngest ``csrw`` of STATUS at age 1 to 3,
 and otherwise from STATUS with the ``csrw`` or ``rti`` of its commit cycle applied.
