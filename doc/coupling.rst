@@ -639,8 +639,9 @@ couple_resume)                   packet and every kernel packet issues once and 
 ``make prove``                   bounded proof, depth 34, on the coupling control alone under free
 (couple_progress)                dispatch, trap control, fetch and triggers: the same bound, and a
                                  held ``start_l`` or resumed kernel that has its copy issues
-``make prove`` (couple_copy_     cover: waits of 8 free cycles (I-Buff harness) and of 4 free
-cover, couple_progress_cover)    cycles (coupling harness) are reached for both kinds of kernel
+``make prove``                   cover: waits of 8 free cycles (I-Buff harness) and of 4 free
+(couple_copy_cover,              cycles (coupling harness) are reached for both kinds of kernel
+couple_progress_cover)
 ``mvd_couple`` assertions        in every simulation: the head of the queue waits only on a
                                  running kernel that has its copy (``a_head_waits_on_running``),
                                  and a stretch of a wait lasts at most *B* = 778 free cycles
