@@ -415,9 +415,15 @@ void Model::take_trap() {
 
   // A cancelled start_l, rti or kernel end leaves the sequencer as it was
   if (!trap_.decode) {
+    bool due_later = trigger_claim_ >= 0 && cycle_ <= trigger_first_;
     for (const auto &saved : sequencer_undo_) {
       if (saved.first < trap_.cycle) continue;
       seq_ = saved.second;
+      // A trigger start that the rti saved shows only if its first packet
+      // issued by the boundary, which it has not once the start is late
+      bool unissued = seq_.claim == trigger_cancelled_ ||
+                      (due_later && seq_.claim == trigger_first_ - 2);
+      if (seq_.busy && !seq_.suspended && unissued) seq_.busy = false;
       break;
     }
   }

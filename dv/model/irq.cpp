@@ -368,6 +368,7 @@ void Model::trigger_cancel() {
   if (trigger_rti_cancel_) {
     if (cycle_ < trigger_first_) return;
     trigger_rti_cancel_ = false;
+    trigger_cancelled_ = trigger_first_ - 2;
     trigger_late(trigger_claim_);
     trigger_claim_ = -1;
     return;
@@ -383,6 +384,7 @@ void Model::trigger_cancel() {
   }
   if (!cancel) return;
   seq_.busy = false;
+  trigger_cancelled_ = trigger_first_ - 2;
   trigger_late(trigger_claim_);
   trigger_claim_ = -1;
 }

@@ -581,6 +581,8 @@ class Model {
   int trigger_claim_ = -1;
   int64_t trigger_first_ = 0;
   bool trigger_rti_cancel_ = false;
+  // Claim cycle of the last trigger start that was cancelled
+  int64_t trigger_cancelled_ = -1;
   uint32_t irq_level_previous_ = 0;
   uint32_t irq_out_enable_ = 0;
   std::vector<std::function<void()>> tiu_writes_;
