@@ -273,7 +273,8 @@ void Model::tiu_write(uint32_t number, uint32_t value, int64_t commit) {
 void Model::tiu_end_cycle() {
   for (auto &change : tiu_writes_) change();
   tiu_writes_.clear();
-  irq_pending_ |= irq_rising_ | dma_event_lines();
+  irq_pending_ |= irq_rising_ | dma_event_lines() | (late_line_ ? 1u << 31 : 0u);
+  late_line_ = false;
   irq_level_previous_ = irq_level_;
   irq_out_update(cycle_ + 1);
 }
@@ -355,7 +356,7 @@ void Model::trigger_late(int index) {
   entry.armed = false;
   entry.late_time = entry.time;
   trigger_late_ |= 1u << index;
-  irq_rising_ |= 1u << 31;
+  late_line_ = true;
   ++counters_.now[CNT_LATE_TRIG];
 }
 

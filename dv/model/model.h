@@ -565,6 +565,9 @@ class Model {
   size_t stim_next_ = 0;
   uint32_t irq_level_ = 0;
   uint32_t irq_rising_ = 0;
+  // Late event of this cycle, kept apart because a trap boundary can record
+  // one ahead of the line sampling, which rewrites irq_rising_
+  bool late_line_ = false;
   uint32_t irq_pending_ = 0;
   uint32_t irq_enable_ = 0;
   Entry entry_;
