@@ -392,7 +392,12 @@ uint32_t Model::su_resume_pc(int64_t after) const {
 }
 
 void Model::raise_trap(bool decode, uint32_t cause, uint32_t pc, uint32_t tval) {
-  if (trap_.active) return;
+  // A decode trap that an SU trap of its cycle or an older trap overtakes
+  // still opens its window of three cycles without issue
+  if (trap_.active) {
+    if (decode) decode_window_ = issue_;
+    return;
+  }
   trap_ = {true, decode, issue_, cause, pc, tval, stream_};
 }
 
@@ -457,6 +462,7 @@ void Model::take_trap() {
   halt_issued_ = false;
   stop_issue_ = false;
   irq_block_ = false;
+  decode_window_ = -4;
   apb_trap_cause_ = trap_.cause;
   apb_trap_pc_ = pc;
   apb_trap_tval_ = trap_.tval;
@@ -535,6 +541,7 @@ int Model::run(int64_t max_cycles) {
 
 bool Model::stream_blocked() const {
   if (halt_issued_ || stop_issue_ || entry_.active || irq_block_ || debug_issue_block()) return true;
+  if (cycle_ > decode_window_ && cycle_ <= decode_window_ + 3) return true;
   if (!trap_.active) return false;
   return trap_.decode ? cycle_ > trap_.cycle : cycle_ > trap_.cycle + 3;
 }
