@@ -580,7 +580,10 @@ void Model::rti_end_kernel() {
   // yet, so its start is cancelled in the cycle its first packet was due. The
   // rti has left the sequencer idle or running the ESEQ kernel, and the
   // cancel must not change it.
-  if (trigger_claim_ >= 0 && cycle_ < trigger_first_) trigger_cancelled_ = true;
+  if (trigger_claim_ >= 0 && cycle_ < trigger_first_) {
+    trigger_cancelled_ = true;
+    trigger_cancelled_claim_ = trigger_first_ - 2;
+  }
   seq_.busy = false;
   if (rti_resume_) resume_from_eseq();
 }

@@ -383,6 +383,7 @@ void Model::trigger_cancel() {
     if (!cancel) return;
     seq_.busy = false;
     trigger_cancelled_ = true;
+    trigger_cancelled_claim_ = trigger_first_ - 2;
   }
   if (cycle_ < trigger_first_) return;
   trigger_cancelled_ = false;
