@@ -445,6 +445,8 @@ class Model {
   uint32_t apb_trap_tval_ = 0;
   uint32_t apb_start_pc_ = 0;
   Trap trap_;
+  // Cycle of a decode trap that another trap overtook
+  int64_t decode_window_ = -4;
   std::vector<int64_t> vector_issues_;
 
   // Issuing packet
