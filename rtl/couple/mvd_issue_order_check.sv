@@ -100,7 +100,8 @@ module mvd_issue_order_check
       end else if (i_epc_written || i_rti || i_flush) begin
         saved_r <= 1'b0;
       end
-      if (i_rti) returning_r <= saved_r && i_rti_target == saved_epc_r;
+      // A trap boundary in the rti's own cycle cancels it
+      if (i_rti && !i_flush) returning_r <= saved_r && i_rti_target == saved_epc_r;
       else if (i_su_issue || i_flush || i_irq_entry) returning_r <= 1'b0;
     end
   end
