@@ -74,8 +74,8 @@ due unless it holds (section 4.1) or has a decode cause. A boundary or an
 kernel, and an ``rti`` in *s* + 2 that ends the kernel discards the packet when
 it cannot issue beside the ``rti`` (section 6.3). A kernel whose last packet
 issues in cycle *k* leaves the sequencer idle from *k* + 1, so a held
-``start_l`` issues in *k* + 1 at the earliest and the next kernel starts in
-*k* + 3.
+``start_l`` issues in *k* + 1 at the earliest and the next kernel's first
+packet is due in *k* + 3.
 
 While it is held and its kernel is neither resident nor queued, the ``start_l``
 presents a prefetch request in every cycle (section 3.2). A ``start_l`` whose
@@ -206,7 +206,7 @@ queued, so K is refused and is not resident in cycle 7 or later. The descriptor
 
 A kernel is resident when a table entry holds exactly its descriptor, start
 and count. A held ``start_l`` whose last packet is read in cycle *g* therefore
-issues in *g* + 3 at the earliest, and its first packet in *g* + 5.
+issues in *g* + 3 at the earliest, and its first packet is due in *g* + 5.
 
 3.5 Progress
 ------------
@@ -496,14 +496,21 @@ among them a window whose
 boundary is at the end of *D*
 to *D* + 2 and a precise trap
 boundary at the end of *D*
-a window whose boundary is at    *D* + 2    cancelled   end of      KSTART, KDROP in *D* + 2, then
-the end of *D* + 3 or *D* + 4                           *D* + 2     ENTRY or HALT (*k_run* 0)
 a precise trap boundary at the   *D* + 2    cancelled   end of      KSTART, then ENTRY (*k_pos* 0,
 end of *D* + 1                                          *D* + 2     *k_drop* 0)
 an ``rti`` in *D* or *D* + 1     *D* + 2    cancelled   end of      KSTART, then RETURN that ends
 that ends the claimed kernel                            *D* + 2     the kernel
+a window whose boundary is at    *D* + 2    cancelled   end of      KSTART, KDROP in *D* + 2, then
+the end of *D* + 3 or *D* + 4                           *D* + 2     ENTRY or HALT (*k_run* 0)
 none of these                    *D* + 2    confirmed   none        KSTART
 ===============================  =========  ==========  ==========  ===============================
+
+When several causes apply to one start, the first row of the table that applies
+gives the outcome. A precise trap at the end of *D* + 1 comes before an
+``rti``, and an ``rti`` before a window, so KDROP is sent only for a cancel by
+a window. For example, an ``rti`` in *D* + 1
+that ends the kernel beside a halt window that blocks *D* + 2 gives KSTART,
+RETURN and HALT, and no KDROP.
 
 An SU decode trap in cycle *t* has its boundary at the end of *t* + 3, so one
 in *D* - 1 refuses the start and one in *D* or *D* + 1 cancels it. A breakpoint
@@ -535,10 +542,13 @@ packet holds:
   *k_run* set and *k_next* at the start packet, and ``rti`` or RUN resumes the
   kernel there.
 
-At a precise trap ESTATUS.SEQ_BUSY shows a trigger start as the sequencer holds
-it at the boundary, also while the first packet holds, because a claim is not a
-change of a packet. A start claimed in the cycle before the boundary is the
-exception, because the trap cancels it, and SEQ_BUSY is clear for it.
+At a precise trap ESTATUS.SEQ_BUSY shows a confirmed trigger start, also while
+its first packet holds, because a claim is not a change of a packet. It never
+shows a start that is late. This holds for a start that the trap itself cancels
+at the end of *D* + 1, for one that a window cancels in the cycle of the
+boundary, and for one that an ``rti`` cancelled when the trap then cancels that
+``rti``. The late event stands in the last case, because the trap restores the
+sequencer but not the trigger entry.
 
 8 Ports
 =======
@@ -647,7 +657,9 @@ couple_progress_cover)
                                  and a stretch of a wait lasts at most *B* = 778 free cycles
                                  (``a_copy_progress``)
 ``mvd_seq`` assertions           in every simulation: a resumed kernel issues its packet 2 cycles
-                                 after it becomes resident (``a_resume_after_copy``), a kernel
+                                 after it becomes resident unless the packet holds, has a decode
+                                 cause, is blocked, or is discarded by an ``rti`` of that cycle
+                                 (``a_resume_after_copy``), a kernel
                                  that an ``rti`` ends issues nothing after the ``rti``'s cycle
                                  (``a_rti_ends_kernel``), a trigger start is confirmed only with
                                  its first packet in SDI (``a_started_with_first_packet``), and
@@ -681,6 +693,8 @@ before its wait begins, so that proof covers only the start of its wait.
 The following behaviour is known and not yet covered by the design:
 
 * A ``loop`` with a register count is illegal in a kernel packet.
+* A breakpoint on the first packet of a triggered kernel makes its entry late,
+  and the kernel never runs (section 7).
 * An ``ibpf`` that finds four requests queued is dropped without a trap.
 * A trigger prefetch that overlaps the running kernel blocks the requests
   behind it until that kernel ends.

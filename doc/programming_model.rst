@@ -456,14 +456,15 @@ current value is at or above it. An entry whose first comparison after arming
 already finds the previous value at or above its time is late at once.
 
 A due entry starts only if the core is in loose mode, the sequencer is idle with
-nothing in flight, no handler is active, the kernel is resident and no
-interrupt, trap, halt or debug halt is being taken in that cycle. The decision
+nothing in flight, no handler is active, the kernel is resident, no window of
+an interrupt, halt, debug halt or decode trap blocks issue in that cycle, and no
+trap is taken at its end. The decision
 claims the sequencer at once, and the kernel's first packet is due 4 cycles
 after the cycle in which ``i_sys_time`` reached the armed value. The start is
-cancelled when an interrupt, a halt, a debug halt (a breakpoint on that first
-packet included) or a decode trap stops issue in the cycle in which the packet
-is due, when a precise trap is taken before that cycle, and when an ``rti`` in
-the cycle of the claim or the cycle after it ends the kernel (section 6.2). An
+cancelled when such a window first blocks issue in the cycle in which the
+packet is due (a breakpoint on that first packet included), when a precise trap
+is taken at the end of the cycle before it, and when an ``rti`` in the cycle of
+the claim or the cycle after it ends the kernel (section 6.2). An
 entry that does not start, or whose start is cancelled, records a late event
 with its index and time, raises line 31, and is disarmed. Of several entries due
 in one cycle, the lowest index starts and the others are late.
@@ -474,6 +475,14 @@ trap, interrupt or halt acts on the kernel as on every running kernel (sections
 6.1, 6.2 and 8), also before that packet has issued. The cycles of each case,
 and the cycle from which an entry can start after a handler's ``rti``, are given
 in the Meilen-VDSP Coupling Control datasheet, section 7.
+
+Note that an on-time start tells nothing of what its kernel later did. A
+confirmed start whose kernel a trap or an ``rti`` ends before any packet issued
+records no late event, and only ESTATUS.SEQ_BUSY at a trap shows it. A handler
+that must not make an entry late issues its ``rti`` 5 or more cycles before the
+entry is due, because the decision reads STATUS.HANDLER from the register. The
+``rti`` issued in *r* restores it there at the end of *r* + 4, two cycles after
+a ``csrr`` of STATUS at the ``rti``'s target already reads it clear.
 
 The literal form of ``trig.arm`` takes the time from its packet's S0 and S1
 slot words (Meilen-VDSP Instruction Set, section 4). The cycle rules of arming,
