@@ -335,9 +335,9 @@ which the faulting packet issued. For a precise trap, SEQ_BUSY and SUSPENDED of
 ESTATUS hold the sequencer as the packets before the faulting packet left it, so
 the kernel start of a ``start_l``, the resume or drop of an ``rti`` and the end of
 a kernel at its last packet, in the faulting packet or a later one, do not show in
-them. A trigger start shows in them as the sequencer holds it at the boundary,
-also while its first packet holds, unless the trap cancels the start
-(Meilen-VDSP Coupling Control datasheet, section 7).
+them. A trigger start shows in them once it is confirmed, also while its first
+packet holds, and never when it is late (Meilen-VDSP Coupling Control
+datasheet, section 7).
 
 A decode trap cancels nothing but its own packet, so a packet that the other stream
 issued in the same cycle completes. A kernel packet that an ``rti`` of the same
