@@ -545,10 +545,8 @@ interrupt entry is taken. For the SU a write of START_PC ends this as well, and
 for the sequencer the end or suspension of its kernel. RUN therefore resumes
 past the breakpoint that halted the core, and a breakpoint of the other stream
 that was not reported halts it again. A breakpoint on the first packet of a
-triggered kernel matches in the packet's due cycle and blocks issue there, so
-the start is cancelled and the entry is late, also when the packet would have
-held on an empty pop. The core halts with the sequencer idle, and RUN resumes
-the SU alone (Meilen-VDSP Coupling Control datasheet, section 7).
+triggered kernel cancels the start, and the entry is late (Meilen-VDSP
+Coupling Control datasheet, section 7).
 
 **Watchpoints.** A watchpoint with READ or WRITE set compares the core's own
 accesses: with VMEM clear, the DMEM loads and stores of the SU, whose address
