@@ -432,6 +432,10 @@ void Model::take_trap() {
   // STATUS holds from r + 1, so STATUS is read from the committed state.
   vis_ = com_;
   uint32_t status = status_value();
+
+  // A window cancels a start at the end of D + 2, so a precise trap whose
+  // boundary is there still finds the claim in the sequencer
+  if (!trap_.decode && trap_.cycle + 3 == trigger_window_end_) status |= 8u;
   if (!trap_.decode && trace_rti_commit_ >= trap_.cycle + 4) trace_rti_commit_ = -1;
   for (Arch *state : {&vis_, &com_}) {
     state->cause = trap_.cause;

@@ -375,12 +375,16 @@ void Model::trigger_cancel() {
       trigger_claim_ = -1;
       return;
     }
-    bool cancel = entry_.active || halt_issued_ || stop_issue_ || debug_blocks();
+    // An interrupt request behind an older trap blocks issue as its own
+    // window would
+    bool window = entry_.active || irq_block_ || halt_issued_ || stop_issue_ || debug_blocks();
+    bool cancel = window;
     if (trap_.active) {
       cancel |= trap_.cycle + 3 <= trigger_first_ - 1;
       cancel |= trap_.decode && cycle_ == trigger_first_;
     }
     if (!cancel) return;
+    if (window) trigger_window_end_ = trigger_first_;
     seq_.busy = false;
     trigger_cancelled_ = true;
   }
@@ -425,7 +429,7 @@ void Model::trigger_step() {
   // in r + 4 is still refused, although acceptance sees the restore then.
   bool start_ok = loose_ && !seq_.busy && !seq_.suspended && !in_flight &&
                   !(status_at_start_ & 4u) && resident(kernel) && !entry_.active &&
-                  !halt_issued_ && !stop_issue_ && !debug_blocks() && !trap_now;
+                  !irq_block_ && !halt_issued_ && !stop_issue_ && !debug_blocks() && !trap_now;
   for (int index = 0; index < TRIGGERS; ++index) {
     if (!((due >> index) & 1u)) continue;
     if (index == first && start_ok) {

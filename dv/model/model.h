@@ -586,6 +586,8 @@ class Model {
   uint32_t status_at_start_ = 0;
   // Claimed start already cancelled, whose late event waits for D + 2
   bool trigger_cancelled_ = false;
+  // D + 2 of a start that a window cancelled, the last cycle of its claim
+  int64_t trigger_window_end_ = -1;
   uint32_t irq_level_previous_ = 0;
   uint32_t irq_out_enable_ = 0;
   std::vector<std::function<void()>> tiu_writes_;
