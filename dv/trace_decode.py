@@ -1055,13 +1055,14 @@ class Decoder:
             self.fail("KDROP of a kernel that issued or did not start (%s)" % self.kernel)
         if not getattr(self, "kstart_trigger", False):
             self.fail("KDROP of a kernel that start_l took")
-        # The ENTRY of a precise trap taken at the end of the cycle after the
-        # claim ends the kernel itself, so that stop has no KDROP
+        # The ENTRY of a precise trap taken at the end of D + 1 or D + 2 ends
+        # the kernel itself, also when a window has cancelled the start in
+        # D + 2, so that stop has no KDROP
         if self.traps is not None and self.kstart_cycle is not None and any(
-                cycle == self.kstart_cycle + 1 and cause in PRECISE_CAUSES
+                cycle - self.kstart_cycle in (1, 2) and cause in PRECISE_CAUSES
                 for cycle, cause, _, _ in self.traps):
             self.fail("KDROP of the trigger start claimed in cycle %d, which a precise trap "
-                      "stops at the end of the next cycle" % self.kstart_cycle)
+                      "stops at the end of D + 1 or D + 2" % self.kstart_cycle)
         self.kernel.valid = False
         self.kernel.next = None
 
