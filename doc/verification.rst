@@ -555,8 +555,13 @@ Program                            Cases
 ``trap_precise_trig_d*``           a misaligned ``ldw`` whose boundary falls at the end of
                                    *D* + 1 to *D* + 4, with ESTATUS, STATUS, CAUSE, TRIG_LATE
                                    and EPC read in the trap handler
-``trig_edge_trap_*``               a precise trap boundary at the end of *D* and *D* + 1, and
+``trig_edge_trap_d*``, ``_held``   a precise trap boundary at the end of *D* and *D* + 1, and
                                    at the end of *D* + 2 to *D* + 4 with the first packet held
+``trig_edge_trap_window``          a precise trap boundary at the end of *D* + 2 while an
+                                   interrupt window blocks *D* + 2, with a free and a held
+                                   first packet, and a window that blocks *D* itself
+``trig_edge_trap_window_halt``     the same for a debug halt requested over the APB, with RUN
+                                   after each halt
 ``trig_edge_dec``                  an SU decode trap in *D* - 1 to *D* + 2, and in *D* + 2
                                    with the first packet held
 ``trig_edge_irq*``                 an interrupt boundary at the end of *D* to *D* + 6, with a
@@ -565,6 +570,15 @@ Program                            Cases
                                    after each halt
 ``trig_edge_bp``                   a breakpoint on the first packet, free and held
 ``trig_edge_rti*``                 an entry due in *r* - 1 to *r* + 6 of a handler's ``rti``
+``couple_rti_refill_end``          a top-level ``rti`` to tight mode that ends a resumed kernel
+                                   waiting for its copy before its request is accepted, with
+                                   CNT_HOLD_REFILL read and the resident table seen in the hold
+                                   of a later ``start_l``
+``couple_rti_refill_end_late``     the same after the request is accepted, so the copy still
+                                   lands and pushes out the oldest kernel
+``couple_rti_startl_s1_*``         a handler's ``start_l`` in *s* and its ``rti`` to tight mode
+                                   in *s* + 1, with a first packet that would hold on an empty
+                                   pop or has a decode cause
 =================================  ==========================================================
 
 Each program is listed in ``couple.txt`` or ``trig.txt`` (``trap_precise_trig``
