@@ -2640,8 +2640,8 @@ decoder also checks the following:
   stream places. A RETURN of a stretch that starts after a gap and has no
   kernel packet of its own is not checked,
 * that no KDROP follows a trigger start when the model's commit log has a
-  precise trap boundary in the cycle after its claim, because the trap's ENTRY
-  ends the kernel,
+  precise trap boundary at the end of *D* + 1 or *D* + 2 of its claim in *D*,
+  because the trap's ENTRY ends the kernel,
 * the counts that ``;! trace expect`` names, such as ``overflows``, ``KDROP``,
   ``flushes`` or ``trigger_starts``. The decoder also counts the RETURNs
   that ended, kept, resumed or dropped a kernel (``kernels_ended``,
