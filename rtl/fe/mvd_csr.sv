@@ -67,6 +67,7 @@ module mvd_csr
     input  logic                     i_suspended,
     input  logic                     i_seq_change,
     input  logic                     i_trig_claim,
+    input  logic                     i_trig_cancelled,
     input  logic        [ESEQ_W-1:0] i_eseq_now,
     output logic                     o_flush,
     output logic                     o_suspend,
@@ -377,8 +378,14 @@ module mvd_csr
   logic                   seq_saved_valid_r;
   seq_view_t              seq_saved_r;
   logic                   trig_claim_r;
+  logic                   claim_in_view;
 
-  assign seq_now.busy      = i_seq_busy;
+  // A change in the cycle after a trigger claim can only be an rti that ends
+  // the claimed kernel, so the start is cancelled in D + 2 and the state saved
+  // for that change shows no claim. An rti in the claim's own cycle has
+  // already replaced it.
+  assign claim_in_view     = trig_claim_r && !age_seq_valid_r[1];
+  assign seq_now.busy      = i_seq_busy && !claim_in_view;
   assign seq_now.suspended = i_suspended;
 
   always_ff @(posedge i_clk) begin
@@ -408,12 +415,14 @@ module mvd_csr
   end
 
   // A precise trap cancels the change of the trapping packet and of every
-  // younger one. A trigger start claimed in the cycle before the boundary is
-  // late, because its first packet is due after it, while an earlier one
-  // stays in ESTATUS.
+  // younger one. A late trigger start never shows in ESTATUS. Without a change
+  // in flight, the start is late when it was claimed in the cycle before the
+  // boundary, whose trap cancels it, or when a window cancels it in the
+  // boundary cycle.
   always_comb begin
     status_precise = status_written;
     if (trig_claim_r) status_precise[STATUS_SEQ_BUSY] = 1'b0;
+    if (i_trig_cancelled) status_precise[STATUS_SEQ_BUSY] = 1'b0;
     if (seq_saved_valid_r) begin
       status_precise[STATUS_SEQ_BUSY]  = seq_saved_r.busy;
       status_precise[STATUS_SUSPENDED] = seq_saved_r.suspended;
@@ -836,6 +845,10 @@ module mvd_csr
   a_precise_one_seq_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       precise |=> !(estatus_r[STATUS_SEQ_BUSY] && estatus_r[STATUS_SUSPENDED]));
+
+  a_change_after_claim_cancels :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      claim_in_view && i_seq_change |=> i_trig_cancelled);
 
 `endif
 

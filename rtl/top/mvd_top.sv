@@ -516,6 +516,7 @@ module mvd_top
       .i_suspended         (seq_suspended),
       .i_seq_change        (seq_change),
       .i_trig_claim        (trig_rsp.start_ok),
+      .i_trig_cancelled    (trig_rsp.cancelled),
       .i_eseq_now          (eseq_now),
       .o_flush             (flush),
       .o_suspend           (suspend),
