@@ -269,11 +269,17 @@ packet, which the coupling control flags on ``i_seq_change``. ``mvd_csr`` keeps
 the flag and the SEQ_BUSY and SUSPENDED inputs of the issue cycle for ages 1 and
 2, cleared by a kill, and registers the values of the oldest change of ages 1 to
 3 one cycle ahead of the boundary. ESTATUS then takes SEQ_BUSY and SUSPENDED from
-them. A trigger claim is not such a change, so a trigger start shows as the
-sequencer holds it at the boundary. ``mvd_csr`` registers ``i_trig_claim`` for
-one cycle and takes SEQ_BUSY clear when it is set at the boundary and no change
-of ages 1 to 3 gives the value, because the trap cancels that start
-(Meilen-VDSP Coupling Control datasheet, section 7).
+them. A trigger claim is not such a change, so a confirmed trigger start shows
+as the sequencer holds it at the boundary, while a late one never shows
+(Meilen-VDSP Coupling Control datasheet, section 7). ``mvd_csr`` registers
+``i_trig_claim`` for one cycle and clears SEQ_BUSY in three cases. The first is
+a claim in the cycle before the boundary, whose start the trap cancels, when no
+change of ages 1 to 3 gives the value. The second is ``i_trig_cancelled`` in the
+boundary cycle with no change in flight, which only a window that blocks the
+first packet's due cycle gives. The third is the state saved for a change in
+the cycle after a claim, which can only be an ``rti`` that ends the claimed
+kernel and so cancels the start. A change in the claim's own cycle already
+holds the state that it leaves.
 
 The core CSRs held in ``mvd_csr`` are listed in the following table. MODE,
 SEQ_BUSY and SUSPENDED of STATUS come from the coupling control.
@@ -484,6 +490,7 @@ Port                                Dir  Type               Description
 ``i_seq_change``                    in   logic              a packet issued this cycle changes
                                                             SEQ_BUSY or SUSPENDED
 ``i_trig_claim``                    in   logic              a trigger start claims the sequencer
+``i_trig_cancelled``                in   logic              a claimed trigger start is cancelled
 ``i_eseq_now``                      in   30 bits            ESEQ value for an interrupt entry
 ``o_flush``, ``o_suspend``          out  logic              trap and interrupt boundary
 ``o_handler``                       out  logic              STATUS.HANDLER

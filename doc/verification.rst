@@ -2233,11 +2233,11 @@ Exclusion                                  Reason
 ``rtl/macros/*``                           simulation models of the SRAM and register file
                                            macros
 ``rtl/couple/mvd_issue_order_check.sv``    checker of the simulation file list, not shipped
-``rtl/dma/mvd_dma_chan.sv:199``            default of the channel state case, whose four
+``rtl/dma/mvd_dma_chan.sv:261``            default of the channel state case, whose four
                                            states are all listed
-``rtl/fe/mvd_csr.sv:545``                  default of the run state case, whose fourth code
+``rtl/fe/mvd_csr.sv:619``                  default of the run state case, whose fourth code
                                            is never assigned
-``rtl/sys/mvd_axi_sub.sv:773``             default of the flush state case, whose four
+``rtl/sys/mvd_axi_sub_imem.sv:186``        default of the flush state case, whose four
                                            states are all listed
 =========================================  =================================================
 
