@@ -284,7 +284,7 @@ were rewritten with one exit each, so that the coverage tool counts them, and
 
 | Run | Cells | Macros | Cell area | Die area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mvd_csr | 2,241 | 0 | 256.6 | 723.1 | 170.3 | 17.0 | 609.0 | 23.8 | 0 | 0 | proved |
+| mvd_csr | 2,275 | 0 | 258.1 | 721.4 | 193.3 | 21.8 | 599.5 | 24.6 | 0 | 0 | proved |
 | mvd_fetch | 27,593 | 8 | 25,187.2 | 63,186.9 | 86.1 | 29.4 | 479.1 | 3.8 | 0 | 0 | proved |
 | mvd_vmem, 4 lanes, 512 lines | 45,810 | 24 | 11,894.1 | 28,628.6 | 71.9 | 35.3 | 455.3 | 21.2 | 0 | 0 | proved |
 | mvd_scalar | 83,321 | 64 | 27,439.9 | 64,040.9 | 40.2 | 26.8 | 397.0 | 22.3 | 0 | 0 | proved |
