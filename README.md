@@ -211,7 +211,7 @@ otherwise. Each names the make target that measured it.
 | The model's own checks: element arithmetic, MMRF geometry of every order and shuffles at every grain at 16 and 4 lanes against NumPy, and the loop program rules | 68,113 of 68,113 arithmetic cases, 10 of 10 geometry cases, 14 of 14 rule cases | `make sim TEST=model_check` (part of `make test`) |
 | AXI subordinate at the top level: illegal FIXED and WRAP lengths, unaligned WRAP starts, beats above 8 bytes and the reserved type beside their legal neighbours, DECERR ahead of them, INCR bursts across 4 KiB, with the 4 KiB rule and the answer of every burst checked | 80 cases in each of 5 windows with the core halted, and each once beside a program and four DMA channels, every answer, read beat and untouched byte as the Interface gives | `make sim TEST=bus_axi_illegal`, `make sim TEST=bus_axi_illegal_busy` |
 | Mutants (90 one-line faults) | 90 killed, none waived: 88 by `make mutants-ci` and rows 79 and 80, whose lines the ESTATUS change moved, by `mutants/run.py` after their line numbers were mended; 12 rows drawn on the changed lines of the ESTATUS mend (3 in `rtl/fe`) and the `rti` kernel rule with the RETURN kernel position (7 in `rtl/couple`, 2 in `rtl/trace`), two more retired because a later edit rewrote their lines | `make mutants-ci` |
-| Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +43 ps, 1,010,121 cells, 122,695 registers, 404 macros, 264,889 um2; worst path in the lane array's add-shift (the same lane array RTL gave +109 and +52 ps in runs on the two revisions before) | `make synth` |
+| Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +72 ps, 1,012,606 cells, 122,701 registers, 404 macros, 265,006 um2; worst path in the lane array's add-shift (the same lane array RTL gave +43, +109 and +52 ps in runs on the three revisions before) | `make synth` |
 | VMEM (16 lanes, 2,048 lines per half) | 288 `fakeregfile_128x64` macros and 92,118 um2, was 128 `fakeram7_2048x39` and 440,760 um2; slack +42 ps | `make synth-unit UNIT=mvd_vmem` |
 | Lint (Verilator `-Wall`, slang, format) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
 | `bash .ci/run` on a clean clone of 43df150 (the RTL, tests and scripts of this revision), 6 cores (`taskset -c 2-7`, 6 jobs), beside the 2-core run below | 760 passed, 0 failed (754 tests and 6 steps, exit 0) in 19.1 minutes (limit 30 on 8 cores), of which the test step took 16.6 and the proofs 10.4 beside it; coverage, latency and 90 of 90 mutant rows killed as above | `.ci/run` |
@@ -453,7 +453,7 @@ known hang or data corruption.
   RAMs of 72 register-file macros each, not as 16 separate RAMs, because an
   access reaches only lines L and L + 1. Every bit of the VMEM write data
   drives 16 macro pins, so with ideal clocks and wire loads by fan-out the core
-  misses by 3,220 ps before buffering (`make synth` on the RTL of this
+  misses by 2,908 ps before buffering (`make synth` on the RTL of this
   revision, whose log gives that figure but not the path behind it).
 - Layout: the port clock carries one early and one late latency for both
   corners, so hold at the inputs is pessimistic at the slow corner. The layout
