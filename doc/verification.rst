@@ -569,7 +569,19 @@ Program                            Cases
 ``trig_edge_halt*``                the same for a debug halt requested over the APB, with RUN
                                    after each halt
 ``trig_edge_bp``                   a breakpoint on the first packet, free and held
-``trig_edge_rti*``                 an entry due in *r* - 1 to *r* + 6 of a handler's ``rti``
+``trig_edge_rti``, ``_rti_r4``     an entry due in *r* - 1 to *r* + 6 of a handler's ``rti``
+``trig_edge_rti_d*_trap_d*``       an ``rti`` to tight mode in *D* or *D* + 1 that ends the
+                                   claim, cancelled by a misaligned ``ldw`` whose boundary falls
+                                   at the end of *D* + 1 or *D* + 2
+``trig_edge_rti_d*_halt_d*``       an ``rti`` to tight mode in *D* or *D* + 1 that ends the
+                                   claim, beside a debug halt whose window blocks *D* + 2
+``trig_edge_first_decode``         a first packet with a decode cause and no ``rti``
+``dbg_wp_trig_d*``                 a watched ``stw`` whose request comes in *D*, *D* + 1 or
+                                   *D* + 2, with DBG_CAUSE and START_PC read while halted
+``couple_rti_due_startl_*``        as ``couple_rti_due_startl``, with a first packet that issues
+                                   beside the ``rti`` (``issue``) or holds (``hold``)
+``couple_rti_cancel_estatus``      a tight ``rti`` that ends a ``start_l`` kernel, cancelled by a
+                                   precise trap boundary in its own cycle
 ``couple_rti_refill_end``          a top-level ``rti`` to tight mode that ends a resumed kernel
                                    waiting for its copy before its request is accepted, with
                                    CNT_HOLD_REFILL read and the resident table seen in the hold
@@ -581,8 +593,8 @@ Program                            Cases
                                    pop or has a decode cause
 =================================  ==========================================================
 
-Each program is listed in ``couple.txt`` or ``trig.txt`` (``trap_precise_trig``
-in ``trace.txt``), some of them also in the Verilator lists and in
+Each program is listed in ``couple.txt``, ``trig.txt`` or ``dbg.txt``
+(``trap_precise_trig`` in ``trace.txt``), some of them also in the Verilator lists and in
 ``lanes4.txt``. The decoder's exact counts (``KDROP==0``) check that no KDROP
 follows a start that a precise trap or an ``rti`` ends. The testbench prints the
 simulation time of the clock edge that ends cycle *E*, so that an assertion
@@ -630,6 +642,19 @@ head, so that the handlers' prefetches never meet a full queue there. Before
 its halt such a program clears IRQ_ENABLE and disarms every trigger entry,
 because a handler's trigger could otherwise fall due between the halt and the
 counter reads (section 2.11).
+
+The random programs ``rand_rti_<seed>`` (``dv/gen/rand_rti.py``) hold 40 trials
+each. A trial ends or resumes a kernel with an ``rti`` from 2 cycles before to
+4 cycles after the due cycle of its first or resumed packet. The kernel is
+claimed by ``start_l`` in a handler or at top level or by a trigger entry armed
+over the APB, or it is resumed from ESEQ, and the ``rti`` returns to tight or
+loose mode with the ESEQ valid bit set or clear. The packet can issue, hold on
+an empty pop, have a decode cause or set up a loop, and some trials add an
+interrupt line or a precise trap near the ``rti``. The generator places every
+interrupt and trigger on the model's timeline, and it fails unless a final
+model run places every ``rti`` at its drawn offset. At most 8 trials of a
+program use triggers, because entries are armed before RUN. The seeds of
+``couple.txt`` (1, 2, 3, 6, 7, 8, 9 and 11) each cover every draw.
 
 4 Latency Trials
 ================
