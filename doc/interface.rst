@@ -557,7 +557,9 @@ with READ set for a load and WRITE set for a store, compared with the register
 values of cycle *t* + 2. The bytes of a vector access are those that the
 Meilen-VDSP Instruction Set gives, from EA to EA + size - 1 with the wrap inside
 the half, whatever its predicate. A scalar load or store whose predicate is
-false is no access and never matches. A packet cancelled by a precise trap,
+false is no access and never matches, and neither is one that is misaligned or
+outside the DMEM, because it is never performed (its DMEM_ALIGN or DMEM_RANGE
+trap is the only effect). A packet cancelled by a precise trap,
 its own or an older one (Meilen-VDSP Coupling Control, section 6.2), raises no
 request. A match of a packet that a precise trap of its own issue cycle cancels
 still blocks issue in *t* + 3, the cycle in which that trap is reported, and
