@@ -1187,3 +1187,97 @@ decode trap. These follow from the rules as written and are not listed as
 findings, but the Programming Model, section 6.2, could name them beside its
 advice to issue ``wait`` before the ``rti``. The Programming Model,
 section 6.2, now names them beside that advice.
+
+13 Review of the Kernel Start and End Rules
+===========================================
+
+The rules for a trigger start, for an ``rti`` that ends a kernel and for the
+due cycle of a kernel's first or resumed packet were stated in several
+documents that had drifted apart. They were rewritten so that each is stated
+once: the Coupling Control datasheet, section 7, gives the outcome of a
+trigger start for each cause in a table, and the Programming Model (sections
+5.3, 6.1, 6.2 and 7), the Trigger and Interrupt Unit datasheet (sections 2 and
+4.3), the Instruction Trace datasheet (sections 2.2, 3.1, 3.5 and 3.10), the
+Front End datasheet (section 4.2) and the Interface (sections 2.6 and 2.8)
+refer to it. A reading of the documents alone before the rewrite listed
+twelve places where they disagreed, and the rewrite answers each. Three
+behaviours were decided rather than read from the earlier text. A cancelled
+start is cancelled, and its late event recorded, in *D* + 2 whatever cancels
+it, which the RTL gave and the reference model now gives. The start decision
+reads STATUS.HANDLER from the register, so after a handler's ``rti`` issued in
+*r* an entry can start only from *r* + 5, which the RTL gave and the model now
+gives. At a precise trap ESTATUS.SEQ_BUSY never shows a late start, which the
+model gave and trap control now gives.
+
+The rewritten text had the review of this section. It read the changed
+sections in full with the Trigger and Interrupt Unit datasheet (sections 2
+and 4), the Instruction Trace datasheet (sections 2.2, 3.5 to 3.8, 3.10, 4, 5
+and 10), the Front End datasheet (sections 4.1 to 4.3), the Interface
+(sections 2.3, 2.6 and 2.8) and the README, the header comments of the
+programs that place an ``rti``, a trap or a window against a trigger start,
+and the model's trigger decision and cancel steps. It ran 58 programs of the
+project with ``make sim``, all of which passed, and 15 programs of its own
+against the model and the RTL. The RTL was not read, and the Verilator and
+4-lane builds, the netlist, the proofs and the full test list were not run.
+The findings are listed in the following table.
+
+===  ==============================================  ========  ==================================================  ==================================
+#    Failing case                                    Severity  Fix or outcome                                      Coverage
+===  ==============================================  ========  ==================================================  ==================================
+1    A claim in *D* whose *D* + 2 a halt or          high      Decided: a late start never shows in                ``trig_edge_trap_window``,
+     interrupt window blocks, with a misaligned                SEQ_BUSY (Coupling Control datasheet, section 7,    ``trig_edge_trap_window_halt``
+     ``ldw`` in *D* - 1 whose boundary falls at the            last paragraph). Trap control clears SEQ_BUSY for   (also in Verilator and at 4 lanes)
+     end of *D* + 2. The start is cancelled and                a cancel in the boundary cycle and for the state
+     late, but ESTATUS reads 0xa in the RTL and 0x2            saved for an ``rti`` in the cycle after a claim
+     in the model, and the text gives no single                (Front End datasheet, section 4.2), laid out again
+     answer.                                                   and proved equal. The model kept 0x2.
+2    A tight ``rti`` in *D* that ends the claim,     high      The same rule gives 0x2 in every such case. The     ``trig_edge_rti_d0_trap_d1``,
+     cancelled by a precise trap at the end of                 model was mended, and with the ``rti`` in *D* + 1   ``trig_edge_rti_d0_trap_d2``,
+     *D* + 2. ESTATUS reads 0x2 in the RTL and 0xa             the RTL was (finding 1). Section 7 now says that    ``trig_edge_rti_d1_trap_d1``,
+     in the model, while with the ``rti`` one cycle            the late event stands when the trap cancels the     ``trig_edge_rti_d1_trap_d2``,
+     later both read 0xa.                                      ``rti``.                                            ``trap_precise_seq_rti_trigger``
+3    An ``rti`` in *D* or *D* + 1 that ends the      medium    The table of section 7 is ordered by precedence,    ``trig_edge_rti_d0_halt_d1``,
+     claim beside a halt window that blocks                    the first row that applies decides, and KDROP is    ``trig_edge_rti_d1_halt_d2``
+     *D* + 2. Two rows of the table apply with                 sent only for a cancel by a window, with an
+     different trace packets.                                  example.
+4    The Programming Model, section 7, cancels a     low       Section 7 names the window that blocks the          ``trig_edge_irq``,
+     start when issue is stopped in the due cycle,             decision cycle as a refusal and the window that     ``trig_edge_halt``
+     which a window with its boundary at the end of            first blocks the due cycle as a cancel.
+     *D* + 1 also does, while the Coupling Control
+     datasheet refuses it.
+5    Rules stated twice: the breakpoint cancel in    low       The Interface, section 2.8, refers the breakpoint   documents only
+     the Coupling Control datasheet and the                    case to the Coupling Control datasheet. The
+     Interface, the 4-cycle figure in two                      4-cycle figure stays in the Programming Model for
+     documents, and the KDROP rule in the Trace                the program's view and in the Trigger and
+     datasheet and the table.                                  Interrupt Unit datasheet for the port, and the
+                                                               Trace datasheet gives the KDROP rule with a
+                                                               reference to the table.
+6    "Issues" where a first packet is only due       low       Sections 2.2 and 3.4 say "due", and the section 9   documents only
+     (Coupling Control, sections 2.2 and 3.4), and             row gives the excuses of ``a_resume_after_copy``.
+     the section 9 row of ``a_resume_after_copy``.
+7    Cases the text gets right that no program       low       Each is now a program of the project.               ``trig_edge_first_decode``,
+     covered: a triggered first packet with a                                                                      ``dbg_wp_trig_d0`` to ``_d2``,
+     decode cause, a watchpoint request in *D* to                                                                  ``couple_rti_due_startl_issue``,
+     *D* + 2, and a ``start_l`` whose first packet                                                                 ``couple_rti_due_startl_hold``
+     issues or holds beside an ``rti`` in *s* + 2.
+8    A confirmed start whose kernel never keeps a    low       The Programming Model, section 7, has a note on     ``trig_rti_held_d2``,
+     packet records no late event, a ``csrr`` of               both points, and the Coupling Control datasheet,    ``trap_precise_trig_d2``,
+     STATUS reads HANDLER clear from *r* + 3 while             section 10, lists the breakpoint on a triggered     ``trig_edge_rti_r4``,
+     entries due in *r* + 3 and *r* + 4 are                    kernel's first packet.                              ``trig_edge_bp``
+     refused, and a breakpoint on a triggered
+     kernel's first packet makes the entry late.
+9    A misaligned ``stw`` in *D* - 1 that matches a  low       The Interface, section 2.8, says that a             ``dbg_wp_trap`` (a watched
+     watchpoint: the first packet issues in                    misaligned or out-of-range scalar access is never   misaligned ``ldw``)
+     *D* + 2, although section 2.8 says that a                 performed and matches no watchpoint, as the
+     match cancelled by its own precise trap still             scalar unit gives.
+     blocks *t* + 3.
+===  ==============================================  ========  ==================================================  ==================================
+
+The runs behind the decided rows found two faults of the model that the
+documents settle without a decision. A late event recorded at a trap boundary
+lost its pending line 31, and an interrupt request behind an older trap did
+not refuse or cancel a trigger start as its window does. Both were mended.
+The simulation checks stopped three legal runs on the way: the issue-order
+check's start latency and return checks and the sequencer's
+``a_resume_after_copy``, each now excusing only the packet or ``rti`` that
+the documents discard (Verification document, section 12.5).
