@@ -45,6 +45,10 @@ Interrupt acceptance sees a `csrw` of STATUS.IE from the cycle after its
 issue, an interrupt or trap entry is ordered after the packet still in flight
 (Programming Model, sections 6.1 and 6.2), and no hold is counted in a cycle
 in which either stream reports a decode trap (Interface, section 2.6). The
+outcome of a trigger start for each cause, and of an `rti` in the cycle in
+which a first or resumed kernel packet is due, is stated once (Coupling
+Control, sections 6.3 and 7) and tested in each cycle from the claim to that
+packet, and at a precise trap ESTATUS never shows a late start. The
 receive chain runs symbol after symbol across both VMEM halves, every unit
 passes `make pnr` at both corners with its routed netlist proved equal to its
 RTL, and programs run on the synthesized netlist of the core. The known issues
@@ -380,8 +384,14 @@ known hang or data corruption.
   write of ESEQ until the next claim, also where a handler saves and restores
   ESEQ unchanged, and at an `rti` that ends the kernel, so the order of the
   ESEQ kernel that such an `rti` resumes is checked by the commit log alone.
-  The issue-order proof (`couple_order`) excuses the start latency of a first
-  kernel packet that an `rti` discards.
+  The issue-order proof (`couple_order`) and the issue-order check excuse
+  the start latency of a first kernel packet that an `rti` discards, so that
+  the packet never issues afterwards is checked by the sequencer's own
+  `a_rti_ends_kernel` and the commit log. A copy that was accepted for a
+  resumed kernel that an `rti` then ends still lands, and in a full resident
+  table it pushes out the oldest kernel (Coupling Control, section 6.3). The
+  random `rti` programs (`rand_rti`) arm their trigger entries before RUN, so
+  a program holds at most 8 trigger trials.
 - The testbench's `a_outputs_known` requires `o_s_rresp` to be known in every
   cycle, where the Interface, section 1, lets it be unknown on a VMEM read
   beat that covers a byte never written, so a four-state test of such a read
