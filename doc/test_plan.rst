@@ -167,7 +167,8 @@ Triggers                  start 4 cycles after the time is reached, literal and 
                           trap, an interrupt, a debug halt and a breakpoint, with a free,
                           held and trapping first packet, and an ``rti`` in the due cycle
                           of a first or resumed kernel packet (Verification document,
-                          section 2.14)
+                          section 2.14), random programs of 40 such ``rti`` trials each
+                          (``rand_rti``)
 DMA unit                  every pair of endpoints in 3-D with odd and negative strides,       built
                           rows across 4 KiB, ACNT, BCNT and CCNT at their limits, eight
                           channels at once, invalid descriptors, SLVERR, DECERR, VMEM

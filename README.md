@@ -181,13 +181,13 @@ otherwise. Each names the make target that measured it.
 
 | Measure | Result | Target |
 | --- | --- | --- |
-| Unit and top-level tests, simulator and Verilator, and the model's own checks | 754 passed, 0 failed, with no known failure listed | `make test` |
-| Top-level programs compared with the model cycle by cycle (commit log, memory image and every debug counter), beside background DMA at full rate unless the program drives the DMA itself | 458 programs, of which 94 are random on fixed seeds (8 of them with ATB sink stalls) and 29 poll or wait for their own DMA with the model timing every transfer; 16 more break a rule on purpose and run on the model alone (counted from the run logs of `make test`) | `make test` |
-| Programs at 4 lanes | 62 programs compared cycle by cycle, 34 of them random, 10 of them the fused-operation programs, 6 of them the programs of the entry order and 12 of them precise traps beside a kernel start, resume, drop or end and an `rti` that ends a kernel | `make test` |
+| Unit and top-level tests, simulator and Verilator, and the model's own checks | 901 passed, 0 failed, with no known failure listed | `make test` |
+| Top-level programs compared with the model cycle by cycle (commit log, memory image and every debug counter), beside background DMA at full rate unless the program drives the DMA itself | 533 programs, of which 102 are random on fixed seeds (8 of them with ATB sink stalls and 8 of them `rti` trials around a kernel's due packet) and 29 poll or wait for their own DMA with the model timing every transfer; 16 more break a rule on purpose and run on the model alone (counted from the run logs of `make test`) | `make test` |
+| Programs at 4 lanes | 103 programs compared cycle by cycle, 37 of them random, 10 of them the fused-operation programs, 6 of them the programs of the entry order, 12 of them precise traps beside a kernel start, resume, drop or end and an `rti` that ends a kernel, and 38 of them programs that meet a kernel's first or resumed packet with an `rti`, a trap, a window or a watchpoint (Verification document, section 2.14) | `make test` |
 | Fused operations at the top level: every operation, form and grain, shifts 0, 1 and the largest on the saturation ends, predicated lanes, both slots, templates rewritten by `vtm.wr` and over the AXI subordinate between two shuffle-adds, BCQ pops in tight and loose mode, interrupts and traps as they issue | 21 programs compared cycle by cycle beside background DMA, and 2 more that stop on their program error in the model; 60 cover bins of saturated results at both ends of every saturating operation and grain | `make test` (`dv/tests/lists/fused.txt`) |
 | Cross-lane sum of 16 words by four `vshadd` | equal to NumPy and to the model at 16 and 4 lanes | `make sim TEST=fusedsum_s1`, `make sim TEST=fusedsum_s1_l4` |
-| Every program traced, with the capture decoded into both streams and compared with the model's commit log | every program compared with the model, at 16 and at 4 lanes, with no decode skipped and no program run with the trace off; 47 of them trace programs with sink stalls, overflows, flushes, disables, sync periods, timestamps on, off and changed during the run, the trace registers read back with `apbr`, traps, interrupts, triggers, halt and step, an `rti` beside a running, ended, suspended, nested or trigger-claimed kernel, and 8 random programs with random and long sink stalls; the MODE and HANDLER bits of every SYNC, the trigger bit of every KSTART and the kernel position of every RETURN compared with the model; the unit bench of the encoder against a reference of the datasheet (`unit_trace_s1` to `_s3`, about 192,000 checks each) | `make test` |
-| Line and branch coverage of the RTL over every Verilator run, and the test plan's cover points | 99.9% of lines (5,272 of 5,275) and 99.8% of branches (1,583 of 1,586) (targets 90% and 90%), 589 of 589 cover bins; per unit 99.7% to 100% of lines, the coupling control, the shuffle unit and the lanes 100% of both, the front end 100% of lines and 99.6% of branches, `mvd_trace` 99.8% of lines and 99.0% of branches | `make coverage` |
+| Every program traced, with the capture decoded into both streams and compared with the model's commit log | every program compared with the model, at 16 and at 4 lanes, with no decode skipped and no program run with the trace off; 51 of them trace programs with sink stalls, overflows, flushes, disables, sync periods, timestamps on, off and changed during the run, the trace registers read back with `apbr`, traps, interrupts, triggers, halt and step, an `rti` beside a running, ended, suspended, nested or trigger-claimed kernel, and 8 random programs with random and long sink stalls; the MODE and HANDLER bits of every SYNC, the trigger bit of every KSTART and the kernel position of every RETURN compared with the model; the unit bench of the encoder against a reference of the datasheet (`unit_trace_s1` to `_s3`, about 192,000 checks each) | `make test` |
+| Line and branch coverage of the RTL over every Verilator run, and the test plan's cover points | 99.9% of lines (5,273 of 5,276) and 99.8% of branches (1,585 of 1,588) (targets 90% and 90%), 589 of 589 cover bins; per unit 99.7% to 100% of lines, the coupling control, the shuffle unit and the lanes 100% of both, the front end 100% of lines and 99.6% of branches, `mvd_trace` 99.8% of lines and 99.0% of branches | `make coverage` |
 | `start_l` to first kernel packet, kernels resident, partly resident and absent | 2 cycles in all 18 `start_l` of 8 programs | `make latency` |
 | Interrupt line rise to first handler packet, 1,000 randomized trials in tight mode, with a kernel running and during `wait`, `start_l` and empty-pop holds | 6 cycles in every trial | `make latency` |
 | `i_sys_time` reaching an armed time to first kernel packet, 1,000 randomized trials with the time stepping by 1, by 2 to 5, and in mixed steps and holds | 4 cycles in every trial | `make latency` |
@@ -214,11 +214,11 @@ otherwise. Each names the make target that measured it.
 | Bytes that `kb_fft` writes outside its data and scratch buffers, from the commit log of every program that calls it | none in `fft4096`, `fft4096_h1`, seeds 1 to 30, the four chain programs that run the FFT, `rx_req_lines`, `rx_symbol` (4 calls) and `rx_steady` (16 calls); the kernel before its stage 4 fix wrote 255 bytes past its scratch in every call | `make sim TEST=fft4096`, `make fft-seeds`, `make rx-chain`, `make rx-steady` |
 | The model's own checks: element arithmetic, MMRF geometry of every order and shuffles at every grain at 16 and 4 lanes against NumPy, and the loop program rules | 68,113 of 68,113 arithmetic cases, 10 of 10 geometry cases, 14 of 14 rule cases | `make sim TEST=model_check` (part of `make test`) |
 | AXI subordinate at the top level: illegal FIXED and WRAP lengths, unaligned WRAP starts, beats above 8 bytes and the reserved type beside their legal neighbours, DECERR ahead of them, INCR bursts across 4 KiB, with the 4 KiB rule and the answer of every burst checked | 80 cases in each of 5 windows with the core halted, and each once beside a program and four DMA channels, every answer, read beat and untouched byte as the Interface gives | `make sim TEST=bus_axi_illegal`, `make sim TEST=bus_axi_illegal_busy` |
-| Mutants (90 one-line faults) | 90 killed, none waived: 88 by `make mutants-ci` and rows 79 and 80, whose lines the ESTATUS change moved, by `mutants/run.py` after their line numbers were mended; 12 rows drawn on the changed lines of the ESTATUS mend (3 in `rtl/fe`) and the `rti` kernel rule with the RETURN kernel position (7 in `rtl/couple`, 2 in `rtl/trace`), two more retired because a later edit rewrote their lines | `make mutants-ci` |
+| Mutants (92 one-line faults) | 92 killed, none waived, all by `make mutants-ci`; rows 103 and 104 drawn on trap control's rule that ESTATUS.SEQ_BUSY never shows a late trigger start, killed by `trig_edge_trap_window` and `trap_precise_seq_rti_trigger`, and the other rows of trap control at their new lines | `make mutants-ci` |
 | Full core (16 lanes) at 425 MHz, ASAP7 slow corner, estimate before layout | slack +72 ps, 1,012,606 cells, 122,701 registers, 404 macros, 265,006 um2; worst path in the lane array's add-shift (the same lane array RTL gave +43, +109 and +52 ps in runs on the three revisions before) | `make synth` |
 | VMEM (16 lanes, 2,048 lines per half) | 288 `fakeregfile_128x64` macros and 92,118 um2, was 128 `fakeram7_2048x39` and 440,760 um2; slack +42 ps | `make synth-unit UNIT=mvd_vmem` |
 | Lint (Verilator `-Wall`, slang, format) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
-| `bash .ci/run` on a clean clone of 43df150 (the RTL, tests and scripts of this revision), 6 cores (`taskset -c 2-7`, 6 jobs), beside the 2-core run below | 760 passed, 0 failed (754 tests and 6 steps, exit 0) in 19.1 minutes (limit 30 on 8 cores), of which the test step took 16.6 and the proofs 10.4 beside it; coverage, latency and 90 of 90 mutant rows killed as above | `.ci/run` |
+| `bash .ci/run` on a clean clone of 96007e4 (the RTL, tests and scripts of this revision), 6 cores (`taskset -c 2-7`, 6 jobs), beside the 2-core run below | 907 passed, 0 failed (901 tests and 6 steps, exit 0) in 20.0 minutes (limit 30 on 8 cores), of which the test step took 18.0 and the proofs 11.4 beside it; coverage, latency and 92 of 92 mutant rows killed as above | `.ci/run` |
 | `bash .ci/run` on a clean clone of 354e1c9, 2 cores (`taskset -c 0,1`, 2 jobs), beside the 6-core run above; that revision has the RTL and tests of this one, but two mutant rows still named the old lines of trap control | 759 passed, 1 failed in 53.9 minutes (limit 90): the test step took 49.7 minutes with the proofs beside it, and the mutant step failed only on rows 79 and 80, whose line numbers were mended afterwards and which were then killed by `mutants/run.py` and by the 6-core run | `.ci/run` |
 
 Each proof's property also runs as an assertion in every top-level simulation.
