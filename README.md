@@ -219,7 +219,7 @@ otherwise. Each names the make target that measured it.
 | VMEM (16 lanes, 2,048 lines per half) | 288 `fakeregfile_128x64` macros and 92,118 um2, was 128 `fakeram7_2048x39` and 440,760 um2; slack +42 ps | `make synth-unit UNIT=mvd_vmem` |
 | Lint (Verilator `-Wall`, slang, format) and elaboration (no latch, loop, undriven or multiply driven net) | clean | `make lint`, `make elab` |
 | `bash .ci/run` on a clean clone of 96007e4 (the RTL, tests and scripts of this revision), 6 cores (`taskset -c 2-7`, 6 jobs), beside the 2-core run below | 907 passed, 0 failed (901 tests and 6 steps, exit 0) in 20.0 minutes (limit 30 on 8 cores), of which the test step took 18.0 and the proofs 11.4 beside it; coverage, latency and 92 of 92 mutant rows killed as above | `.ci/run` |
-| `bash .ci/run` on a clean clone of 354e1c9, 2 cores (`taskset -c 0,1`, 2 jobs), beside the 6-core run above; that revision has the RTL and tests of this one, but two mutant rows still named the old lines of trap control | 759 passed, 1 failed in 53.9 minutes (limit 90): the test step took 49.7 minutes with the proofs beside it, and the mutant step failed only on rows 79 and 80, whose line numbers were mended afterwards and which were then killed by `mutants/run.py` and by the 6-core run | `.ci/run` |
+| `bash .ci/run` on a clean clone of 96007e4, 2 cores (`taskset -c 0,1`, 2 jobs), beside the 6-core run above | 907 passed, 0 failed (exit 0) in 55.1 minutes (limit 90), of which the test step took 50.7 with the proofs beside it | `.ci/run` |
 
 Each proof's property also runs as an assertion in every top-level simulation.
 
